@@ -1,0 +1,458 @@
+// Shared parameters and types of the Dungun-LDPC codec.
+package dgn_pkg;
+
+  // CODE FAMILY
+  localparam int unsigned Z = 256;  // circulant size
+  localparam int unsigned KB = 130;  // information block columns
+  localparam int unsigned MB_MAX = 20;  // parity block rows, largest code
+  localparam int unsigned NB_MAX = KB + MB_MAX;
+  localparam int unsigned GROUPS = 4;  // row groups
+  localparam int unsigned ROWS_PER_GROUP_MAX = MB_MAX / GROUPS;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned ROW_W = 5;  // block row number 0..19
+  localparam int unsigned ROW_IDX_W = 3;  // row index within a group
+  localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned COL_W = 8;  // block column number 0..149
+  localparam int unsigned ROW_WEIGHT_MAX = 64;
+
+  // Sector, metadata and puncturing limits
+  localparam int unsigned INFO_BYTES = KB * Z / 8;  // 4160
+  localparam int unsigned COL_BYTES = Z / 8;  // 32
+  localparam int unsigned MQ_MAX = 8;  // metadata in 8-byte units
+  localparam int unsigned PQ_MAX = 32;  // punctured bits in 8-bit units
+
+  // Bit-flipping core
+  localparam int unsigned BF_LANES = 8;  // block columns a cycle
+  localparam int unsigned BF_WORDS = (NB_MAX + BF_LANES - 1) / BF_LANES;  // 19
+  localparam int unsigned BF_WORD_W = 5;
+  localparam int unsigned BF_PARITY_WORD = KB / BF_LANES;  // 16, first word with parity
+  localparam int unsigned BF_SCHED_LEN = 8;
+  localparam int unsigned BF_THR_W = 3;
+  localparam int unsigned BF_SCHED_W = BF_SCHED_LEN * BF_THR_W;
+  localparam int unsigned BF_SCHEDS = 4;
+  localparam int unsigned ITER_W = 6;  // iteration caps 1..63
+  localparam int unsigned BF_RD_LAT = 2;  // plane read latency seen by the result writer
+  localparam int unsigned CRC_LAT = 2;  // crc32 output follows its last input by this
+
+  // Job engine
+  localparam int unsigned TAGS = 64;
+  localparam int unsigned TAG_W = 6;
+  localparam int unsigned CID_W = 16;
+  localparam int unsigned RING_IDX_W = 12;
+  localparam int unsigned SQE_BYTES = 64;
+  localparam int unsigned CQE_BYTES = 16;
+
+  // AXI
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_MAX_BURST = 16;  // beats
+  localparam int unsigned AXI_BURST_BOUNDARY = 512;  // bytes, no burst crosses it
+  localparam int unsigned AXI_MAX_OUTSTANDING = 16;  // per direction
+  localparam int unsigned XFER_BEATS_W = 8;  // beats of one transfer, 1..255
+  localparam int unsigned RD_CLIENTS = 4;
+  localparam int unsigned WR_CLIENTS = 4;
+  localparam int unsigned MS_RD_MAX_OUTSTANDING = 2;
+
+  // Read clients (ID[3:2])
+  localparam int unsigned RD_RING = 0;
+  localparam int unsigned RD_LOAD = 1;
+  localparam int unsigned RD_MS = 2;
+  localparam int unsigned RD_ENC = 3;
+
+  // Write clients (ID[3:2])
+  localparam int unsigned WR_FAST = 0;
+  localparam int unsigned WR_MS = 1;
+  localparam int unsigned WR_ENC = 2;
+  localparam int unsigned WR_CPL = 3;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // REGISTER MAP
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  localparam logic [15:0] REG_VERSION = 16'h0000;
+  localparam logic [15:0] REG_CTRL = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] REG_IRQ_CLEAR = 16'h0018;
+  localparam logic [15:0] REG_SQ_BASE_LO = 16'h0020;
+  localparam logic [15:0] REG_SQ_BASE_HI = 16'h0024;
+  localparam logic [15:0] REG_SQ_SIZE = 16'h0028;
+  localparam logic [15:0] REG_SQ_TAIL = 16'h002C;
+  localparam logic [15:0] REG_SQ_HEAD = 16'h0030;
+  localparam logic [15:0] REG_CQ_BASE_LO = 16'h0040;
+  localparam logic [15:0] REG_CQ_BASE_HI = 16'h0044;
+  localparam logic [15:0] REG_CQ_SIZE = 16'h0048;
+  localparam logic [15:0] REG_CQ_HEAD = 16'h004C;
+  localparam logic [15:0] REG_CQ_TAIL = 16'h0050;
+  localparam logic [15:0] REG_ABORT_CID = 16'h0060;
+  localparam logic [15:0] REG_ABORT_STATUS = 16'h0064;
+  localparam logic [15:0] REG_BF_ITER_CAP = 16'h0070;
+  localparam logic [15:0] REG_MS_ITER_CAP = 16'h0074;
+  localparam logic [15:0] REG_MS_OFFSET = 16'h0078;
+  localparam logic [15:0] REG_BF_SCHED0 = 16'h0080;  // four registers, stride 4
+  localparam logic [15:0] REG_SLOT_CTRL0 = 16'h00A0;  // four registers, stride 4
+  localparam logic [15:0] REG_SLOT_STATUS0 = 16'h00B0;
+  localparam logic [15:0] REG_SLOT_CFG0 = 16'h00C0;
+  localparam logic [15:0] REG_STAT_DECODES = 16'h0100;
+  localparam logic [15:0] REG_STAT_CORRECTED = 16'h0104;
+  localparam logic [15:0] REG_STAT_UNCORR = 16'h0108;
+  localparam logic [15:0] REG_STAT_CRC_FAIL = 16'h010C;
+  localparam logic [15:0] REG_STAT_BITS = 16'h0110;
+  localparam logic [15:0] REG_STAT_ITERS = 16'h0114;
+  localparam logic [15:0] REG_ERR_ADDR_LO = 16'h0120;
+  localparam logic [15:0] REG_ERR_ADDR_HI = 16'h0124;
+  localparam logic [15:0] REG_ERR_INFO = 16'h0128;
+  localparam logic [15:0] REG_ERR_COUNT = 16'h012C;
+  localparam logic [15:0] REG_CT_WINDOW = 16'h4000;  // slot s at +0x1000*s
+  localparam logic [15:0] CT_SLOT_STRIDE = 16'h1000;
+
+  // Register fields
+  localparam int unsigned CTRL_EN_BIT = 0;
+  localparam int unsigned CTRL_RESUME_BIT = 1;
+  localparam int unsigned CTRL_STAT_CLR_BIT = 2;
+
+  localparam int unsigned STATUS_IDLE_BIT = 0;
+  localparam int unsigned STATUS_HALTED_BIT = 1;
+  localparam int unsigned STATUS_ENABLED_BIT = 2;
+  localparam int unsigned STATUS_BUSY_TAGS_LSB = 8;
+
+  localparam int unsigned IRQ_CPL_BIT = 0;
+  localparam int unsigned IRQ_HALT_BIT = 1;
+  localparam int unsigned IRQ_DATA_ERR_BIT = 2;
+  localparam int unsigned IRQ_ABORT_BIT = 3;
+  localparam int unsigned IRQ_SLOT_BIT = 4;
+  localparam int unsigned IRQ_CAUSES = 5;
+
+  localparam int unsigned ABORT_PENDING_BIT = 0;
+  localparam int unsigned ABORT_FOUND_BIT = 1;
+  localparam int unsigned ABORT_NOT_FOUND_BIT = 2;
+  localparam int unsigned ABORT_LATE_BIT = 3;
+  localparam int unsigned ABORT_CID_LSB = 16;
+
+  localparam int unsigned SLOT_ENABLED_BIT = 0;
+  localparam int unsigned SLOT_CHECKING_BIT = 1;
+  localparam int unsigned SLOT_REJECTED_BIT = 2;
+  localparam int unsigned SLOT_ERR_LSB = 4;
+  localparam int unsigned SLOT_USE_LSB = 8;
+
+  localparam int unsigned SLOT_CFG_MB_LSB = 0;
+  localparam int unsigned SLOT_CFG_M_LSB = 8;
+  localparam int unsigned SLOT_CFG_X_LSB = 16;
+
+  localparam int unsigned ERR_INFO_RESP_LSB = 0;
+  localparam int unsigned ERR_INFO_WRITE_BIT = 2;
+  localparam int unsigned ERR_INFO_CLIENT_LSB = 3;
+  localparam int unsigned ERR_INFO_VALID_BIT = 8;
+  localparam int unsigned ERR_INFO_CID_LSB = 16;
+
+  // Reset values
+  localparam logic [ITER_W-1:0] BF_ITER_CAP_RESET = 6'd20;
+  localparam logic [ITER_W-1:0] MS_ITER_CAP_RESET = 6'd30;
+  localparam logic [3:0] MS_OFFSET_RESET = 4'd2;
+  // Entry t-1 in bits 3t-1:3t-3; schedule 0 is the default.
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED0_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd4};
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED1_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4};
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED2_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3};
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED3_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd4, 3'd4, 3'd4};
+
+  // ENUMS
+  typedef enum logic [7:0] {
+    OP_ENCODE = 8'h01,
+    OP_DECODE = 8'h02
+  } dgn_opcode_e;
+
+  typedef enum logic [1:0] {
+    STAGE_BF   = 2'd0,
+    STAGE_HARD = 2'd1,
+    STAGE_SOFT = 2'd2
+  } dgn_stage_e;
+
+  typedef enum logic [3:0] {
+    ST_OK            = 4'd0,
+    ST_UNCORRECTABLE = 4'd1,
+    ST_CRC_MISMATCH  = 4'd2,
+    ST_ABORTED       = 4'd3,
+    ST_READ_ERROR    = 4'd4,
+    ST_WRITE_ERROR   = 4'd5,
+    ST_BAD_DESC      = 4'd6,
+    ST_BAD_SLOT      = 4'd7
+  } dgn_status_e;
+
+  typedef enum logic [2:0] {
+    SLOT_ERR_NONE = 3'd0,
+    SLOT_ERR_MB   = 3'd1,
+    SLOT_ERR_M    = 3'd2,
+    SLOT_ERR_ROW  = 3'd3,
+    SLOT_ERR_WEIGHT = 3'd4
+  } dgn_slot_err_e;
+
+  // Outcome of the bit-flipping decoder handed to the result writer
+  typedef enum logic [1:0] {
+    BF_CONVERGED = 2'd0,
+    BF_FAILED    = 2'd1,
+    BF_READ_ERR  = 2'd2,
+    BF_ABORTED   = 2'd3
+  } dgn_bf_result_e;
+
+  // DESCRIPTORS
+  typedef struct packed {
+    logic [31:0] dw15;
+    logic [31:0] dw14;
+    logic [31:0] dw13;
+    logic [31:0] dw12;
+    logic [31:0] dw11;
+    logic [31:0] llr;  // entry e in bits 4e+3:4e
+    logic [63:0] dst;
+    logic [63:0] imglist;
+    logic [63:0] img0;
+    logic [31:0] crc;
+    logic [17:0] dw2_rsvd;
+    logic [5:0] pq;
+    logic [3:0] mq;
+    logic [0:0] dw2_rsvd_b;
+    logic [2:0] size;
+    logic [13:0] dw1_rsvd_c;
+    logic [1:0] sched;
+    logic [0:0] dw1_rsvd_b;
+    logic [2:0] nimg;
+    logic [1:0] dw1_rsvd_a2;
+    logic [1:0] last;
+    logic [1:0] dw1_rsvd_a1;
+    logic [1:0] first;
+    logic [1:0] dw1_rsvd_a0;
+    logic [1:0] slot;
+    logic [CID_W-1:0] cid;
+    logic [7:0] dw0_rsvd;
+    logic [7:0] opcode;
+  } dgn_sqe_t;  // 512 bits, dword 0 in the low bits
+
+  typedef struct packed {
+    logic [7:0] rsvd3;
+    logic [7:0] iterations;
+    logic [3:0] rsvd2;
+    logic [RING_IDX_W-1:0] sq_head;
+    logic [31:0] crc;
+    logic [2:0] rsvd1;
+    logic [12:0] synd_weight;
+    logic [15:0] corrected;
+    logic phase;
+    logic [6:0] rsvd0;
+    logic [1:0] rsvd0b;
+    logic [1:0] stage;
+    dgn_status_e status;
+    logic [CID_W-1:0] cid;
+  } dgn_cqe_t;  // 128 bits, dword 0 in the low bits
+
+  // CODE TABLE VIEWS
+  typedef struct packed {
+    logic [4:0] mb;
+    logic [4:0] m;
+    logic [SHIFT_W-1:0] x;
+  } dgn_slot_cfg_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ROW_W-1:0] row;
+    logic [SHIFT_W-1:0] shift;
+  } dgn_circ_t;
+
+  typedef dgn_circ_t [GROUPS-1:0] dgn_col_circs_t;  // indexed by group
+
+  typedef struct packed {
+    logic enabled;
+    logic checking;
+    logic rejected;
+    dgn_slot_err_e err;
+    logic [6:0] use_count;
+  } dgn_slot_status_t;
+
+  // APB window access to the code table
+  typedef enum logic [1:0] {
+    CT_WINDOW = 2'd0,  // code-table window word
+    CT_CFG    = 2'd1,  // SLOT_CFG
+    CT_CTRL   = 2'd2   // SLOT_CTRL
+  } dgn_ct_kind_e;
+
+  typedef struct packed {
+    logic write;
+    dgn_ct_kind_e kind;
+    logic [1:0] slot;
+    logic [COL_W-1:0] col;
+    logic [1:0] group;
+    logic [31:0] wdata;
+  } dgn_ct_req_t;
+
+  typedef struct packed {
+    logic err;
+    logic [31:0] rdata;
+  } dgn_ct_rsp_t;
+
+  // JOB COMMANDS AND RESPONSES
+  typedef struct packed {
+    logic [2:0] size;  // S = 512 * (size + 1)
+    logic [3:0] mq;  // M = 8 * mq
+    logic [5:0] pq;  // P = 8 * pq
+  } dgn_geom_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [1:0] slot;
+    dgn_slot_cfg_t code;
+    dgn_geom_t geom;
+    logic [AXI_ADDR_W-1:0] img0;
+    logic [AXI_ADDR_W-1:0] dst;
+    logic [31:0] crc;
+    logic [BF_SCHED_W-1:0] thresholds;
+    logic [ITER_W-1:0] cap;
+  } dgn_fp_cmd_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    dgn_status_e status;
+    logic [7:0] iterations;
+    logic [15:0] corrected;
+    logic [12:0] synd_weight;
+    logic [31:0] crc;
+  } dgn_job_rsp_t;  // fast-path and encoder responses
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [1:0] slot;
+    dgn_slot_cfg_t code;
+    dgn_geom_t geom;
+    logic [AXI_ADDR_W-1:0] src;
+    logic [AXI_ADDR_W-1:0] dst;
+  } dgn_enc_cmd_t;
+
+  // Decoder to result writer
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic plane;
+    dgn_geom_t geom;
+    logic [AXI_ADDR_W-1:0] dst;
+    logic [31:0] crc;
+    dgn_bf_result_e result;
+    logic [7:0] iterations;
+    logic [12:0] synd_weight;
+  } dgn_wr_job_t;
+
+  // AXI CLIENT SIDE
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [XFER_BEATS_W-1:0] beats;  // 1..255
+  } dgn_xfer_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic err;
+    logic last;  // last beat of the transfer
+  } dgn_rbeat_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;  // last beat of the transfer
+  } dgn_wbeat_t;
+
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [1:0] client;
+    logic [1:0] resp;
+    logic [AXI_ADDR_W-1:0] addr;
+  } dgn_axi_err_t;
+
+  // COLUMN STREAM
+  typedef struct packed {
+    logic [Z-1:0] data;
+    logic [COL_W-1:0] col;
+    logic err;  // read error on a beat that fed this column
+    logic last;
+  } dgn_col_t;
+
+  // REGISTER VIEWS
+  typedef struct packed {
+    logic en;
+    logic en_rise;  // one cycle, ring pointers restart
+    logic [AXI_ADDR_W-1:0] sq_base;
+    logic [RING_IDX_W-1:0] sq_size;  // entries - 1
+    logic [RING_IDX_W-1:0] sq_tail;
+    logic [AXI_ADDR_W-1:0] cq_base;
+    logic [RING_IDX_W-1:0] cq_size;
+    logic [RING_IDX_W-1:0] cq_head;
+    logic [ITER_W-1:0] bf_cap;
+    logic [ITER_W-1:0] ms_cap;
+    logic [3:0] ms_offset;
+    logic [BF_SCHEDS-1:0][BF_SCHED_W-1:0] sched;
+  } dgn_cfg_t;
+
+  typedef struct packed {
+    logic idle;
+    logic halted;
+    logic [6:0] busy_tags;
+    logic [RING_IDX_W-1:0] sq_head;
+    logic [RING_IDX_W-1:0] cq_tail;
+    logic cq_phase;
+    logic abort_pending;
+    logic abort_found;
+    logic abort_not_found;
+    logic abort_late;
+    logic [CID_W-1:0] abort_cid;
+    logic [CID_W-1:0] halt_cid;
+  } dgn_eng_status_t;
+
+  typedef struct packed {
+    logic cpl;
+    logic halt;
+    logic data_err;
+    logic abort;
+  } dgn_eng_events_t;
+
+  typedef struct packed {
+    logic [31:0] decodes;
+    logic [31:0] corrected;
+    logic [31:0] uncorr;
+    logic [31:0] crc_fail;
+    logic [31:0] bits;
+    logic [31:0] iters;
+  } dgn_stats_t;
+
+  // HELPERS
+  // Row contribution of a column through a circulant of shift s
+  function automatic logic [Z-1:0] rotr(input logic [Z-1:0] v, input logic [SHIFT_W-1:0] s);
+    logic [2*Z-1:0] both;
+    both = {v, v} >> s;
+    return both[Z-1:0];
+  endfunction
+
+  // Check view of a column's bits through a circulant of shift s
+  function automatic logic [Z-1:0] rotl(input logic [Z-1:0] v, input logic [SHIFT_W-1:0] s);
+    logic [2*Z-1:0] both;
+    both = {v, v} << s;
+    return both[2*Z-1:Z];
+  endfunction
+
+  // S + M in bytes
+  function automatic logic [12:0] info_bytes(input dgn_geom_t g);
+    return 13'((32'(g.size) + 1) * 512 + 32'(g.mq) * 8);
+  endfunction
+
+  // Columns that carry stored information bits
+  function automatic logic [COL_W-1:0] info_cols(input dgn_geom_t g);
+    return COL_W'((32'(info_bytes(g)) + COL_BYTES - 1) / COL_BYTES);
+  endfunction
+
+  // Stored image length in bytes
+  function automatic logic [12:0] image_bytes(input dgn_geom_t g, input logic [4:0] mb);
+    return 13'(32'(info_bytes(g)) + 32'(mb) * COL_BYTES - 32'(g.pq));
+  endfunction
+
+endpackage
