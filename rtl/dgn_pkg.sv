@@ -131,6 +131,10 @@ package dgn_pkg;
   localparam int unsigned IRQ_SLOT_BIT = 4;
   localparam int unsigned IRQ_CAUSES = 5;
 
+  localparam int unsigned CQ_TAIL_PHASE_BIT = 16;
+  localparam int unsigned SQ_BASE_LSB = 6;  // 64-byte entries
+  localparam int unsigned CQ_BASE_LSB = 4;  // 16-byte entries
+
   localparam int unsigned ABORT_PENDING_BIT = 0;
   localparam int unsigned ABORT_FOUND_BIT = 1;
   localparam int unsigned ABORT_NOT_FOUND_BIT = 2;
@@ -413,7 +417,7 @@ package dgn_pkg;
     logic cpl;
     logic halt;
     logic data_err;
-    logic abort;
+    logic abort_done;
   } dgn_eng_events_t;
 
   typedef struct packed {
@@ -428,22 +432,21 @@ package dgn_pkg;
   // HELPERS
   // Row contribution of a column through a circulant of shift s
   function automatic logic [Z-1:0] rotr(input logic [Z-1:0] v, input logic [SHIFT_W-1:0] s);
-    logic [2*Z-1:0] both;
-    both = {v, v} >> s;
-    return both[Z-1:0];
+    return Z'({v, v} >> s);
   endfunction
 
   // Check view of a column's bits through a circulant of shift s
   function automatic logic [Z-1:0] rotl(input logic [Z-1:0] v, input logic [SHIFT_W-1:0] s);
-    logic [2*Z-1:0] both;
-    both = {v, v} << s;
-    return both[2*Z-1:Z];
+    return Z'({v, v} >> (Z - 32'(s)));
   endfunction
 
   // S + M in bytes
+  // Puncturing does not enter the information length
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [12:0] info_bytes(input dgn_geom_t g);
     return 13'((32'(g.size) + 1) * 512 + 32'(g.mq) * 8);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Columns that carry stored information bits
   function automatic logic [COL_W-1:0] info_cols(input dgn_geom_t g);

@@ -1,0 +1,1100 @@
+// Unit testbench of the register file and the code table, wired as in dgn_top.
+module tb_regs_ct;
+  import dgn_pkg::*;
+  import dgn_code_rom_pkg::*;
+
+  localparam int unsigned ENTRY_W = ROW_IDX_W + SHIFT_W;
+  localparam int unsigned MAX_ROWS = 32;  // 3-bit row index, four groups
+  localparam int unsigned COLS_MAX = 256;
+  localparam int unsigned CHECK_TIMEOUT = 1000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // APB
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // ENGINE SIDE STUBS
+  dgn_cfg_t cfg;
+  logic resume;
+  logic stat_clr;
+  logic abort_valid;
+  logic [CID_W-1:0] abort_cid;
+  dgn_eng_status_t eng_status = '0;
+  dgn_eng_events_t eng_events = '0;
+  dgn_stats_t stats = '0;
+  dgn_axi_err_t axi_err = '0;
+  logic axi_idle = 1'b1;
+  logic irq;
+
+  logic ct_req_valid;
+  dgn_ct_req_t ct_req;
+  logic ct_rsp_valid;
+  dgn_ct_rsp_t ct_rsp;
+  dgn_slot_cfg_t [SLOTS-1:0] slot_cfg;
+  dgn_slot_status_t [SLOTS-1:0] slot_status;
+  logic slot_event;
+  logic use_inc_valid = 1'b0;
+  logic [1:0] use_inc_slot = '0;
+  logic use_dec_valid = 1'b0;
+  logic [1:0] use_dec_slot = '0;
+  logic [1:0] bf_slot = '0;
+  logic [BF_WORD_W-1:0] bf_word = '0;
+  dgn_col_circs_t [BF_LANES-1:0] bf_circs;
+  logic [1:0] ld_slot = '0;
+  logic [COL_W-1:0] ld_col = '0;
+  dgn_col_circs_t ld_circs;
+  logic [1:0] enc_slot = '0;
+  logic [COL_W-1:0] enc_col = '0;
+  dgn_col_circs_t enc_circs;
+
+  // DUT
+  dgn_regs u_regs (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .paddr_i       (paddr),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .cfg_o         (cfg),
+      .resume_o      (resume),
+      .stat_clr_o    (stat_clr),
+      .abort_valid_o (abort_valid),
+      .abort_cid_o   (abort_cid),
+      .eng_status_i  (eng_status),
+      .eng_events_i  (eng_events),
+      .ct_req_valid_o(ct_req_valid),
+      .ct_req_o      (ct_req),
+      .ct_rsp_valid_i(ct_rsp_valid),
+      .ct_rsp_i      (ct_rsp),
+      .slot_status_i (slot_status),
+      .slot_event_i  (slot_event),
+      .stats_i       (stats),
+      .axi_err_i     (axi_err),
+      .axi_idle_i    (axi_idle),
+      .irq_o         (irq)
+  );
+
+  dgn_code_table u_code_table (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ct_req_valid_i (ct_req_valid),
+      .ct_req_i       (ct_req),
+      .ct_rsp_valid_o (ct_rsp_valid),
+      .ct_rsp_o       (ct_rsp),
+      .slot_cfg_o     (slot_cfg),
+      .slot_status_o  (slot_status),
+      .slot_event_o   (slot_event),
+      .use_inc_valid_i(use_inc_valid),
+      .use_inc_slot_i (use_inc_slot),
+      .use_dec_valid_i(use_dec_valid),
+      .use_dec_slot_i (use_dec_slot),
+      .bf_slot_i      (bf_slot),
+      .bf_word_i      (bf_word),
+      .bf_circs_o     (bf_circs),
+      .ld_slot_i      (ld_slot),
+      .ld_col_i       (ld_col),
+      .ld_circs_o     (ld_circs),
+      .enc_slot_i     (enc_slot),
+      .enc_col_i      (enc_col),
+      .enc_circs_o    (enc_circs)
+  );
+
+  // CHECKING
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // PULSE MONITORS
+  int n_abort = 0;
+  int n_resume = 0;
+  int n_stat_clr = 0;
+  int n_en_rise = 0;
+  int n_slot_event = 0;
+  logic [CID_W-1:0] last_abort_cid;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (abort_valid) begin
+        n_abort++;
+        last_abort_cid = abort_cid;
+      end
+      if (resume) n_resume++;
+      if (stat_clr) n_stat_clr++;
+      if (cfg.en_rise) n_en_rise++;
+      if (slot_event) n_slot_event++;
+    end
+  end
+
+  // APB DRIVER
+  // Inputs change at the falling edge, so the design samples them at the next rising edge.
+  task automatic apb_access(input logic [APB_ADDR_W-1:0] addr, input bit write,
+                            input logic [31:0] data, input logic [3:0] strb,
+                            output logic [31:0] rdata, output bit err);
+    int waits;
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > 50) begin
+        $fatal(1, "APB access to %h never completed", addr);
+      end
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data, input bit want_err);
+    logic [31:0] rdata;
+    bit err;
+    apb_access(addr, 1'b1, data, 4'hF, rdata, err);
+    check(err == want_err, $sformatf(
+          "write %h = %h: PSLVERR %0b, want %0b", addr, data, err, want_err));
+  endtask
+
+  task automatic rd(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    bit err;
+    apb_access(addr, 1'b0, '0, 4'h0, data, err);
+    check(!err, $sformatf("read %h: PSLVERR", addr));
+  endtask
+
+  task automatic rd_check(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data == want, $sformatf("read %h = %h, want %h", addr, data, want));
+  endtask
+
+  task automatic rd_err(input logic [APB_ADDR_W-1:0] addr);
+    logic [31:0] data;
+    bit err;
+    apb_access(addr, 1'b0, '0, 4'h0, data, err);
+    check(err && data == '0, $sformatf(
+          "read %h: PSLVERR %0b data %h, want error and 0", addr, err, data));
+  endtask
+
+  task automatic idle_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // EXPECTED CODE TABLE
+  int exp_mb[SLOTS];
+  int exp_m[SLOTS];
+  int exp_x[SLOTS];
+  int exp_idx[SLOTS][KB][GROUPS];
+  int exp_shift[SLOTS][KB][GROUPS];
+
+  function automatic void expect_reset_table();
+    for (int s = 0; s < SLOTS; s++) begin
+      exp_mb[s] = (s < DEFAULT_SLOTS) ? int'(DEFAULT_CFG[s].mb) : 0;
+      exp_m[s]  = (s < DEFAULT_SLOTS) ? int'(DEFAULT_CFG[s].m) : 0;
+      exp_x[s]  = (s < DEFAULT_SLOTS) ? int'(DEFAULT_CFG[s].x) : 0;
+      for (int c = 0; c < KB; c++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (s < DEFAULT_SLOTS) begin
+            exp_idx[s][c][g]   = int'(DEFAULT_TABLE[s][c][g][ENTRY_W-1:SHIFT_W]);
+            exp_shift[s][c][g] = int'(DEFAULT_TABLE[s][c][g][SHIFT_W-1:0]);
+          end else begin
+            exp_idx[s][c][g]   = 0;
+            exp_shift[s][c][g] = 0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Base matrix entry of row r, column c: shift, or -1 where the block is zero.
+  function automatic int base_entry(input int s, input int r, input int c);
+    int j;
+    if (c < KB) begin
+      if (exp_idx[s][c][r%GROUPS] * GROUPS + r % GROUPS == r) return exp_shift[s][c][r%GROUPS];
+      return -1;
+    end
+    j = c - KB;
+    if (j >= exp_mb[s]) return -1;
+    if (j == 0) begin
+      if (r == exp_m[s]) return 0;
+      if (r == 0 || r == exp_mb[s] - 1) return exp_x[s];
+      return -1;
+    end
+    if (r == j - 1 || r == j) return 0;
+    return -1;
+  endfunction
+
+  // Circulants of one column sorted into the lanes of their row groups
+  function automatic dgn_col_circs_t expected_circs(input int s, input int c);
+    dgn_col_circs_t circs;
+    int e;
+    circs = '0;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      e = base_entry(s, r, c);
+      if (e >= 0) begin
+        circs[r%GROUPS].valid = 1'b1;
+        circs[r%GROUPS].row   = ROW_W'(r);
+        circs[r%GROUPS].shift = SHIFT_W'(e);
+      end
+    end
+    return circs;
+  endfunction
+
+  // Outcome of the enable check, from the whole base matrix
+  function automatic dgn_slot_err_e expected_check(input int s);
+    int weight;
+    int mb;
+    int m;
+    mb = exp_mb[s];
+    m  = exp_m[s];
+    if (!(mb == 12 || mb == 16 || mb == 20)) return SLOT_ERR_MB;
+    if (m < 1 || m > mb - 2 || !(m % 4 == 1 || m % 4 == 2)) return SLOT_ERR_M;
+    for (int c = 0; c < KB; c++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (exp_idx[s][c][g] * GROUPS + g >= mb) return SLOT_ERR_ROW;
+      end
+    end
+    for (int r = 0; r < mb; r++) begin
+      weight = 0;
+      for (int c = 0; c < KB + mb; c++) begin
+        if (base_entry(s, r, c) >= 0) weight++;
+      end
+      if (weight > ROW_WEIGHT_MAX) return SLOT_ERR_WEIGHT;
+    end
+    return SLOT_ERR_NONE;
+  endfunction
+
+  // TABLE ACCESS THROUGH APB
+  function automatic logic [APB_ADDR_W-1:0] window_addr(input int s, input int c, input int g);
+    return APB_ADDR_W'(32'(REG_CT_WINDOW) + 32'(CT_SLOT_STRIDE) * s + 4 * (4 * c + g));
+  endfunction
+
+  function automatic logic [31:0] cfg_word(input int mb, input int m, input int x);
+    return 32'(mb) | (32'(m) << SLOT_CFG_M_LSB) | (32'(x) << SLOT_CFG_X_LSB);
+  endfunction
+
+  task automatic write_slot(input int s);
+    wr(APB_ADDR_W'(REG_SLOT_CFG0 + 4 * s), cfg_word(exp_mb[s], exp_m[s], exp_x[s]), 1'b0);
+    for (int c = 0; c < KB; c++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        wr(window_addr(s, c, g), 32'(exp_shift[s][c][g]) | (32'(exp_idx[s][c][g]) << SHIFT_W),
+           1'b0);
+      end
+    end
+  endtask
+
+  task automatic read_slot(input int s);
+    logic [31:0] data;
+    rd(APB_ADDR_W'(REG_SLOT_CFG0 + 4 * s), data);
+    check(data == cfg_word(exp_mb[s], exp_m[s], exp_x[s]), $sformatf(
+          "slot %0d cfg %h, want %h", s, data, cfg_word(exp_mb[s], exp_m[s], exp_x[s])));
+    for (int c = 0; c < KB; c++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        rd(window_addr(s, c, g), data);
+        check(data == (32'(exp_shift[s][c][g]) | (32'(exp_idx[s][c][g]) << SHIFT_W)), $sformatf(
+              "slot %0d col %0d group %0d: window %h", s, c, g, data));
+      end
+    end
+  endtask
+
+  task automatic wait_check_done(input int s);
+    int cycles;
+    cycles = 0;
+    while (slot_status[s].checking) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > CHECK_TIMEOUT) $fatal(1, "slot %0d check never finished", s);
+    end
+  endtask
+
+  // Start the enable check and compare its outcome with the expected verdict.
+  task automatic enable_slot(input int s);
+    dgn_slot_err_e want;
+    logic [31:0] data;
+    int events;
+    want   = expected_check(s);
+    events = n_slot_event;
+    wr(APB_ADDR_W'(REG_SLOT_CTRL0 + 4 * s), 32'd1, 1'b0);
+    rd(APB_ADDR_W'(REG_SLOT_STATUS0 + 4 * s), data);
+    check(data[SLOT_CHECKING_BIT] || (n_slot_event != events), $sformatf(
+          "slot %0d: CHECKING not seen", s));
+    wait_check_done(s);
+    idle_cycles(2);
+    check(n_slot_event == events + 1, $sformatf(
+          "slot %0d: %0d slot events", s, n_slot_event - events));
+    rd(APB_ADDR_W'(REG_SLOT_STATUS0 + 4 * s), data);
+    check(data[SLOT_ENABLED_BIT] == (want == SLOT_ERR_NONE), $sformatf(
+          "slot %0d: ENABLED %0b, want verdict %s", s, data[0], want.name()));
+    check(data[SLOT_REJECTED_BIT] == (want != SLOT_ERR_NONE), $sformatf(
+          "slot %0d: REJECTED %0b, want verdict %s", s, data[2], want.name()));
+    check(data[SLOT_ERR_LSB+:3] == want, $sformatf(
+          "slot %0d: ERR %0d, want %0d (%s)", s, data[SLOT_ERR_LSB+:3], want, want.name()));
+    rd_check(APB_ADDR_W'(REG_SLOT_CTRL0 + 4 * s), 32'(want == SLOT_ERR_NONE));
+  endtask
+
+  task automatic disable_slot(input int s);
+    wr(APB_ADDR_W'(REG_SLOT_CTRL0 + 4 * s), 32'd0, 1'b0);
+    check(!slot_status[s].enabled && !slot_status[s].checking, $sformatf("slot %0d not disabled", s
+          ));
+  endtask
+
+  // Random matrix whose info rows all lie below MB
+  function automatic void random_code(input int s, input int mb);
+    int m;
+    exp_mb[s] = mb;
+    do m = 1 + int'($urandom_range(mb - 3)); while (!(m % 4 == 1 || m % 4 == 2));
+    exp_m[s] = m;
+    exp_x[s] = int'($urandom_range(255));
+    for (int c = 0; c < KB; c++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        exp_idx[s][c][g]   = int'($urandom_range(mb / GROUPS - 1));
+        exp_shift[s][c][g] = int'($urandom_range(255));
+      end
+    end
+  endfunction
+
+  // Matrix with a chosen number of group-0 info circulants in row `row`.
+  function automatic void weighted_code(input int s, input int mb, input int m, input int row,
+                                        input int count);
+    int g;
+    int rows;
+    exp_mb[s] = mb;
+    exp_m[s] = m;
+    exp_x[s] = 17;
+    rows = mb / GROUPS;
+    g = row % GROUPS;
+    for (int c = 0; c < KB; c++) begin
+      for (int h = 0; h < GROUPS; h++) begin
+        exp_idx[s][c][h]   = c % rows;
+        exp_shift[s][c][h] = (c * 5 + h) % 256;
+      end
+      // count columns in the row, the rest spread over the other rows of its group
+      if (c < count) exp_idx[s][c][g] = row / GROUPS;
+      else exp_idx[s][c][g] = (row / GROUPS + 1 + c % (rows - 1)) % rows;
+    end
+  endfunction
+
+  // READ PORTS AGAINST THE BASE MATRIX
+  task automatic compare_ports(input int s);
+    dgn_col_circs_t want;
+    for (int w = 0; w < 32; w++) begin
+      bf_slot = 2'(s);
+      bf_word = BF_WORD_W'(w);
+      @(negedge clk);
+      for (int l = 0; l < BF_LANES; l++) begin
+        want = expected_circs(s, w * BF_LANES + l);
+        check(bf_circs[l] == want, $sformatf(
+              "slot %0d bf word %0d lane %0d: %h, want %h", s, w, l, bf_circs[l], want));
+      end
+    end
+    for (int c = 0; c < COLS_MAX; c++) begin
+      ld_slot  = 2'(s);
+      ld_col   = COL_W'(c);
+      enc_slot = 2'(3 - s);
+      enc_col  = COL_W'(COLS_MAX - 1 - c);
+      @(negedge clk);
+      want = expected_circs(s, c);
+      check(ld_circs == want, $sformatf("slot %0d ld col %0d: %h, want %h", s, c, ld_circs, want));
+      want = expected_circs(3 - s, COLS_MAX - 1 - c);
+      check(enc_circs == want, $sformatf(
+            "slot %0d enc col %0d: %h, want %h", 3 - s, COLS_MAX - 1 - c, enc_circs, want));
+    end
+  endtask
+
+  // RESET
+  // The first setup phase goes out together with the reset release.
+  task automatic reset_then_access(input logic [APB_ADDR_W-1:0] addr, input bit write,
+                                   input logic [31:0] data, output logic [31:0] rdata,
+                                   output bit err);
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    idle_cycles(3);
+    check(!pready && !pslverr && !irq, "PREADY, PSLVERR or irq high in reset");
+    rst_n = 1'b1;
+    apb_access(addr, write, data, 4'hF, rdata, err);
+    expect_reset_table();
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    rd_check(REG_VERSION, VERSION_VALUE);
+    rd_check(REG_CTRL, 32'h0);
+    rd_check(REG_STATUS, 32'h1);  // idle
+    rd_check(REG_IRQ_STATUS, 32'h0);
+    rd_check(REG_IRQ_ENABLE, 32'h0);
+    rd_check(REG_IRQ_CLEAR, 32'h0);
+    rd_check(REG_SQ_BASE_LO, 32'h0);
+    rd_check(REG_SQ_BASE_HI, 32'h0);
+    rd_check(REG_SQ_SIZE, 32'h0);
+    rd_check(REG_SQ_TAIL, 32'h0);
+    rd_check(REG_SQ_HEAD, 32'h0);
+    rd_check(REG_CQ_BASE_LO, 32'h0);
+    rd_check(REG_CQ_BASE_HI, 32'h0);
+    rd_check(REG_CQ_SIZE, 32'h0);
+    rd_check(REG_CQ_HEAD, 32'h0);
+    rd_check(REG_CQ_TAIL, 32'h0);
+    rd_check(REG_ABORT_CID, 32'h0);
+    rd_check(REG_ABORT_STATUS, 32'h0);
+    rd_check(REG_BF_ITER_CAP, 32'd20);
+    rd_check(REG_MS_ITER_CAP, 32'd30);
+    rd_check(REG_MS_OFFSET, 32'd2);
+    rd_check(REG_BF_SCHED0, 32'(BF_SCHED0_RESET));
+    rd_check(REG_BF_SCHED0 + 16'h4, 32'(BF_SCHED1_RESET));
+    rd_check(REG_BF_SCHED0 + 16'h8, 32'(BF_SCHED2_RESET));
+    rd_check(REG_BF_SCHED0 + 16'hC, 32'(BF_SCHED3_RESET));
+    for (int s = 0; s < SLOTS; s++) begin
+      rd_check(APB_ADDR_W'(REG_SLOT_CTRL0 + 4 * s), 32'h0);
+      rd_check(APB_ADDR_W'(REG_SLOT_STATUS0 + 4 * s), 32'h0);
+      rd_check(APB_ADDR_W'(REG_SLOT_CFG0 + 4 * s), cfg_word(exp_mb[s], exp_m[s], exp_x[s]));
+    end
+    check(exp_mb[0] == 12 && exp_mb[1] == 16 && exp_mb[2] == 20 && exp_mb[3] == 0,
+          "default slots are not MB 12, 16, 20 and 0");
+    for (int r = 0; r < 6; r++) rd_check(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'h0);
+    rd_check(REG_ERR_ADDR_LO, 32'h0);
+    rd_check(REG_ERR_ADDR_HI, 32'h0);
+    rd_check(REG_ERR_INFO, 32'h0);
+    rd_check(REG_ERR_COUNT, 32'h0);
+    check(cfg.bf_cap == 6'd20 && cfg.ms_cap == 6'd30 && cfg.ms_offset == 4'd2 && !cfg.en,
+          "cfg_o reset values");
+    check(cfg.sched == {BF_SCHED3_RESET, BF_SCHED2_RESET, BF_SCHED1_RESET, BF_SCHED0_RESET},
+          "cfg_o schedules after reset");
+    for (int s = 0; s < SLOTS; s++) read_slot(s);
+  endtask
+
+  task automatic rw_check(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] mask);
+    logic [31:0] value;
+    value = $urandom;
+    if (addr == REG_BF_ITER_CAP || addr == REG_MS_ITER_CAP) value[0] = 1'b1;
+    wr(addr, value, 1'b0);
+    rd_check(addr, value & mask);
+  endtask
+
+  task automatic test_rw_registers();
+    logic [31:0] value;
+    for (int i = 0; i < 4; i++) begin
+      rw_check(REG_IRQ_ENABLE, 32'h1F);
+      rw_check(REG_SQ_BASE_LO, 32'hFFFF_FFC0);
+      rw_check(REG_SQ_BASE_HI, 32'hFF);
+      rw_check(REG_SQ_SIZE, 32'hFFF);
+      rw_check(REG_CQ_BASE_LO, 32'hFFFF_FFF0);
+      rw_check(REG_CQ_BASE_HI, 32'hFF);
+      rw_check(REG_CQ_SIZE, 32'hFFF);
+      rw_check(REG_BF_ITER_CAP, 32'h3F);
+      rw_check(REG_MS_ITER_CAP, 32'h3F);
+      rw_check(REG_MS_OFFSET, 32'hF);
+      for (int n = 0; n < BF_SCHEDS; n++) rw_check(APB_ADDR_W'(REG_BF_SCHED0 + 4 * n), 32'hFF_FFFF);
+    end
+
+    // cfg_o follows the registers
+    wr(REG_SQ_BASE_LO, 32'h1234_5678, 1'b0);
+    wr(REG_SQ_BASE_HI, 32'h0000_00AB, 1'b0);
+    wr(REG_CQ_BASE_LO, 32'h8765_4321, 1'b0);
+    wr(REG_CQ_BASE_HI, 32'h0000_00CD, 1'b0);
+    wr(REG_SQ_SIZE, 32'd63, 1'b0);
+    wr(REG_CQ_SIZE, 32'd4095, 1'b0);
+    wr(REG_SQ_TAIL, 32'd63, 1'b0);
+    wr(REG_CQ_HEAD, 32'd4095, 1'b0);
+    rd_check(REG_SQ_TAIL, 32'd63);
+    rd_check(REG_CQ_HEAD, 32'd4095);
+    wr(REG_BF_ITER_CAP, 32'd7, 1'b0);
+    wr(REG_MS_ITER_CAP, 32'd63, 1'b0);
+    wr(REG_MS_OFFSET, 32'd9, 1'b0);
+    for (int n = 0; n < BF_SCHEDS; n++) begin
+      wr(APB_ADDR_W'(REG_BF_SCHED0 + 4 * n), 32'h11_1111 * (n + 1), 1'b0);
+    end
+    check(cfg.sq_base == 40'hAB_1234_5640, $sformatf("cfg sq_base %h", cfg.sq_base));
+    check(cfg.cq_base == 40'hCD_8765_4320, $sformatf("cfg cq_base %h", cfg.cq_base));
+    check(cfg.sq_size == 12'd63 && cfg.cq_size == 12'd4095, "cfg ring sizes");
+    check(cfg.sq_tail == 12'd63 && cfg.cq_head == 12'd4095, "cfg doorbells");
+    check(cfg.bf_cap == 6'd7 && cfg.ms_cap == 6'd63 && cfg.ms_offset == 4'd9, "cfg caps");
+    for (int n = 0; n < BF_SCHEDS; n++) begin
+      check(cfg.sched[n] == BF_SCHED_W'(32'h11_1111 * (n + 1)), $sformatf("cfg sched %0d", n));
+    end
+
+    // Enable restarts the doorbells and pulses en_rise once
+    value = 32'(n_en_rise);
+    wr(REG_CTRL, 32'h1, 1'b0);
+    check(n_en_rise == int'(value) + 1, "en_rise pulses");
+    check(cfg.en && cfg.sq_tail == '0 && cfg.cq_head == '0, "doorbells restart at enable");
+    rd_check(REG_CTRL, 32'h1);
+    rd_check(REG_STATUS, 32'h5);
+    rd_check(REG_SQ_TAIL, 32'h0);
+    rd_check(REG_CQ_HEAD, 32'h0);
+    wr(REG_SQ_TAIL, 32'd12, 1'b0);
+    wr(REG_CQ_HEAD, 32'd34, 1'b0);
+    wr(REG_CTRL, 32'h1, 1'b0);  // already enabled: no restart
+    check(n_en_rise == int'(value) + 1 && cfg.sq_tail == 12'd12 && cfg.cq_head == 12'd34,
+          "writing EN=1 while enabled restarts nothing");
+
+    // RESUME and STAT_CLR are single pulses and read back as zero
+    value = 32'(n_resume);
+    wr(REG_CTRL, 32'h3, 1'b0);
+    check(n_resume == int'(value) + 1, "resume pulse");
+    value = 32'(n_stat_clr);
+    wr(REG_CTRL, 32'h5, 1'b0);
+    check(n_stat_clr == int'(value) + 1, "stat_clr pulse");
+    rd_check(REG_CTRL, 32'h1);
+    wr(REG_CTRL, 32'h0, 1'b0);
+    rd_check(REG_STATUS, 32'h1);
+  endtask
+
+  task automatic test_slverr();
+    logic [31:0] data;
+    bit err;
+
+    // Unmapped and unaligned addresses
+    rd_err(16'h000C);
+    rd_err(16'h001C);
+    rd_err(16'h0034);
+    rd_err(16'h0090);
+    rd_err(16'h0130);
+    rd_err(16'h0200);
+    rd_err(16'h1000);
+    rd_err(16'h3FFC);
+    rd_err(16'h8000);
+    rd_err(16'hFFFC);
+    rd_err(16'h0005);
+    rd_err(16'h4002);
+    rd_err(window_addr(0, KB, 0));
+    rd_err(window_addr(3, 255, 3));
+    wr(16'h000C, 32'h1, 1'b1);
+    wr(16'h0200, 32'h1, 1'b1);
+    wr(window_addr(3, KB, 1), 32'h1, 1'b1);
+
+    // Read-only registers
+    wr(REG_VERSION, 32'h0, 1'b1);
+    rd_check(REG_VERSION, VERSION_VALUE);
+    wr(REG_STATUS, 32'hFFFF_FFFF, 1'b1);
+    wr(REG_IRQ_STATUS, 32'h1F, 1'b1);
+    wr(REG_SQ_HEAD, 32'h1, 1'b1);
+    wr(REG_CQ_TAIL, 32'h1, 1'b1);
+    wr(REG_ABORT_STATUS, 32'h1, 1'b1);
+    wr(REG_SLOT_STATUS0 + 16'h4, 32'h1, 1'b1);
+    for (int r = 0; r < 6; r++) wr(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'h1, 1'b1);
+    for (int r = 0; r < 4; r++) wr(APB_ADDR_W'(REG_ERR_ADDR_LO + 4 * r), 32'h1, 1'b1);
+    check(n_abort == 0, "write to ABORT_STATUS started an abort");
+
+    // Partial strobes change nothing
+    wr(REG_MS_OFFSET, 32'h5, 1'b0);
+    apb_access(REG_MS_OFFSET, 1'b1, 32'hA, 4'h7, data, err);
+    check(err, "PSTRB 7 on a write: no PSLVERR");
+    apb_access(REG_MS_OFFSET, 1'b1, 32'hA, 4'h0, data, err);
+    check(err, "PSTRB 0 on a write: no PSLVERR");
+    rd_check(REG_MS_OFFSET, 32'h5);
+    apb_access(window_addr(3, 5, 2), 1'b1, 32'h7FF, 4'hE, data, err);
+    check(err, "PSTRB E on a window write: no PSLVERR");
+    rd_check(window_addr(3, 5, 2), 32'(exp_shift[3][5][2]) | (32'(exp_idx[3][5][2]) << SHIFT_W));
+    apb_access(REG_SLOT_CTRL0, 1'b1, 32'h1, 4'h1, data, err);
+    check(err && !slot_status[0].checking, "PSTRB 1 on SLOT_CTRL: no PSLVERR or a check started");
+
+    // Zero iteration caps
+    wr(REG_BF_ITER_CAP, 32'd9, 1'b0);
+    wr(REG_BF_ITER_CAP, 32'd0, 1'b1);
+    wr(REG_BF_ITER_CAP, 32'h40, 1'b1);  // field is zero
+    rd_check(REG_BF_ITER_CAP, 32'd9);
+    wr(REG_MS_ITER_CAP, 32'd0, 1'b1);
+    rd_check(REG_MS_ITER_CAP, 32'(MS_ITER_CAP_RESET));
+
+    // Doorbells above the ring size
+    wr(REG_SQ_SIZE, 32'd15, 1'b0);
+    wr(REG_CQ_SIZE, 32'd31, 1'b0);
+    wr(REG_SQ_TAIL, 32'd15, 1'b0);
+    wr(REG_SQ_TAIL, 32'd16, 1'b1);
+    rd_check(REG_SQ_TAIL, 32'd15);
+    wr(REG_CQ_HEAD, 32'd31, 1'b0);
+    wr(REG_CQ_HEAD, 32'd32, 1'b1);
+    rd_check(REG_CQ_HEAD, 32'd31);
+
+    // Ring base and size are locked while enabled
+    wr(REG_SQ_BASE_LO, 32'h1000, 1'b0);
+    wr(REG_CTRL, 32'h1, 1'b0);
+    wr(REG_SQ_BASE_LO, 32'h2000, 1'b1);
+    wr(REG_SQ_BASE_HI, 32'h1, 1'b1);
+    wr(REG_SQ_SIZE, 32'd3, 1'b1);
+    wr(REG_CQ_BASE_LO, 32'h2000, 1'b1);
+    wr(REG_CQ_BASE_HI, 32'h1, 1'b1);
+    wr(REG_CQ_SIZE, 32'd3, 1'b1);
+    rd_check(REG_SQ_BASE_LO, 32'h1000);
+    rd_check(REG_SQ_SIZE, 32'd15);
+    rd_check(REG_CQ_SIZE, 32'd31);
+    wr(REG_SQ_TAIL, 32'd3, 1'b0);  // doorbells stay writable
+    wr(REG_CTRL, 32'h0, 1'b0);
+    wr(REG_SQ_SIZE, 32'd3, 1'b0);
+
+    // Enable while the engine or the AXI manager is busy
+    eng_status.idle = 1'b0;
+    wr(REG_CTRL, 32'h1, 1'b1);
+    rd_check(REG_STATUS, 32'h0);
+    wr(REG_CTRL, 32'h4, 1'b0);  // STAT_CLR alone is fine
+    eng_status.idle = 1'b1;
+    axi_idle = 1'b0;
+    wr(REG_CTRL, 32'h7, 1'b1);
+    check(!cfg.en, "EN set while AXI busy");
+    axi_idle = 1'b1;
+    wr(REG_CTRL, 32'h1, 1'b0);
+    eng_status.idle = 1'b0;
+    wr(REG_CTRL, 32'h1, 1'b0);  // no rise, so no check
+    wr(REG_CTRL, 32'h0, 1'b0);  // disable is always allowed
+    eng_status.idle = 1'b1;
+  endtask
+
+  task automatic test_abort();
+    int aborts;
+
+    // The engine answers after two cycles: not found, so PENDING
+    aborts = n_abort;
+    wr(REG_ABORT_CID, 32'hABCD_1234, 1'b0);
+    check(n_abort == aborts + 1 && last_abort_cid == 16'h1234, "abort pulse and CID");
+    // no answer yet from the engine: the next write must wait
+    wr(REG_ABORT_CID, 32'h5555, 1'b1);
+    eng_status.abort_pending = 1'b1;
+    eng_status.abort_cid = 16'h1234;
+    rd_check(REG_ABORT_STATUS, 32'h1234_0001);
+    wr(REG_ABORT_CID, 32'h5555, 1'b1);
+    check(n_abort == aborts + 1, "abort refused while pending still pulsed");
+
+    // Decision: found at fetch
+    @(negedge clk);
+    eng_status.abort_pending = 1'b0;
+    eng_status.abort_found = 1'b1;
+    eng_events.abort_done = 1'b1;
+    @(negedge clk);
+    eng_events.abort_done = 1'b0;
+    rd_check(REG_ABORT_STATUS, 32'h1234_0002);
+    wr(REG_ABORT_CID, 32'h7777, 1'b0);
+    check(n_abort == aborts + 2 && last_abort_cid == 16'h7777, "second abort");
+
+    // The engine decides in the cycle the next setup arrives
+    eng_status.abort_found = 1'b0;
+    fork
+      begin
+        eng_events.abort_done = 1'b1;
+        eng_status.abort_late = 1'b1;
+        @(negedge clk);
+        eng_events.abort_done = 1'b0;
+      end
+      begin
+        wr(REG_ABORT_CID, 32'h8888, 1'b0);
+      end
+    join
+    check(n_abort == aborts + 3, "abort accepted in the decision cycle");
+    @(negedge clk);
+    eng_events.abort_done = 1'b1;
+    @(negedge clk);
+    eng_events.abort_done = 1'b0;
+    eng_status.abort_late = 1'b0;
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    wr(REG_IRQ_CLEAR, 32'h1F, 1'b0);
+    wr(REG_IRQ_ENABLE, 32'h0, 1'b0);
+    rd_check(REG_IRQ_STATUS, 32'h0);
+
+    // Each cause sets its own bit
+    for (int b = 0; b < 4; b++) begin
+      @(negedge clk);
+      eng_events = dgn_eng_events_t'(4'b1000 >> b);
+      @(negedge clk);
+      eng_events = '0;
+    end
+    rd_check(REG_IRQ_STATUS, 32'h0F);
+    idle_cycles(3);
+    check(!irq, "irq with causes masked");
+
+    wr(REG_IRQ_ENABLE, 32'h02, 1'b0);
+    idle_cycles(2);
+    check(irq, "irq missing for HALT");
+    wr(REG_IRQ_CLEAR, 32'h02, 1'b0);
+    idle_cycles(2);
+    check(!irq, "irq still high after clear");
+    rd_check(REG_IRQ_STATUS, 32'h0D);
+
+    // An event during its own clear stays
+    fork
+      begin
+        eng_events.cpl = 1'b1;
+        @(negedge clk);
+        eng_events.cpl = 1'b0;
+      end
+      wr(REG_IRQ_CLEAR, 32'h01, 1'b0);
+    join
+    rd(REG_IRQ_STATUS, data);
+    check(data[IRQ_CPL_BIT], "CPL event lost while its clear was written");
+    wr(REG_IRQ_CLEAR, 32'h1F, 1'b0);
+    rd_check(REG_IRQ_STATUS, 32'h0);
+    wr(REG_IRQ_ENABLE, 32'h1F, 1'b0);
+  endtask
+
+  task automatic test_err_log();
+    logic [31:0] data;
+    wr(REG_CTRL, 32'h4, 1'b0);
+    rd_check(REG_ERR_COUNT, 32'h0);
+
+    // A data write error
+    @(negedge clk);
+    axi_err = '{
+        valid: 1'b1,
+        write: 1'b1,
+        client: 2'(WR_FAST),
+        resp: AXI_RESP_SLVERR,
+        addr: 40'h12_3456_7880
+    };
+    @(negedge clk);
+    axi_err = '0;
+    rd_check(REG_ERR_ADDR_LO, 32'h3456_7880);
+    rd_check(REG_ERR_ADDR_HI, 32'h12);
+    rd_check(REG_ERR_INFO, 32'h0000_0100 | (WR_FAST << 3) | 32'h4 | 32'h2);
+    rd_check(REG_ERR_COUNT, 32'h1);
+
+    // A completion write error logs the halt CID, which the engine shows a cycle later
+    @(negedge clk);
+    axi_err = '{
+        valid: 1'b1,
+        write: 1'b1,
+        client: 2'(WR_CPL),
+        resp: AXI_RESP_DECERR,
+        addr: 40'h00_0000_1000
+    };
+    @(negedge clk);
+    axi_err = '0;
+    eng_status.halted = 1'b1;
+    eng_status.halt_cid = 16'hBEEF;
+    idle_cycles(2);
+    rd_check(REG_ERR_INFO, 32'hBEEF_0100 | (WR_CPL << 3) | 32'h4 | 32'h3);
+    rd_check(REG_ERR_COUNT, 32'h2);
+    rd_check(REG_STATUS, 32'h3);
+
+    // A data error while halted carries no CID
+    @(negedge clk);
+    axi_err = '{
+        valid: 1'b1,
+        write: 1'b0,
+        client: 2'(RD_LOAD),
+        resp: AXI_RESP_SLVERR,
+        addr: 40'h00_0000_2000
+    };
+    @(negedge clk);
+    axi_err = '0;
+    rd_check(REG_ERR_INFO, 32'h0000_0100 | (RD_LOAD << 3) | 32'h2);
+    eng_status.halted = 1'b0;
+
+    // Statistics pass through, STAT_CLR empties the log
+    stats = '{
+        decodes: 32'd11,
+        corrected: 32'd12,
+        uncorr: 32'd13,
+        crc_fail: 32'd14,
+        bits: 32'd15,
+        iters: 32'd16
+    };
+    for (int r = 0; r < 6; r++) rd_check(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'(11 + r));
+    stats = '0;
+    wr(REG_CTRL, 32'h4, 1'b0);
+    rd_check(REG_ERR_COUNT, 32'h0);
+    rd_check(REG_ERR_INFO, 32'h0);
+    rd_check(REG_ERR_ADDR_LO, 32'h0);
+
+    // The count saturates
+    @(negedge clk);
+    for (int i = 0; i < 5; i++) begin
+      axi_err = '{
+          valid: 1'b1,
+          write: 1'b0,
+          client: 2'(RD_ENC),
+          resp: AXI_RESP_SLVERR,
+          addr: 40'(i * 32)
+      };
+      @(negedge clk);
+    end
+    axi_err = '0;
+    rd(REG_ERR_COUNT, data);
+    check(data == 32'd5, $sformatf("ERR_COUNT %0d, want 5", data));
+    wr(REG_CTRL, 32'h4, 1'b0);
+  endtask
+
+  task automatic test_window_and_protection();
+    logic [31:0] data;
+    int sample_c;
+    int sample_g;
+
+    // Slot 3 is disabled and unused: write a whole matrix and read it back
+    random_code(3, 16);
+    write_slot(3);
+    read_slot(3);
+    check(slot_cfg[3] == dgn_slot_cfg_t'{mb: 5'(exp_mb[3]), m: 5'(exp_m[3]), x: 8'(exp_x[3])},
+          "slot_cfg_o of slot 3");
+
+    // Enabled slot refuses writes
+    enable_slot(0);
+    sample_c = int'($urandom_range(KB - 1));
+    sample_g = int'($urandom_range(GROUPS - 1));
+    wr(window_addr(0, sample_c, sample_g), 32'h7FF ^ (32'(exp_shift[0][sample_c][sample_g])), 1'b1);
+    wr(REG_SLOT_CFG0, cfg_word(20, 13, 1), 1'b1);
+    wr(REG_SLOT_CTRL0, 32'h1, 1'b1);  // already enabled
+    read_slot(0);
+
+    // Disabled but in use: refused too
+    disable_slot(0);
+    @(negedge clk);
+    use_inc_valid = 1'b1;
+    use_inc_slot  = 2'd0;
+    @(negedge clk);
+    use_inc_valid = 1'b0;
+    rd_check(REG_SLOT_STATUS0, 32'h0000_0100);
+    wr(window_addr(0, sample_c, sample_g), 32'h0, 1'b1);
+    wr(REG_SLOT_CFG0, cfg_word(20, 13, 1), 1'b1);
+    read_slot(0);
+
+    // Enable with a use count is allowed, then disable and release
+    enable_slot(0);
+    disable_slot(0);
+    @(negedge clk);
+    use_dec_valid = 1'b1;
+    use_dec_slot  = 2'd0;
+    @(negedge clk);
+    use_dec_valid = 1'b0;
+    rd_check(REG_SLOT_STATUS0, 32'h0);
+    exp_shift[0][sample_c][sample_g] = 'h5A;
+    wr(window_addr(0, sample_c, sample_g),
+       32'h5A | (32'(exp_idx[0][sample_c][sample_g]) << SHIFT_W), 1'b0);
+    read_slot(0);
+
+    // While checking, slot writes are refused
+    wr(REG_SLOT_CTRL0 + 16'h8, 32'h1, 1'b0);
+    check(slot_status[2].checking, "slot 2 not checking");
+    wr(window_addr(2, 0, 0), 32'h0, 1'b1);
+    wr(REG_SLOT_CFG0 + 16'h8, 32'h0, 1'b1);
+    wr(REG_SLOT_CTRL0 + 16'h8, 32'h1, 1'b1);
+    wait_check_done(2);
+    check(slot_status[2].enabled, "default slot 2 rejected");
+    disable_slot(2);
+  endtask
+
+  task automatic test_use_counts();
+    // Fill slot 1 to 64, with increments and decrements in the same cycle on the way
+    for (int i = 0; i < TAGS; i++) begin
+      @(negedge clk);
+      use_inc_valid = 1'b1;
+      use_inc_slot  = 2'd1;
+      use_dec_valid = (i % 3 == 2);
+      use_dec_slot  = 2'd1;
+      @(negedge clk);
+      use_inc_valid = 1'b0;
+      use_dec_valid = 1'b0;
+      if (i % 3 == 2) begin
+        @(negedge clk);
+        use_inc_valid = 1'b1;
+        @(negedge clk);
+        use_inc_valid = 1'b0;
+      end
+    end
+    rd_check(REG_SLOT_STATUS0 + 16'h4, 32'(TAGS) << SLOT_USE_LSB);
+    // Both on different slots in one cycle
+    @(negedge clk);
+    use_inc_valid = 1'b1;
+    use_inc_slot  = 2'd2;
+    use_dec_valid = 1'b1;
+    use_dec_slot  = 2'd1;
+    @(negedge clk);
+    use_inc_valid = 1'b0;
+    use_dec_valid = 1'b0;
+    check(slot_status[1].use_count == 7'(TAGS - 1) && slot_status[2].use_count == 7'd1,
+          "use counts after a mixed cycle");
+    for (int i = 0; i < TAGS - 1; i++) begin
+      use_dec_valid = 1'b1;
+      use_dec_slot  = 2'd1;
+      @(negedge clk);
+    end
+    use_dec_slot = 2'd2;
+    @(negedge clk);
+    use_dec_valid = 1'b0;
+    check(slot_status[1].use_count == '0 && slot_status[2].use_count == '0,
+          "use counts back to zero");
+  endtask
+
+  task automatic test_enable_checks();
+    int mbs[3] = '{12, 16, 20};
+    int bad_mb[5] = '{0, 13, 8, 24, 31};
+    int bad_m[6] = '{0, 15, 4, 7, 17, 31};
+    int good_m[2] = '{1, 14};
+    int events;
+
+    // Defaults pass
+    for (int s = 0; s < DEFAULT_SLOTS; s++) begin
+      enable_slot(s);
+      compare_ports(s);
+      disable_slot(s);
+    end
+
+    // Random valid matrices in slot 3, ports compared with the base matrix
+    for (int i = 0; i < 3; i++) begin
+      random_code(3, mbs[i]);
+      write_slot(3);
+      enable_slot(3);
+      compare_ports(3);
+      disable_slot(3);
+    end
+
+    // Bad MB
+    foreach (bad_mb[i]) begin
+      exp_mb[3] = bad_mb[i];
+      wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
+      enable_slot(3);
+    end
+
+    // Bad m: 0, MB-1, m mod 4 = 0 and 3, and past MB
+    random_code(3, 16);
+    write_slot(3);
+    foreach (bad_m[i]) begin
+      exp_m[3] = bad_m[i];
+      wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
+      enable_slot(3);
+    end
+    foreach (good_m[i]) begin
+      exp_m[3] = good_m[i];
+      wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
+      enable_slot(3);
+      disable_slot(3);
+    end
+
+    // A row index at or past MB/4, first and last column
+    exp_idx[3][0][2] = 4;
+    wr(window_addr(3, 0, 2), 32'(exp_shift[3][0][2]) | (32'd4 << SHIFT_W), 1'b0);
+    enable_slot(3);
+    exp_idx[3][0][2] = 0;
+    wr(window_addr(3, 0, 2), 32'(exp_shift[3][0][2]), 1'b0);
+    exp_idx[3][KB-1][3] = 7;
+    wr(window_addr(3, KB - 1, 3), 32'(exp_shift[3][KB-1][3]) | (32'd7 << SHIFT_W), 1'b0);
+    enable_slot(3);
+    // MB is checked before rows
+    exp_mb[3] = 14;
+    wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
+    enable_slot(3);
+    // m is checked before rows
+    exp_mb[3] = 16;
+    exp_m[3]  = 8;
+    wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
+    enable_slot(3);
+
+    // Row weights at and past 64, on a plain row and on row m
+    weighted_code(3, 12, 5, 0, 62);
+    write_slot(3);
+    enable_slot(3);
+    disable_slot(3);
+    weighted_code(3, 12, 5, 0, 63);
+    write_slot(3);
+    enable_slot(3);
+    weighted_code(3, 12, 5, 5, 61);
+    write_slot(3);
+    enable_slot(3);
+    disable_slot(3);
+    weighted_code(3, 12, 5, 5, 62);
+    write_slot(3);
+    enable_slot(3);
+    weighted_code(3, 12, 6, 11, 63);
+    write_slot(3);
+    enable_slot(3);
+    weighted_code(3, 20, 13, 19, 80);
+    write_slot(3);
+    enable_slot(3);
+
+    // EN=0 during a check cancels it without an event
+    random_code(3, 12);
+    write_slot(3);
+    events = n_slot_event;
+    wr(REG_SLOT_CTRL0 + 16'hC, 32'h1, 1'b0);
+    wr(REG_SLOT_CTRL0 + 16'hC, 32'h0, 1'b0);
+    idle_cycles(200);
+    check(n_slot_event == events && !slot_status[3].enabled && !slot_status[3].checking,
+          "cancelled check still finished");
+
+    // Checks queue behind each other and window reads hold the walk
+    wr(REG_SLOT_CTRL0 + 16'hC, 32'h1, 1'b0);
+    wr(REG_SLOT_CTRL0 + 16'h0, 32'h1, 1'b0);
+    check(slot_status[3].checking && slot_status[0].checking, "two checks not queued");
+    for (int i = 0; i < 40; i++)
+      rd_check(window_addr(1, i, i % 4),
+               32'(exp_shift[1][i][i%4]) | (32'(exp_idx[1][i][i%4]) << 8));
+    wait_check_done(0);
+    wait_check_done(3);
+    check(slot_status[0].enabled && slot_status[3].enabled == (expected_check(3) == SLOT_ERR_NONE),
+          "queued checks gave wrong verdicts");
+    compare_ports(3);
+    disable_slot(0);
+    disable_slot(3);
+  endtask
+
+  // MAIN
+  initial begin
+    logic [31:0] data;
+    bit err;
+
+    eng_status.idle = 1'b1;
+    expect_reset_table();
+    reset_then_access(REG_VERSION, 1'b0, '0, data, err);
+    check(!err && data == VERSION_VALUE, $sformatf("first read after reset: %h err %0b", data, err
+          ));
+    test_reset_values();
+    test_rw_registers();
+
+    // A write in the first cycle after reset takes effect
+    reset_then_access(REG_IRQ_ENABLE, 1'b1, 32'h15, data, err);
+    check(!err, "first write after reset refused");
+    rd_check(REG_IRQ_ENABLE, 32'h15);
+    reset_then_access(window_addr(3, 7, 1), 1'b1, 32'h3AB, data, err);
+    check(!err, "first window write after reset refused");
+    exp_idx[3][7][1]   = 3;
+    exp_shift[3][7][1] = 'hAB;
+    rd_check(window_addr(3, 7, 1), 32'h3AB);
+
+    test_slverr();
+    test_abort();
+    test_irq();
+    test_err_log();
+    test_window_and_protection();
+    test_use_counts();
+    test_enable_checks();
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule
