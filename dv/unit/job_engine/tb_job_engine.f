@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/dgn_pkg.sv
+rtl/dgn_fifo.sv
+rtl/dgn_ram_1r1w.sv
+rtl/dgn_sq_fetch.sv
+rtl/dgn_job_table.sv
+rtl/dgn_job_dispatch.sv
+rtl/dgn_cq_writer.sv
+rtl/dgn_job_engine.sv
+dv/unit/job_engine/tb_job_engine.sv

@@ -1,0 +1,1039 @@
+// Job engine against a memory model of both rings and simple unit responders.
+module tb_job_engine;
+  import dgn_pkg::*;
+
+  localparam logic [AXI_ADDR_W-1:0] SQ_BASE = 40'h00_0100_0040;
+  localparam logic [AXI_ADDR_W-1:0] CQ_BASE = 40'h00_0200_0010;
+  localparam logic [AXI_ADDR_W-1:0] IMG_BASE = 40'h10_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] DST_BASE = 40'h20_0000_0000;
+  localparam int TIMEOUT = 200000;
+
+  // Descriptor kinds
+  typedef enum int {
+    K_ENC,
+    K_DEC,
+    K_DEC_ADJACENT,
+    K_MIN_SUM,
+    K_BAD_OPCODE,
+    K_BAD_MQ,
+    K_BAD_PQ,
+    K_BAD_ALIGN,
+    K_BAD_HIGH,
+    K_BAD_OVERLAP,
+    K_BAD_NIMG,
+    K_BAD_SOFT_ONE,
+    K_BAD_ORDER,
+    K_BAD_LIST,
+    K_BAD_SLOT,
+    K_KINDS
+  } kind_e;
+
+  // DUT SIGNALS
+  logic clk;
+  logic rst_n;
+  dgn_cfg_t cfg;
+  dgn_cfg_t cfg_dut;
+  logic [RING_IDX_W-1:0] sw_cq_head;
+  logic resume;
+  logic abort_valid;
+  logic [CID_W-1:0] abort_cid;
+  dgn_eng_status_t status;
+  dgn_eng_events_t events;
+  dgn_slot_cfg_t [SLOTS-1:0] slot_cfg;
+  dgn_slot_status_t [SLOTS-1:0] slot_status;
+  logic use_inc_valid;
+  logic [1:0] use_inc_slot;
+  logic use_dec_valid;
+  logic [1:0] use_dec_slot;
+  logic rd_req_valid;
+  dgn_xfer_t rd_req;
+  logic rd_req_ready;
+  logic rd_beat_valid;
+  dgn_rbeat_t rd_beat;
+  logic rd_beat_ready;
+  logic wr_req_valid;
+  dgn_xfer_t wr_req;
+  logic wr_req_ready;
+  logic wr_beat_valid;
+  dgn_wbeat_t wr_beat;
+  logic wr_beat_ready;
+  logic wr_rsp_valid;
+  logic wr_rsp_err;
+  logic wr_rsp_ready;
+  logic fp_cmd_valid;
+  dgn_fp_cmd_t fp_cmd;
+  logic fp_cmd_ready;
+  logic fp_rsp_valid;
+  dgn_job_rsp_t fp_rsp;
+  logic fp_rsp_ready;
+  logic enc_cmd_valid;
+  dgn_enc_cmd_t enc_cmd;
+  logic enc_cmd_ready;
+  logic enc_rsp_valid;
+  dgn_job_rsp_t enc_rsp;
+  logic enc_rsp_ready;
+  logic abort_tag_valid;
+  logic [TAG_W-1:0] abort_tag;
+
+  // KNOBS
+  int ring_ready_pct;  // rd_req_ready
+  int beat_gap_max;
+  bit ring_hold;
+  int unit_ready_pct;
+  int unit_delay_max;
+  bit fp_hold;
+  bit fp_rsp_hold;
+  bit enc_hold;
+  int wr_ready_pct;
+  int b_delay_max;
+  bit cpl_hold;
+  bit consume_en;
+  int consume_delay_max;
+  bit auto_resume;
+  longint sq_err_line;  // a read of this line fails once
+  int cpl_err_write;  // this completion write fails once
+
+  // SCOREBOARD
+  dgn_sqe_t desc_by_cid[int];
+  int expect_status[int];
+  int expect_alt[int];  // second allowed status, or -1
+  int seen[int];
+  int submitted;
+  int consumed;
+  int errors;
+  int next_cid;
+  int use_count[SLOTS];
+  int cpl_events;
+  int data_err_events;
+  int halt_events;
+  int abort_events;
+  int data_err_expected;
+  int last_fp_cid;
+  int last_enc_cid;
+  int last_now_cid;
+  logic [CID_W-1:0] last_halt_cid;
+  int halt_cid_expected;
+
+  // MEMORY
+  logic [AXI_DATA_W-1:0] mem[longint];
+  int sw_tail;
+  int cq_pos;
+  bit cq_phase;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  function automatic logic [AXI_DATA_W-1:0] mem_read(longint line);
+    if (mem.exists(line)) return mem[line];
+    return '0;
+  endfunction
+
+  // CLOCK AND DUT
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  dgn_job_engine u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg_dut),
+      .resume_i         (resume),
+      .abort_valid_i    (abort_valid),
+      .abort_cid_i      (abort_cid),
+      .status_o         (status),
+      .events_o         (events),
+      .axi_idle_i       (1'b1),
+      .slot_cfg_i       (slot_cfg),
+      .slot_status_i    (slot_status),
+      .use_inc_valid_o  (use_inc_valid),
+      .use_inc_slot_o   (use_inc_slot),
+      .use_dec_valid_o  (use_dec_valid),
+      .use_dec_slot_o   (use_dec_slot),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_o         (rd_req),
+      .rd_req_ready_i   (rd_req_ready),
+      .rd_beat_valid_i  (rd_beat_valid),
+      .rd_beat_i        (rd_beat),
+      .rd_beat_ready_o  (rd_beat_ready),
+      .wr_req_valid_o   (wr_req_valid),
+      .wr_req_o         (wr_req),
+      .wr_req_ready_i   (wr_req_ready),
+      .wr_beat_valid_o  (wr_beat_valid),
+      .wr_beat_o        (wr_beat),
+      .wr_beat_ready_i  (wr_beat_ready),
+      .wr_rsp_valid_i   (wr_rsp_valid),
+      .wr_rsp_err_i     (wr_rsp_err),
+      .wr_rsp_ready_o   (wr_rsp_ready),
+      .fp_cmd_valid_o   (fp_cmd_valid),
+      .fp_cmd_o         (fp_cmd),
+      .fp_cmd_ready_i   (fp_cmd_ready),
+      .fp_rsp_valid_i   (fp_rsp_valid),
+      .fp_rsp_i         (fp_rsp),
+      .fp_rsp_ready_o   (fp_rsp_ready),
+      .enc_cmd_valid_o  (enc_cmd_valid),
+      .enc_cmd_o        (enc_cmd),
+      .enc_cmd_ready_i  (enc_cmd_ready),
+      .enc_rsp_valid_i  (enc_rsp_valid),
+      .enc_rsp_i        (enc_rsp),
+      .enc_rsp_ready_o  (enc_rsp_ready),
+      .abort_tag_valid_o(abort_tag_valid),
+      .abort_tag_o      (abort_tag)
+  );
+
+  // Software owns the completion head doorbell
+  always_comb begin
+    cfg_dut         = cfg;
+    cfg_dut.cq_head = sw_cq_head;
+  end
+
+  // CODE TABLE STAND-IN
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_cfg[s]              = '{mb: 5'(12 + 4 * s), m: 5'd5, x: 8'(17 * s + 3)};
+      slot_status[s]           = '0;
+      slot_status[s].enabled   = (s != 3);
+      slot_status[s].use_count = 7'(use_count[s]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (use_inc_valid) use_count[use_inc_slot] <= use_count[use_inc_slot] + 1;
+      if (use_dec_valid) begin
+        if (use_count[use_dec_slot] + (use_inc_valid && use_inc_slot == use_dec_slot ? 1 : 0)
+            <= 0) begin
+          fail($sformatf("use count of slot %0d below zero", use_dec_slot));
+        end
+        use_count[use_dec_slot] <= use_count[use_dec_slot] - 1 +
+            ((use_inc_valid && use_inc_slot == use_dec_slot) ? 1 : 0);
+      end
+      if (use_inc_valid && slot_status[use_inc_slot].enabled == 1'b0) begin
+        fail("use count taken on a disabled slot");
+      end
+    end
+  end
+
+  // DESCRIPTOR BUILDER
+  function automatic int info_len(dgn_sqe_t d);
+    return 512 * (int'(d.size) + 1) + 8 * int'(d.mq);
+  endfunction
+
+  function automatic int image_len(dgn_sqe_t d);
+    return info_len(d) + 32 * int'(slot_cfg[d.slot].mb) - int'(d.pq);
+  endfunction
+
+  function automatic dgn_sqe_t make_desc(int cid, kind_e kind, output int expected);
+    dgn_sqe_t d;
+    d        = '0;
+    d.cid    = 16'(cid);
+    d.opcode = (kind == K_ENC) ? OP_ENCODE : OP_DECODE;
+    d.slot   = 2'($urandom_range(2));
+    d.size   = 3'($urandom_range(7));
+    d.mq     = 4'($urandom_range(MQ_MAX));
+    d.pq     = 6'($urandom_range(PQ_MAX));
+    d.nimg   = 3'd1;
+    d.first  = 2'd0;
+    d.last   = 2'($urandom_range(1));
+    d.sched  = 2'($urandom_range(3));
+    d.crc    = $urandom();
+    d.img0   = 64'(IMG_BASE + (AXI_ADDR_W'(cid) << 16));
+    d.dst    = 64'(DST_BASE + (AXI_ADDR_W'(cid) << 16));
+    d.llr    = $urandom();
+    d.dw11   = $urandom();  // reserved dwords are ignored
+    expected = ST_OK;
+    case (kind)
+      K_ENC, K_DEC: ;
+      K_DEC_ADJACENT: d.dst = d.img0 + 64'(((image_len(d) + 31) / 32) * 32);
+      K_MIN_SUM: begin
+        d.first = 2'd1;
+        d.last  = 2'd1;
+        expected  = ST_UNCORRECTABLE;
+      end
+      K_BAD_OPCODE: begin
+        d.opcode = 8'($urandom_range(3, 255));
+        expected   = ST_BAD_DESC;
+      end
+      K_BAD_MQ: begin
+        d.mq   = 4'($urandom_range(9, 15));
+        expected = ST_BAD_DESC;
+      end
+      K_BAD_PQ: begin
+        d.pq   = 6'($urandom_range(33, 63));
+        expected = ST_BAD_DESC;
+      end
+      K_BAD_ALIGN: begin
+        if ($urandom_range(1)) d.img0[3] = 1'b1;
+        else d.dst[4] = 1'b1;
+        expected = ST_BAD_DESC;
+      end
+      K_BAD_HIGH: begin
+        if ($urandom_range(1)) d.img0[50] = 1'b1;
+        else d.dst[63] = 1'b1;
+        expected = ST_BAD_DESC;
+      end
+      K_BAD_OVERLAP: begin
+        d.dst  = d.img0 + 64'(32 * $urandom_range((image_len(d) - 1) / 32));
+        expected = ST_BAD_DESC;
+      end
+      K_BAD_NIMG: begin
+        d.nimg = $urandom_range(1) ? 3'd0 : 3'($urandom_range(6, 7));
+        expected = ST_BAD_DESC;
+      end
+      K_BAD_SOFT_ONE: begin
+        d.last = 2'd2;
+        expected = ST_BAD_DESC;
+      end
+      K_BAD_ORDER: begin
+        d.first = 2'd2;
+        d.last  = $urandom_range(1) ? 2'd1 : 2'd3;
+        d.nimg  = 3'd3;
+        expected  = ST_BAD_DESC;
+      end
+      K_BAD_LIST: begin
+        d.nimg    = 3'd2;
+        d.imglist = $urandom_range(1) ? 64'h10 : 64'h100_0000_0000;
+        expected    = ST_BAD_DESC;
+      end
+      K_BAD_SLOT: begin
+        d.slot = 2'd3;
+        expected = ST_BAD_SLOT;
+      end
+      default: ;
+    endcase
+    return d;
+  endfunction
+
+  function automatic int unit_status(int cid, bit encode);
+    case (cid % 16)
+      12: return encode ? ST_OK : ST_UNCORRECTABLE;
+      13: return encode ? ST_OK : ST_CRC_MISMATCH;
+      14: return ST_READ_ERROR;
+      15: return ST_WRITE_ERROR;
+      default: return ST_OK;
+    endcase
+  endfunction
+
+  function automatic dgn_job_rsp_t unit_rsp(logic [TAG_W-1:0] tag, int cid, bit encode);
+    dgn_job_rsp_t r;
+    r             = '0;
+    r.tag         = tag;
+    r.status      = dgn_status_e'(unit_status(cid, encode));
+    r.iterations  = encode ? 8'd0 : 8'(cid % 64);
+    r.corrected   = encode ? 16'd0 : 16'(cid * 3);
+    r.synd_weight = encode ? 13'd0 : 13'(cid);
+    r.crc         = {16'(cid), 16'(~cid)};
+    return r;
+  endfunction
+
+  // SOFTWARE: SUBMISSION
+  function automatic int ring_next(int index, int size);
+    return (index == size) ? 0 : index + 1;
+  endfunction
+
+  task automatic submit_desc(dgn_sqe_t d, int expected, int alt);
+    longint line;
+    while (ring_next(
+        sw_tail, int'(cfg.sq_size)
+    ) == int'(status.sq_head)) begin
+      @(posedge clk);
+      cfg.sq_tail <= RING_IDX_W'(sw_tail);
+    end
+    line                       = longint'((SQ_BASE + AXI_ADDR_W'(sw_tail * SQE_BYTES)) >> 5);
+    mem[line]                  = d[255:0];
+    mem[line+1]                = d[511:256];
+    desc_by_cid[int'(d.cid)]   = d;
+    expect_status[int'(d.cid)] = expected;
+    expect_alt[int'(d.cid)]    = alt;
+    seen[int'(d.cid)]          = 0;
+    submitted++;
+    sw_tail = ring_next(sw_tail, int'(cfg.sq_size));
+  endtask
+
+  task automatic ring_doorbell();
+    @(posedge clk);
+    cfg.sq_tail <= RING_IDX_W'(sw_tail);
+  endtask
+
+  task automatic submit(kind_e kind, output int cid);
+    dgn_sqe_t d;
+    int       expected;
+    cid = next_cid++;
+    d   = make_desc(cid, kind, expected);
+    if (expected == ST_OK) begin
+      expected = unit_status(cid, kind == K_ENC);
+    end
+    submit_desc(d, expected, -1);
+  endtask
+
+  task automatic submit_mix(int count, int bad_pct);
+    int cid;
+    for (int n = 0; n < count; n++) begin
+      kind_e kind;
+      if (int'($urandom_range(99)) < bad_pct) begin
+        kind = kind_e'($urandom_range(K_MIN_SUM, K_BAD_SLOT));
+      end else begin
+        kind = kind_e'($urandom_range(K_ENC, K_DEC_ADJACENT));
+      end
+      submit(kind, cid);
+      if ($urandom_range(3) == 0) ring_doorbell();
+    end
+    ring_doorbell();
+  endtask
+
+  // SOFTWARE: COMPLETIONS
+  always @(posedge clk) begin : consumer
+    dgn_cqe_t cqe;
+    logic [AXI_DATA_W-1:0] data;
+    longint addr;
+    if (rst_n && consume_en && ($urandom_range(consume_delay_max) == 0)) begin
+      addr = longint'(CQ_BASE) + 16 * cq_pos;
+      data = mem_read(addr >> 5);
+      cqe  = addr[4] ? data[255:128] : data[127:0];
+      if (cqe.phase == cq_phase) begin
+        check_cqe(cqe);
+        consumed++;
+        cq_pos = ring_next(cq_pos, int'(cfg.cq_size));
+        if (cq_pos == 0) cq_phase = !cq_phase;
+      end
+    end
+    sw_cq_head <= RING_IDX_W'(cq_pos);
+  end
+
+  task automatic check_cqe(dgn_cqe_t cqe);
+    int cid;
+    int status;
+    bit encode;
+    bit now;
+    dgn_job_rsp_t r;
+    cid = int'(cqe.cid);
+    if (!expect_status.exists(cid)) begin
+      fail($sformatf("completion for unknown CID %0d", cid));
+      return;
+    end
+    seen[cid]++;
+    if (seen[cid] != 1) fail($sformatf("CID %0d completed %0d times", cid, seen[cid]));
+    status = int'(cqe.status);
+    if (status != expect_status[cid] && status != expect_alt[cid]) begin
+      fail($sformatf("CID %0d status %0d, expected %0d", cid, status, expect_status[cid]));
+    end
+    if (cqe.stage != 2'd0 || cqe.rsvd0 != '0 || cqe.rsvd0b != '0 || cqe.rsvd1 != '0 ||
+        cqe.rsvd2 != '0 || cqe.rsvd3 != '0) begin
+      fail($sformatf("CID %0d reserved fields set", cid));
+    end
+    if (int'(cqe.sq_head) > int'(cfg.sq_size)) fail("sq_head outside the ring");
+    encode = desc_by_cid[cid].opcode == OP_ENCODE;
+    now = status inside {ST_ABORTED, ST_BAD_DESC, ST_BAD_SLOT} ||
+        (status == ST_UNCORRECTABLE && desc_by_cid[cid].first != 2'd0);
+    if (now) begin
+      r = '0;
+      r.status = dgn_status_e'(status);
+    end else begin
+      r = unit_rsp('0, cid, encode);
+    end
+    if (cqe.iterations != r.iterations || cqe.corrected != r.corrected ||
+        cqe.synd_weight != r.synd_weight || cqe.crc != r.crc) begin
+      fail($sformatf("CID %0d result fields differ", cid));
+    end
+    if (status == ST_READ_ERROR || status == ST_WRITE_ERROR) data_err_expected++;
+
+    // Completions of one source keep submission order
+    if (now) begin
+      if (status != ST_ABORTED && cid < last_now_cid) fail("immediate completions out of order");
+      if (status != ST_ABORTED) last_now_cid = cid;
+    end else if (encode) begin
+      if (cid < last_enc_cid) fail("encoder completions out of order");
+      last_enc_cid = cid;
+    end else begin
+      if (cid < last_fp_cid) fail("fast-path completions out of order");
+      last_fp_cid = cid;
+    end
+  endtask
+
+  // RING READ RESPONDER
+  dgn_xfer_t read_queue[$];
+  int        read_beat;
+  int        read_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_ready  <= 1'b0;
+      rd_beat_valid <= 1'b0;
+      rd_beat       <= '0;
+      read_queue.delete();
+      read_beat = 0;
+      read_wait = 0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        read_queue.push_back(rd_req);
+        if (rd_req.addr[5:0] != '0) fail("ring read not entry aligned");
+        if (rd_req.beats == 0 || rd_req.beats[0]) fail("ring read of partial entries");
+      end
+      rd_req_ready <= !ring_hold && (int'($urandom_range(99)) < ring_ready_pct);
+
+      if (rd_beat_valid && rd_beat_ready) begin
+        rd_beat_valid <= 1'b0;
+        read_beat++;
+        if (read_beat == int'(read_queue[0].beats)) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+        end
+        read_wait = $urandom_range(beat_gap_max);
+      end else if (!rd_beat_valid && read_queue.size() != 0) begin
+        if (read_wait > 0) begin
+          read_wait--;
+        end else begin
+          longint line;
+          line = longint'(read_queue[0].addr >> 5) + read_beat;
+          rd_beat_valid <= 1'b1;
+          rd_beat.data  <= mem_read(line);
+          rd_beat.last  <= (read_beat + 1 == int'(read_queue[0].beats));
+          rd_beat.err   <= (line == sq_err_line);
+          if (line == sq_err_line) sq_err_line = -1;
+        end
+      end
+    end
+  end
+
+  // COMPLETION WRITE RESPONDER
+  dgn_xfer_t  req_queue  [$];
+  dgn_wbeat_t beat_queue [$];
+  bit         b_queue    [$];
+  int         b_wait     [$];
+  int         cpl_writes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req_ready  <= 1'b0;
+      wr_beat_ready <= 1'b0;
+      wr_rsp_valid  <= 1'b0;
+      wr_rsp_err    <= 1'b0;
+      req_queue.delete();
+      beat_queue.delete();
+      b_queue.delete();
+      b_wait.delete();
+      cpl_writes = 0;
+    end else begin
+      if (wr_req_valid && wr_req_ready) begin
+        req_queue.push_back(wr_req);
+        if (wr_req.beats != 8'd1) fail("completion write is not one beat");
+      end
+      if (wr_beat_valid && wr_beat_ready) begin
+        beat_queue.push_back(wr_beat);
+      end
+      if (req_queue.size() != 0 && beat_queue.size() != 0) begin
+        apply_cpl_write(req_queue.pop_front(), beat_queue.pop_front());
+      end
+      wr_req_ready  <= !cpl_hold && (int'($urandom_range(99)) < wr_ready_pct);
+      wr_beat_ready <= !cpl_hold && (int'($urandom_range(99)) < wr_ready_pct);
+
+      if (wr_rsp_valid && wr_rsp_ready) begin
+        wr_rsp_valid <= 1'b0;
+      end else if (!wr_rsp_valid && b_queue.size() != 0) begin
+        if (b_wait[0] > 0) begin
+          b_wait[0]--;
+        end else begin
+          wr_rsp_valid <= 1'b1;
+          wr_rsp_err   <= b_queue.pop_front();
+          void'(b_wait.pop_front());
+        end
+      end
+    end
+  end
+
+  task automatic apply_cpl_write(dgn_xfer_t req, dgn_wbeat_t beat);
+    longint line;
+    bit upper;
+    bit fails;
+    int index;
+    logic [AXI_DATA_W-1:0] data;
+    dgn_cqe_t cqe;
+    dgn_cqe_t old;
+    line  = longint'(req.addr >> 5);
+    upper = beat.strb == {16'hFFFF, 16'h0000};
+    fails = cpl_writes == cpl_err_write;
+    if (req.addr[4:0] != '0) fail("completion write not beat aligned");
+    if (!upper && beat.strb != {16'h0000, 16'hFFFF}) fail("completion strobe not a half beat");
+    if (!beat.last) fail("completion beat without last");
+    index = int'(((longint'(req.addr) + (upper ? 16 : 0)) - longint'(CQ_BASE)) / 16);
+    if (index < 0 || index > int'(cfg.cq_size)) fail($sformatf("completion index %0d", index));
+    data = mem_read(line);
+    cqe  = upper ? beat.data[255:128] : beat.data[127:0];
+    old  = upper ? data[255:128] : data[127:0];
+
+    // An entry software has not consumed may only be written again with the same result
+    if (old.cid != '0 && old.phase == ((index >= cq_pos) ? cq_phase : !cq_phase)) begin
+      if (old.cid != cqe.cid || old.status != cqe.status || old.phase != cqe.phase) begin
+        fail($sformatf("completion ring entry %0d overwritten before it was consumed", index));
+      end
+    end
+
+    // A failed write leaves memory as it was
+    if (!fails) begin
+      if (upper) data[255:128] = cqe;
+      else data[127:0] = cqe;
+      mem[line] = data;
+    end else begin
+      halt_cid_expected = int'(cqe.cid);
+      cpl_err_write     = -1;
+    end
+    b_queue.push_back(fails);
+    b_wait.push_back($urandom_range(b_delay_max));
+    cpl_writes++;
+  endtask
+
+  // UNIT RESPONDERS
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    int cid;
+    int wait_cycles;
+    bit aborted;
+  } unit_job_t;
+
+  unit_job_t fp_jobs     [   $];
+  unit_job_t enc_jobs    [   $];
+  bit        tag_in_unit [TAGS];
+  int        fp_accepted;
+
+  task automatic check_cmd(logic [TAG_W-1:0] tag, logic [AXI_ADDR_W-1:0] img0,
+                           logic [AXI_ADDR_W-1:0] dst, logic [1:0] slot, dgn_geom_t geom,
+                           dgn_slot_cfg_t code, bit encode, output int cid);
+    dgn_sqe_t  d;
+    dgn_geom_t geom_expected;
+    cid = int'((img0 - IMG_BASE) >> 16);
+    if (!desc_by_cid.exists(cid)) begin
+      fail($sformatf("command for unknown job at %h", img0));
+      return;
+    end
+    d = desc_by_cid[cid];
+    geom_expected = '{size: d.size, mq: d.mq, pq: d.pq};
+    if (tag_in_unit[tag]) fail($sformatf("tag %0d handed out twice", tag));
+    if (img0 != d.img0[AXI_ADDR_W-1:0] || dst != d.dst[AXI_ADDR_W-1:0] || slot != d.slot ||
+        geom != geom_expected || code != slot_cfg[d.slot] ||
+        encode != (d.opcode == OP_ENCODE)) begin
+      fail($sformatf("command fields of CID %0d differ", cid));
+    end
+    if (expect_status[cid] inside {ST_BAD_DESC, ST_BAD_SLOT} ||
+        (expect_status[cid] == ST_UNCORRECTABLE && d.first != 0)) begin
+      fail($sformatf("CID %0d reached a unit", cid));
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_cmd_ready  <= 1'b0;
+      enc_cmd_ready <= 1'b0;
+      fp_rsp_valid  <= 1'b0;
+      enc_rsp_valid <= 1'b0;
+      fp_rsp        <= '0;
+      enc_rsp       <= '0;
+      fp_jobs.delete();
+      enc_jobs.delete();
+      fp_accepted = 0;
+      for (int t = 0; t < TAGS; t++) tag_in_unit[t] = 1'b0;
+    end else begin
+      // abort broadcast
+      if (abort_tag_valid) begin
+        foreach (fp_jobs[j]) if (fp_jobs[j].tag == abort_tag) fp_jobs[j].aborted = 1'b1;
+        foreach (enc_jobs[j]) if (enc_jobs[j].tag == abort_tag) enc_jobs[j].aborted = 1'b1;
+      end
+
+      // commands
+      if (fp_cmd_valid && fp_cmd_ready) begin
+        unit_job_t job;
+        job.tag = fp_cmd.tag;
+        check_cmd(fp_cmd.tag, fp_cmd.img0, fp_cmd.dst, fp_cmd.slot, fp_cmd.geom, fp_cmd.code, 1'b0,
+                  job.cid);
+        if (desc_by_cid.exists(job.cid)) begin
+          if (fp_cmd.crc != desc_by_cid[job.cid].crc || fp_cmd.cap != cfg.bf_cap ||
+              fp_cmd.thresholds != cfg.sched[desc_by_cid[job.cid].sched]) begin
+            fail($sformatf("fast-path parameters of CID %0d differ", job.cid));
+          end
+        end
+        job.wait_cycles = $urandom_range(unit_delay_max);
+        job.aborted = 1'b0;
+        tag_in_unit[fp_cmd.tag] = 1'b1;
+        fp_jobs.push_back(job);
+        fp_accepted++;
+      end
+      if (enc_cmd_valid && enc_cmd_ready) begin
+        unit_job_t job;
+        job.tag = enc_cmd.tag;
+        check_cmd(enc_cmd.tag, enc_cmd.src, enc_cmd.dst, enc_cmd.slot, enc_cmd.geom, enc_cmd.code,
+                  1'b1, job.cid);
+        job.wait_cycles = $urandom_range(unit_delay_max);
+        job.aborted = 1'b0;
+        tag_in_unit[enc_cmd.tag] = 1'b1;
+        enc_jobs.push_back(job);
+      end
+      fp_cmd_ready  <= !fp_hold && (int'($urandom_range(99)) < unit_ready_pct);
+      enc_cmd_ready <= !enc_hold && (int'($urandom_range(99)) < unit_ready_pct);
+
+      // responses in command order
+      if (fp_rsp_valid && fp_rsp_ready) begin
+        fp_rsp_valid <= 1'b0;
+        tag_in_unit[fp_rsp.tag] = 1'b0;
+      end else if (!fp_rsp_valid && fp_jobs.size() != 0 && !fp_rsp_hold) begin
+        if (fp_jobs[0].wait_cycles > 0 && !fp_jobs[0].aborted) begin
+          fp_jobs[0].wait_cycles--;
+        end else begin
+          unit_job_t job;
+          job = fp_jobs.pop_front();
+          fp_rsp_valid <= 1'b1;
+          fp_rsp <= unit_rsp(job.tag, job.cid, 1'b0);
+          if (job.aborted) fp_rsp.status <= ST_ABORTED;
+        end
+      end
+      if (enc_rsp_valid && enc_rsp_ready) begin
+        enc_rsp_valid <= 1'b0;
+        tag_in_unit[enc_rsp.tag] = 1'b0;
+      end else if (!enc_rsp_valid && enc_jobs.size() != 0) begin
+        if (enc_jobs[0].wait_cycles > 0 && !enc_jobs[0].aborted) begin
+          enc_jobs[0].wait_cycles--;
+        end else begin
+          unit_job_t job;
+          job = enc_jobs.pop_front();
+          enc_rsp_valid <= 1'b1;
+          enc_rsp <= unit_rsp(job.tag, job.cid, 1'b1);
+          if (job.aborted) enc_rsp.status <= ST_ABORTED;
+        end
+      end
+    end
+  end
+
+  // EVENTS AND RESUME
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (events.cpl) cpl_events++;
+      if (events.data_err) data_err_events++;
+      if (events.abort) abort_events++;
+      if (events.halt) begin
+        halt_events++;
+        if (!status.halted) fail("halt event without HALTED");
+        last_halt_cid = status.halt_cid;
+      end
+    end
+  end
+
+  initial begin : resumer
+    resume = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (status.halted && auto_resume) begin
+        repeat ($urandom_range(50, 10)) @(posedge clk);
+        resume <= 1'b1;
+        @(posedge clk);
+        resume <= 1'b0;
+      end
+    end
+  end
+
+  // SEQUENCE HELPERS
+  task automatic wait_done(string name);
+    int cycles;
+    cycles = 0;
+    while ((consumed != submitted || !status.idle) && cycles < TIMEOUT) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= TIMEOUT) begin
+      fail($sformatf("%s: timed out, %0d of %0d completions", name, consumed, submitted));
+    end
+    repeat (4) @(posedge clk);
+    if (cpl_events != consumed) begin
+      fail($sformatf("%s: %0d CPL events for %0d completions", name, cpl_events, consumed));
+    end
+    if (data_err_events != data_err_expected) begin
+      fail($sformatf(
+           "%s: %0d DATA_ERR events, expected %0d", name, data_err_events, data_err_expected));
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (use_count[s] != 0) fail($sformatf("%s: slot %0d use count %0d", name, s, use_count[s]));
+    end
+    if (status.busy_tags != '0) fail($sformatf("%s: tags still busy", name));
+    if (int'(status.cq_tail) != cq_pos) fail($sformatf("%s: CQ tail differs", name));
+    $display("%s: %0d completions checked", name, consumed);
+  endtask
+
+  task automatic do_abort(int cid);
+    while (status.abort_pending) @(posedge clk);
+    @(posedge clk);
+    abort_valid <= 1'b1;
+    abort_cid   <= 16'(cid);
+    @(posedge clk);
+    abort_valid <= 1'b0;
+  endtask
+
+  task automatic wait_cycles_until(int limit, ref bit flag);
+    for (int n = 0; n < limit && !flag; n++) @(posedge clk);
+  endtask
+
+  task automatic expect_abort(string name, bit pending, bit found, bit not_found, bit late);
+    @(posedge clk);
+    if (status.abort_pending != pending || status.abort_found != found ||
+        status.abort_not_found != not_found || status.abort_late != late) begin
+      fail($sformatf(
+           "%s: abort status P%0d F%0d N%0d L%0d",
+           name,
+           status.abort_pending,
+           status.abort_found,
+           status.abort_not_found,
+           status.abort_late
+           ));
+    end
+  endtask
+
+  task automatic wait_status(int limit);
+    for (int n = 0; n < limit && status.abort_pending; n++) @(posedge clk);
+  endtask
+
+  // Stop, wait for idle and start again with new ring sizes
+  task automatic restart_rings(int sq_size, int cq_size);
+    @(posedge clk);
+    cfg.en <= 1'b0;
+    for (int n = 0; n < 100 && !status.idle; n++) @(posedge clk);
+    if (!status.idle) fail("not idle before restart");
+    cfg.sq_size <= 12'(sq_size);
+    cfg.cq_size <= 12'(cq_size);
+    cfg.sq_tail <= '0;
+    cfg.en      <= 1'b1;
+    cfg.en_rise <= 1'b1;
+    sw_tail  = 0;
+    cq_pos   = 0;
+    cq_phase = 1'b1;
+    mem.delete();
+    @(posedge clk);
+    cfg.en_rise <= 1'b0;
+    @(posedge clk);
+    if (status.sq_head != '0 || status.cq_tail != '0 || !status.cq_phase) begin
+      fail("ring pointers not restarted");
+    end
+  endtask
+
+  task automatic defaults();
+    ring_ready_pct    = 60;
+    beat_gap_max      = 3;
+    ring_hold         = 1'b0;
+    unit_ready_pct    = 50;
+    unit_delay_max    = 40;
+    fp_hold           = 1'b0;
+    fp_rsp_hold       = 1'b0;
+    enc_hold          = 1'b0;
+    wr_ready_pct      = 60;
+    b_delay_max       = 20;
+    cpl_hold          = 1'b0;
+    consume_en        = 1'b1;
+    consume_delay_max = 3;
+    auto_resume       = 1'b1;
+    sq_err_line       = -1;
+    cpl_err_write     = -1;
+  endtask
+
+  // TESTS
+  initial begin : main
+    int cid;
+    int a;
+    int b;
+    int c;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    defaults();
+    errors            = 0;
+    submitted         = 0;
+    consumed          = 0;
+    next_cid          = 1;
+    sw_tail           = 0;
+    cq_pos            = 0;
+    cq_phase          = 1'b1;
+    cpl_events        = 0;
+    data_err_events   = 0;
+    data_err_expected = 0;
+    halt_events       = 0;
+    abort_events      = 0;
+    halt_cid_expected = -1;
+    last_fp_cid       = 0;
+    last_enc_cid      = 0;
+    last_now_cid      = 0;
+    for (int s = 0; s < SLOTS; s++) use_count[s] = 0;
+    abort_valid = 1'b0;
+    abort_cid   = '0;
+    cfg         = '0;
+    cfg.sq_base = SQ_BASE;
+    cfg.sq_size = 12'd15;
+    cfg.cq_base = CQ_BASE;
+    cfg.cq_size = 12'd6;
+    cfg.bf_cap  = 6'd20;
+    cfg.ms_cap  = 6'd30;
+    cfg.sched   = {BF_SCHED3_RESET, BF_SCHED2_RESET, BF_SCHED1_RESET, BF_SCHED0_RESET};
+    rst_n       = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!status.idle) fail("not idle after reset");
+    cfg.en      <= 1'b1;
+    cfg.en_rise <= 1'b1;
+    @(posedge clk);
+    cfg.en_rise <= 1'b0;
+
+    // Mixed traffic with every descriptor fault
+    submit_mix(120, 40);
+    wait_done("mixed");
+
+    // More jobs than tags with slow units
+    restart_rings(99, 99);
+    unit_delay_max    = 200;
+    unit_ready_pct    = 20;
+    consume_delay_max = 0;
+    submit_mix(90, 0);
+    for (int n = 0; n < 2000 && status.busy_tags != 7'(TAGS); n++) @(posedge clk);
+    if (status.busy_tags != 7'(TAGS)) fail("tags did not fill");
+    wait_done("tags");
+    defaults();
+
+    // Completion ring full: software stops reading
+    restart_rings(15, 6);
+    consume_en = 1'b0;
+    submit_mix(30, 30);
+    repeat (3000) @(posedge clk);
+    if (int'(status.cq_tail) != ((cq_pos + int'(cfg.cq_size)) % (int'(cfg.cq_size) + 1))) begin
+      fail("completion ring not filled to one below the head");
+    end
+    consume_en = 1'b1;
+    wait_done("cq full");
+
+    // Abort of queued jobs
+    fp_hold = 1'b1;
+    submit(K_DEC, a);
+    submit(K_DEC, b);
+    submit(K_DEC, c);
+    ring_doorbell();
+    for (int n = 0; n < 500 && status.busy_tags != 7'd3; n++) @(posedge clk);
+    expect_status[b] = ST_ABORTED;
+    do_abort(b);
+    expect_abort("abort queued", 1'b0, 1'b1, 1'b0, 1'b0);
+    expect_status[a] = ST_ABORTED;
+    do_abort(a);
+    expect_abort("abort presented", 1'b0, 1'b1, 1'b0, 1'b0);
+    fp_hold = 1'b0;
+    wait_done("abort queued");
+
+    // Abort of a job inside the unit
+    fp_rsp_hold = 1'b1;
+    submit(K_DEC, a);
+    ring_doorbell();
+    for (int n = 0; n < 500 && fp_jobs.size() == 0; n++) @(posedge clk);
+    expect_status[a] = ST_ABORTED;
+    do_abort(a);
+    expect_abort("abort in unit", 1'b0, 1'b1, 1'b0, 1'b0);
+    repeat (5) @(posedge clk);
+    if (fp_jobs.size() != 1 || !fp_jobs[0].aborted) fail("abort was not broadcast to the unit");
+    fp_rsp_hold = 1'b0;
+    wait_done("abort in unit");
+
+    // Late abort: response taken, completion not yet written
+    cpl_hold = 1'b1;
+    submit(K_ENC, a);
+    ring_doorbell();
+    for (int n = 0; n < 2000 && !(enc_rsp_valid && enc_rsp_ready); n++) @(posedge clk);
+    repeat (3) @(posedge clk);
+    do_abort(a);
+    expect_abort("abort late", 1'b0, 1'b0, 1'b0, 1'b1);
+    cpl_hold = 1'b0;
+    wait_done("abort late");
+
+    // Abort of an entry not yet fetched
+    ring_hold = 1'b1;
+    submit(K_DEC, a);
+    submit(K_ENC, b);
+    submit(K_DEC, c);
+    ring_doorbell();
+    repeat (10) @(posedge clk);
+    expect_status[b] = ST_ABORTED;
+    do_abort(b);
+    expect_abort("abort unfetched", 1'b1, 1'b0, 1'b0, 1'b0);
+    ring_hold = 1'b0;
+    wait_status(2000);
+    expect_abort("abort unfetched", 1'b0, 1'b1, 1'b0, 1'b0);
+    wait_done("abort unfetched");
+
+    // Abort that finds nothing
+    ring_hold = 1'b1;
+    submit(K_DEC, a);
+    ring_doorbell();
+    repeat (10) @(posedge clk);
+    do_abort(16'hFFFF);
+    expect_abort("abort not found", 1'b1, 1'b0, 1'b0, 1'b0);
+    ring_hold = 1'b0;
+    wait_status(2000);
+    expect_abort("abort not found", 1'b0, 1'b0, 1'b1, 1'b0);
+    wait_done("abort not found");
+    do_abort(16'hFFFE);
+    repeat (3) @(posedge clk);
+    expect_abort("abort empty ring", 1'b0, 1'b0, 1'b1, 1'b0);
+
+    // Aborts racing random traffic: any of the two outcomes is allowed
+    for (int n = 0; n < 40; n++) begin
+      submit(kind_e'($urandom_range(K_ENC, K_DEC)), a);
+      if ($urandom_range(1)) begin
+        expect_alt[a] = ST_ABORTED;
+        ring_doorbell();
+        repeat ($urandom_range(60)) @(posedge clk);
+        do_abort(a);
+      end
+    end
+    ring_doorbell();
+    wait_done("abort race");
+
+    // Read error on a submission entry, then resume
+    halt_events = 0;
+    sq_err_line = longint'((SQ_BASE + AXI_ADDR_W'(((sw_tail + 3) % (int'(cfg.sq_size) + 1)) *
+                                                  SQE_BYTES)) >> 5) + 1;
+    submit_mix(12, 20);
+    wait_done("ring read error");
+    if (halt_events != 1) fail($sformatf("ring read error: %0d halt events", halt_events));
+    if (last_halt_cid != '0) fail("ring read error: halt CID not zero");
+
+    // Completion write error, then resume
+    halt_events   = 0;
+    cpl_err_write = cpl_writes + 4;
+    submit_mix(16, 20);
+    wait_done("completion write error");
+    if (halt_events != 1) fail($sformatf("completion write error: %0d halt events", halt_events));
+    if (int'(last_halt_cid) != halt_cid_expected) begin
+      fail($sformatf("halt CID %0d, expected %0d", last_halt_cid, halt_cid_expected));
+    end
+
+    // Final soak with everything random
+    wr_ready_pct   = 30;
+    ring_ready_pct = 30;
+    unit_delay_max = 10;
+    submit_mix(200, 25);
+    wait_done("soak");
+
+    if (errors == 0) $display("PASS tb_job_engine seed %0d", seed);
+    else $error("FAIL tb_job_engine: %0d errors", errors);
+    $finish;
+  end
+
+  // Progress report with +verbose
+  initial begin : progress
+    if ($test$plusargs("verbose")) begin
+      forever begin
+        repeat (5000) @(posedge clk);
+        $display("%0t: submitted %0d consumed %0d busy %0d head %0d tail %0d cq %0d halted %0d",
+                 $time, submitted, consumed, status.busy_tags, status.sq_head, cfg.sq_tail,
+                 status.cq_tail, status.halted);
+      end
+    end
+  end
+
+  initial begin : watchdog
+    #(4 * TIMEOUT * 10);
+    $error("watchdog expired");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,410 @@
+// Job engine: submission fetch, job table, dispatch, abort and completion writes.
+`include "dgn_assert.svh"
+
+module dgn_job_engine
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Registers
+    input  dgn_cfg_t                    cfg_i,
+    input  logic                        resume_i,
+    input  logic                        abort_valid_i,
+    input  logic            [CID_W-1:0] abort_cid_i,
+    output dgn_eng_status_t             status_o,
+    output dgn_eng_events_t             events_o,
+    input  logic                        axi_idle_i,
+
+    // Code table
+    input  dgn_slot_cfg_t    [SLOTS-1:0] slot_cfg_i,
+    input  dgn_slot_status_t [SLOTS-1:0] slot_status_i,
+    output logic                         use_inc_valid_o,
+    output logic             [      1:0] use_inc_slot_o,
+    output logic                         use_dec_valid_o,
+    output logic             [      1:0] use_dec_slot_o,
+
+    // Ring read client
+    output logic       rd_req_valid_o,
+    output dgn_xfer_t  rd_req_o,
+    input  logic       rd_req_ready_i,
+    input  logic       rd_beat_valid_i,
+    input  dgn_rbeat_t rd_beat_i,
+    output logic       rd_beat_ready_o,
+
+    // Completion write client
+    output logic       wr_req_valid_o,
+    output dgn_xfer_t  wr_req_o,
+    input  logic       wr_req_ready_i,
+    output logic       wr_beat_valid_o,
+    output dgn_wbeat_t wr_beat_o,
+    input  logic       wr_beat_ready_i,
+    input  logic       wr_rsp_valid_i,
+    input  logic       wr_rsp_err_i,
+    output logic       wr_rsp_ready_o,
+
+    // Fast path
+    output logic         fp_cmd_valid_o,
+    output dgn_fp_cmd_t  fp_cmd_o,
+    input  logic         fp_cmd_ready_i,
+    input  logic         fp_rsp_valid_i,
+    input  dgn_job_rsp_t fp_rsp_i,
+    output logic         fp_rsp_ready_o,
+
+    // Encoder
+    output logic         enc_cmd_valid_o,
+    output dgn_enc_cmd_t enc_cmd_o,
+    input  logic         enc_cmd_ready_i,
+    input  logic         enc_rsp_valid_i,
+    input  dgn_job_rsp_t enc_rsp_i,
+    output logic         enc_rsp_ready_o,
+
+    output logic             abort_tag_valid_o,
+    output logic [TAG_W-1:0] abort_tag_o
+);
+
+  // FETCH
+  logic                          entry_valid;
+  logic         [     CID_W-1:0] entry_cid;
+  logic                          entry_encode;
+  logic                          entry_bad;
+  logic         [           1:0] entry_first;
+  logic         [           1:0] entry_slot;
+  logic         [           1:0] entry_sched;
+  dgn_geom_t                     entry_geom;
+  logic         [AXI_ADDR_W-1:0] entry_img0;
+  logic         [AXI_ADDR_W-1:0] entry_dst;
+  logic         [          31:0] entry_crc;
+  logic                          entry_ready;
+  logic         [RING_IDX_W-1:0] sq_head;
+  logic                          fetch_err;
+  logic                          fetch_busy;
+  logic         [       TAG_W:0] tags_free;
+
+  // ALLOCATION
+  logic                          free_valid;
+  logic         [     TAG_W-1:0] free_tag;
+  logic                          pending_hit;
+  logic                          entry_now;  // completes without a unit
+  dgn_status_e                   entry_status;
+  logic                          alloc;
+  logic                          alloc_dispatch;
+  logic                          alloc_now;
+  dgn_fp_cmd_t                   job_cmd;
+
+  // COMMIT
+  logic                          commit_valid;
+  dgn_job_rsp_t                  commit_rsp;
+  logic         [     CID_W-1:0] commit_cid;
+  logic                          commit_aborted;
+  logic                          push_valid;
+  dgn_job_rsp_t                  push_rsp;
+  logic         [     CID_W-1:0] push_cid;
+  logic                          now_ready;
+
+  // DISPATCH AND RETIRE
+  logic         [      TAGS-1:0] dispatched;
+  logic         [       TAG_W:0] queued;
+  logic                          retire_valid;
+  logic         [     TAG_W-1:0] retire_tag;
+  dgn_status_e                   retire_status;
+  logic                          retire_use;
+  logic         [           1:0] retire_slot;
+  logic                          cpl_err;
+  logic         [     CID_W-1:0] cpl_err_cid;
+  logic         [RING_IDX_W-1:0] cq_tail;
+  logic                          cq_phase;
+  logic                          cpl_busy;
+  logic         [       TAG_W:0] busy_count;
+
+  // ABORT
+  logic                          abort_event;
+  logic                          abort_pending;
+  logic                          abort_found;
+  logic                          abort_not_found;
+  logic                          abort_late;
+  logic         [     CID_W-1:0] abort_cid;
+
+  // ENGINE STATE
+  logic halted_d, halted_q;
+  logic [CID_W-1:0] halt_cid_d, halt_cid_q;
+  logic idle_q;
+  dgn_eng_events_t events_d, events_q;
+
+  assign tags_free = (TAG_W + 1)'(TAGS) - busy_count;
+
+  // SUBMISSION FETCH
+  dgn_sq_fetch u_sq_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .en_i           (cfg_i.en),
+      .en_rise_i      (cfg_i.en_rise),
+      .sq_base_i      (cfg_i.sq_base),
+      .sq_size_i      (cfg_i.sq_size),
+      .sq_tail_i      (cfg_i.sq_tail),
+      .halted_i       (halted_q),
+      .tags_free_i    (tags_free),
+      .slot_cfg_i     (slot_cfg_i),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_o       (rd_req_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_beat_valid_i(rd_beat_valid_i),
+      .rd_beat_i      (rd_beat_i),
+      .rd_beat_ready_o(rd_beat_ready_o),
+      .entry_valid_o  (entry_valid),
+      .entry_cid_o    (entry_cid),
+      .entry_encode_o (entry_encode),
+      .entry_bad_o    (entry_bad),
+      .entry_first_o  (entry_first),
+      .entry_slot_o   (entry_slot),
+      .entry_sched_o  (entry_sched),
+      .entry_geom_o   (entry_geom),
+      .entry_img0_o   (entry_img0),
+      .entry_dst_o    (entry_dst),
+      .entry_crc_o    (entry_crc),
+      .entry_ready_i  (entry_ready),
+      .head_o         (sq_head),
+      .err_o          (fetch_err),
+      .busy_o         (fetch_busy)
+  );
+
+  // ENTRY DISPOSITION
+  // Priority: latched abort, bad descriptor, bad slot, then min-sum first stage.
+  always_comb begin
+    entry_now    = 1'b1;
+    entry_status = ST_OK;
+    if (pending_hit) begin
+      entry_status = ST_ABORTED;
+    end else if (entry_bad) begin
+      entry_status = ST_BAD_DESC;
+    end else if (!slot_status_i[entry_slot].enabled) begin
+      entry_status = ST_BAD_SLOT;
+    end else if (!entry_encode && entry_first != STAGE_BF) begin
+      entry_status = ST_UNCORRECTABLE;
+    end else begin
+      entry_now = 1'b0;
+    end
+  end
+
+  // Allocation waits out the abort cycle, so the entry is matched by the latch instead
+  assign now_ready      = !fp_rsp_valid_i && !enc_rsp_valid_i;
+  assign entry_ready    = free_valid && !abort_valid_i && (!entry_now || now_ready);
+  assign alloc          = entry_valid && entry_ready;
+  assign alloc_dispatch = alloc && !entry_now;
+  assign alloc_now      = alloc && entry_now;
+
+  // Captured job parameters
+  always_comb begin
+    job_cmd            = '0;
+    job_cmd.tag        = free_tag;
+    job_cmd.slot       = entry_slot;
+    job_cmd.code       = slot_cfg_i[entry_slot];
+    job_cmd.geom       = entry_geom;
+    job_cmd.img0       = entry_img0;
+    job_cmd.dst        = entry_dst;
+    job_cmd.crc        = entry_crc;
+    job_cmd.thresholds = cfg_i.sched[entry_sched];
+    job_cmd.cap        = cfg_i.bf_cap;
+  end
+
+  // JOB TABLE
+  dgn_job_table u_job_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .en_rise_i        (cfg_i.en_rise),
+      .free_valid_o     (free_valid),
+      .free_tag_o       (free_tag),
+      .entry_cid_i      (entry_cid),
+      .pending_hit_o    (pending_hit),
+      .alloc_valid_i    (alloc),
+      .alloc_slot_i     (entry_slot),
+      .alloc_use_i      (alloc_dispatch),
+      .alloc_done_i     (entry_now),
+      .commit_valid_i   (commit_valid),
+      .commit_tag_i     (commit_rsp.tag),
+      .commit_cid_o     (commit_cid),
+      .commit_aborted_o (commit_aborted),
+      .dispatched_i     (dispatched),
+      .retire_valid_i   (retire_valid),
+      .retire_tag_i     (retire_tag),
+      .retire_use_o     (retire_use),
+      .retire_slot_o    (retire_slot),
+      .abort_valid_i    (abort_valid_i),
+      .abort_cid_i      (abort_cid_i),
+      .sq_head_i        (sq_head),
+      .sq_tail_i        (cfg_i.sq_tail),
+      .abort_tag_valid_o(abort_tag_valid_o),
+      .abort_tag_o      (abort_tag_o),
+      .abort_event_o    (abort_event),
+      .abort_pending_o  (abort_pending),
+      .abort_found_o    (abort_found),
+      .abort_not_found_o(abort_not_found),
+      .abort_late_o     (abort_late),
+      .abort_cid_o      (abort_cid),
+      .busy_count_o     (busy_count)
+  );
+
+  // DISPATCH
+  dgn_job_dispatch u_dispatch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_valid_i   (alloc_dispatch),
+      .push_encode_i  (entry_encode),
+      .push_cmd_i     (job_cmd),
+      .fp_cmd_valid_o (fp_cmd_valid_o),
+      .fp_cmd_o       (fp_cmd_o),
+      .fp_cmd_ready_i (fp_cmd_ready_i),
+      .enc_cmd_valid_o(enc_cmd_valid_o),
+      .enc_cmd_o      (enc_cmd_o),
+      .enc_cmd_ready_i(enc_cmd_ready_i),
+      .dispatched_o   (dispatched),
+      .queued_o       (queued)
+  );
+
+  assign use_inc_valid_o = alloc_dispatch;
+  assign use_inc_slot_o  = entry_slot;
+
+  // COMMIT
+  // One finished job enters the completion queue a cycle: fast path, encoder, then fetch.
+  assign fp_rsp_ready_o  = 1'b1;
+  assign enc_rsp_ready_o = !fp_rsp_valid_i;
+  assign commit_valid    = fp_rsp_valid_i || enc_rsp_valid_i;
+  assign commit_rsp      = fp_rsp_valid_i ? fp_rsp_i : enc_rsp_i;
+
+  always_comb begin
+    push_valid = commit_valid || alloc_now;
+    push_cid   = commit_valid ? commit_cid : entry_cid;
+    push_rsp   = '0;
+    if (commit_valid) begin
+      push_rsp = commit_rsp;
+      if (commit_aborted) begin
+        push_rsp        = '0;
+        push_rsp.tag    = commit_rsp.tag;
+        push_rsp.status = ST_ABORTED;
+      end
+    end else begin
+      push_rsp.tag    = free_tag;
+      push_rsp.status = entry_status;
+    end
+  end
+
+  // COMPLETION WRITES
+  dgn_cq_writer u_cq_writer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .en_rise_i      (cfg_i.en_rise),
+      .cq_base_i      (cfg_i.cq_base),
+      .cq_size_i      (cfg_i.cq_size),
+      .cq_head_i      (cfg_i.cq_head),
+      .sq_head_i      (sq_head),
+      .halted_i       (halted_q),
+      .push_valid_i   (push_valid),
+      .push_rsp_i     (push_rsp),
+      .push_cid_i     (push_cid),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_o       (wr_req_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_beat_valid_o(wr_beat_valid_o),
+      .wr_beat_o      (wr_beat_o),
+      .wr_beat_ready_i(wr_beat_ready_i),
+      .wr_rsp_valid_i (wr_rsp_valid_i),
+      .wr_rsp_err_i   (wr_rsp_err_i),
+      .wr_rsp_ready_o (wr_rsp_ready_o),
+      .retire_valid_o (retire_valid),
+      .retire_tag_o   (retire_tag),
+      .retire_status_o(retire_status),
+      .err_o          (cpl_err),
+      .err_cid_o      (cpl_err_cid),
+      .tail_o         (cq_tail),
+      .phase_o        (cq_phase),
+      .busy_o         (cpl_busy)
+  );
+
+  assign use_dec_valid_o = retire_valid && retire_use;
+  assign use_dec_slot_o  = retire_slot;
+
+  // HALT
+  // A new ring error in the cycle of a resume keeps the engine halted.
+  always_comb begin
+    halted_d   = halted_q;
+    halt_cid_d = halt_cid_q;
+    if (resume_i) begin
+      halted_d = 1'b0;
+    end
+    if (fetch_err) begin
+      halted_d   = 1'b1;
+      halt_cid_d = '0;
+    end
+    if (cpl_err) begin
+      halted_d   = 1'b1;
+      halt_cid_d = cpl_err_cid;
+    end
+  end
+
+  // EVENTS
+  always_comb begin
+    events_d = '0;
+    events_d.cpl = retire_valid;
+    events_d.halt = fetch_err || cpl_err;
+    events_d.data_err = retire_valid &&
+        (retire_status == ST_READ_ERROR || retire_status == ST_WRITE_ERROR);
+    events_d.abort_done = abort_event;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q   <= 1'b0;
+      halt_cid_q <= '0;
+      idle_q     <= 1'b1;
+      events_q   <= '0;
+    end else begin
+      halted_q   <= halted_d;
+      halt_cid_q <= halt_cid_d;
+      idle_q     <= busy_count == '0 && !fetch_busy && !cpl_busy && !alloc;
+      events_q   <= events_d;
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    status_o                 = '0;
+    status_o.idle            = idle_q;
+    status_o.halted          = halted_q;
+    status_o.busy_tags       = busy_count;
+    status_o.sq_head         = sq_head;
+    status_o.cq_tail         = cq_tail;
+    status_o.cq_phase        = cq_phase;
+    status_o.abort_pending   = abort_pending;
+    status_o.abort_found     = abort_found;
+    status_o.abort_not_found = abort_not_found;
+    status_o.abort_late      = abort_late;
+    status_o.abort_cid       = abort_cid;
+    status_o.halt_cid        = halt_cid_q;
+  end
+
+  assign events_o = events_q;
+
+  // The AXI manager idle flag is combined with this unit's idle by the registers
+  logic unused_inputs;
+  assign unused_inputs = ^{axi_idle_i, cfg_i.ms_cap, cfg_i.ms_offset};
+
+  // ASSERTIONS
+  `DGN_ASSERT_KNOWN(FpRspReadyKnown, fp_rsp_ready_o)
+  `DGN_ASSERT_KNOWN(EncRspReadyKnown, enc_rsp_ready_o)
+  `DGN_ASSERT_KNOWN(UseIncKnown, use_inc_valid_o)
+  `DGN_ASSERT_KNOWN(UseDecKnown, use_dec_valid_o)
+  `DGN_ASSERT(TagForEveryEntry, entry_valid |-> free_valid)
+  `DGN_ASSERT(TagsCover, 32'(busy_count) + 32'(tags_free) == TAGS)
+  `DGN_ASSERT(QueuedAreBusy, queued <= busy_count)
+  `DGN_ASSERT(
+      UseCountPositive,
+      use_dec_valid_o |-> slot_status_i[use_dec_slot_o].use_count != '0 || (use_inc_valid_o && use_inc_slot_o == use_dec_slot_o))
+  `DGN_ASSERT(UseOnEnabledSlot, use_inc_valid_o |-> slot_status_i[use_inc_slot_o].enabled)
+  `DGN_ASSERT(IdleMeansEmpty, idle_q |-> !fp_cmd_valid_o && !enc_cmd_valid_o)
+  `DGN_COVER(BothResponses, fp_rsp_valid_i && enc_rsp_valid_i)
+  `DGN_COVER(AbortWithResponse, abort_valid_i && commit_valid)
+  `DGN_COVER(AbortWithEntry, abort_valid_i && entry_valid)
+  `DGN_COVER(ResumeAfterHalt, halted_q && resume_i)
+  `DGN_COVER(EntryWaitsForQueue, entry_valid && entry_now && !now_ready)
+
+endmodule

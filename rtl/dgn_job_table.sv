@@ -1,0 +1,265 @@
+// Tag state of the jobs in flight and the abort match.
+`include "dgn_assert.svh"
+
+module dgn_job_table
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic en_rise_i,
+
+    // Allocation
+    output logic             free_valid_o,
+    output logic [TAG_W-1:0] free_tag_o,
+    input  logic [CID_W-1:0] entry_cid_i,
+    output logic             pending_hit_o,  // entry matches the latched abort
+    input  logic             alloc_valid_i,
+    input  logic [      1:0] alloc_slot_i,
+    input  logic             alloc_use_i,    // takes a slot use count
+    input  logic             alloc_done_i,   // completes at once
+
+    // Commit of a unit response
+    input  logic             commit_valid_i,
+    input  logic [TAG_W-1:0] commit_tag_i,
+    output logic [CID_W-1:0] commit_cid_o,
+    output logic             commit_aborted_o,
+
+    // Tags handed to a unit this cycle
+    input logic [TAGS-1:0] dispatched_i,
+
+    // Retirement after the completion write
+    input  logic             retire_valid_i,
+    input  logic [TAG_W-1:0] retire_tag_i,
+    output logic             retire_use_o,
+    output logic [      1:0] retire_slot_o,
+
+    // Abort
+    input  logic                  abort_valid_i,
+    input  logic [     CID_W-1:0] abort_cid_i,
+    input  logic [RING_IDX_W-1:0] sq_head_i,
+    input  logic [RING_IDX_W-1:0] sq_tail_i,
+    output logic                  abort_tag_valid_o,
+    output logic [     TAG_W-1:0] abort_tag_o,
+    output logic                  abort_event_o,
+    output logic                  abort_pending_o,
+    output logic                  abort_found_o,
+    output logic                  abort_not_found_o,
+    output logic                  abort_late_o,
+    output logic [     CID_W-1:0] abort_cid_o,
+
+    output logic [TAG_W:0] busy_count_o
+);
+
+  // Lowest set bit of a tag mask
+  function automatic logic [TAG_W-1:0] lowest_tag(input logic [TAGS-1:0] mask);
+    logic [TAG_W-1:0] index;
+    index = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (mask[t]) begin
+        index = TAG_W'(t);
+      end
+    end
+    return index;
+  endfunction
+
+  // PER-TAG STATE
+  logic [TAGS-1:0] busy_d, busy_q;
+  logic [TAGS-1:0] committed_d, committed_q;  // result fixed, abort is late
+  logic [TAGS-1:0] aborted_d, aborted_q;
+  logic [TAGS-1:0] holds_use_d, holds_use_q;
+  logic [TAGS-1:0] broadcast_d, broadcast_q;  // aborted, not yet announced
+  logic [TAGS-1:0][CID_W-1:0] cid_q;
+  logic [TAGS-1:0][      1:0] slot_q;
+  logic [TAG_W:0] busy_count_d, busy_count_q;
+
+  logic [TAGS-1:0] alloc_mask;
+  logic [TAGS-1:0] commit_mask;
+  logic [TAGS-1:0] retire_mask;
+  logic [TAGS-1:0] announce_mask;
+
+  // ABORT STATE
+  logic pending_d, pending_q;
+  logic found_d, found_q;
+  logic not_found_d, not_found_q;
+  logic late_d, late_q;
+  logic event_d, event_q;
+  logic [CID_W-1:0] abort_cid_d, abort_cid_q;
+  logic [RING_IDX_W-1:0] pending_tail_d, pending_tail_q;
+  logic announce_valid_d, announce_valid_q;
+  logic [TAG_W-1:0] announce_tag_d, announce_tag_q;
+
+  logic [TAGS-1:0] cid_hit;
+  logic [TAGS-1:0] open_hit;
+  logic [TAGS-1:0] late_hit;
+  logic            pending_fire;
+
+  // ALLOCATION
+  assign free_valid_o     = ~&busy_q;
+  assign free_tag_o       = lowest_tag(~busy_q);
+  assign pending_hit_o    = pending_q && entry_cid_i == abort_cid_q;
+  assign pending_fire     = alloc_valid_i && pending_hit_o;
+
+  assign alloc_mask       = alloc_valid_i ? TAGS'(1) << free_tag_o : '0;
+  assign commit_mask      = commit_valid_i ? TAGS'(1) << commit_tag_i : '0;
+  assign retire_mask      = retire_valid_i ? TAGS'(1) << retire_tag_i : '0;
+
+  assign commit_cid_o     = cid_q[commit_tag_i];
+  assign commit_aborted_o = aborted_q[commit_tag_i];
+  assign retire_use_o     = holds_use_q[retire_tag_i];
+  assign retire_slot_o    = slot_q[retire_tag_i];
+
+  // ABORT MATCH
+  // A response accepted in the abort cycle is committed first, so that abort is late.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      cid_hit[t] = busy_q[t] && cid_q[t] == abort_cid_i;
+    end
+  end
+
+  assign open_hit = cid_hit & ~committed_q & ~commit_mask;
+  assign late_hit = cid_hit & ~open_hit;
+
+  always_comb begin
+    pending_d      = pending_q;
+    found_d        = found_q;
+    not_found_d    = not_found_q;
+    late_d         = late_q;
+    abort_cid_d    = abort_cid_q;
+    pending_tail_d = pending_tail_q;
+    event_d        = 1'b0;
+    if (abort_valid_i) begin
+      abort_cid_d    = abort_cid_i;
+      pending_tail_d = sq_tail_i;
+      pending_d      = 1'b0;
+      found_d        = 1'b0;
+      not_found_d    = 1'b0;
+      late_d         = 1'b0;
+      if (|open_hit) begin
+        found_d = 1'b1;
+        event_d = 1'b1;
+      end else if (|late_hit) begin
+        late_d  = 1'b1;
+        event_d = 1'b1;
+      end else begin
+        pending_d = 1'b1;
+      end
+    end else if (pending_q) begin
+      if (pending_fire) begin
+        pending_d = 1'b0;
+        found_d   = 1'b1;
+        event_d   = 1'b1;
+      end else if (sq_head_i == pending_tail_q || en_rise_i) begin
+        pending_d   = 1'b0;
+        not_found_d = 1'b1;
+        event_d     = 1'b1;
+      end
+    end
+  end
+
+  // ABORT BROADCAST
+  // One aborted tag is announced a cycle. A tag aborted while still queued is announced
+  // again when it is handed to its unit.
+  assign announce_valid_d = |broadcast_q;
+  assign announce_tag_d   = lowest_tag(broadcast_q);
+  assign announce_mask    = announce_valid_d ? TAGS'(1) << announce_tag_d : '0;
+
+  // TAG STATE UPDATE
+  always_comb begin
+    busy_d      = (busy_q | alloc_mask) & ~retire_mask;
+    committed_d = (committed_q | commit_mask) & ~retire_mask;
+    aborted_d   = aborted_q & ~retire_mask;
+    holds_use_d = holds_use_q & ~retire_mask;
+    broadcast_d = broadcast_q & ~announce_mask;
+    if (abort_valid_i) begin
+      aborted_d   = aborted_d | open_hit;
+      broadcast_d = broadcast_d | open_hit;
+    end
+    broadcast_d = broadcast_d | (dispatched_i & aborted_q & ~committed_q);
+    if (alloc_valid_i) begin
+      committed_d = (committed_d & ~alloc_mask) | (alloc_done_i ? alloc_mask : '0);
+      aborted_d   = aborted_d & ~alloc_mask;
+      holds_use_d = (holds_use_d & ~alloc_mask) | (alloc_use_i ? alloc_mask : '0);
+    end
+    broadcast_d = broadcast_d & ~committed_d;
+  end
+
+  assign busy_count_d = busy_count_q + (TAG_W + 1)'(alloc_valid_i) - (TAG_W + 1)'(retire_valid_i);
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q           <= '0;
+      committed_q      <= '0;
+      aborted_q        <= '0;
+      holds_use_q      <= '0;
+      broadcast_q      <= '0;
+      busy_count_q     <= '0;
+      pending_q        <= 1'b0;
+      found_q          <= 1'b0;
+      not_found_q      <= 1'b0;
+      late_q           <= 1'b0;
+      event_q          <= 1'b0;
+      abort_cid_q      <= '0;
+      pending_tail_q   <= '0;
+      announce_valid_q <= 1'b0;
+      announce_tag_q   <= '0;
+    end else begin
+      busy_q           <= busy_d;
+      committed_q      <= committed_d;
+      aborted_q        <= aborted_d;
+      holds_use_q      <= holds_use_d;
+      broadcast_q      <= broadcast_d;
+      busy_count_q     <= busy_count_d;
+      pending_q        <= pending_d;
+      found_q          <= found_d;
+      not_found_q      <= not_found_d;
+      late_q           <= late_d;
+      event_q          <= event_d;
+      abort_cid_q      <= abort_cid_d;
+      pending_tail_q   <= pending_tail_d;
+      announce_valid_q <= announce_valid_d;
+      announce_tag_q   <= announce_tag_d;
+    end
+  end
+
+  // Identifiers are only read while the tag is busy
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      cid_q[free_tag_o]  <= entry_cid_i;
+      slot_q[free_tag_o] <= alloc_slot_i;
+    end
+  end
+
+  // OUTPUTS
+  assign abort_tag_valid_o = announce_valid_q;
+  assign abort_tag_o       = announce_tag_q;
+  assign abort_event_o     = event_q;
+  assign abort_pending_o   = pending_q;
+  assign abort_found_o     = found_q;
+  assign abort_not_found_o = not_found_q;
+  assign abort_late_o      = late_q;
+  assign abort_cid_o       = abort_cid_q;
+  assign busy_count_o      = busy_count_q;
+
+  // ASSERTIONS
+  `DGN_ASSERT(AllocFreeTag, alloc_valid_i |-> free_valid_o && !busy_q[free_tag_o])
+  `DGN_ASSERT(AllocNotInAbort, alloc_valid_i |-> !abort_valid_i)
+  `DGN_ASSERT(CommitOnce, commit_valid_i |-> busy_q[commit_tag_i] && !committed_q[commit_tag_i])
+  `DGN_ASSERT(RetireCommitted, retire_valid_i |-> busy_q[retire_tag_i] && committed_q[retire_tag_i])
+  `DGN_ASSERT(RetireNotAllocated, !(alloc_valid_i && retire_valid_i && free_tag_o == retire_tag_i))
+  `DGN_ASSERT(DispatchOpen, (dispatched_i & ~(busy_q & ~committed_q)) == '0)
+  `DGN_ASSERT(AbortedOpen, (aborted_q & ~busy_q) == '0)
+  `DGN_ASSERT(UseOnlyBusy, (holds_use_q & ~busy_q) == '0)
+  `DGN_ASSERT(CountMatches, 32'(busy_count_q) == $countones(busy_q))
+  `DGN_ASSERT(AbortWhilePending, abort_valid_i |-> !pending_q)
+  `DGN_ASSERT(OneAbortResult, $onehot0({pending_q, found_q, not_found_q, late_q}))
+  `DGN_ASSERT_KNOWN(AnnounceKnown, abort_tag_valid_o)
+  `DGN_COVER(AbortFound, abort_valid_i && |open_hit)
+  `DGN_COVER(AbortLate, abort_valid_i && !(|open_hit) && |late_hit)
+  `DGN_COVER(AbortSameCycleCommit, abort_valid_i && |(cid_hit & commit_mask))
+  `DGN_COVER(AbortPendingHit, pending_fire)
+  `DGN_COVER(AbortNotFound, pending_q && !pending_fire && sq_head_i == pending_tail_q)
+  `DGN_COVER(AbortMany, abort_valid_i && !$onehot0(open_hit))
+  `DGN_COVER(AllTagsBusy, &busy_q)
+
+endmodule

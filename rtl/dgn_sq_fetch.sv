@@ -1,0 +1,317 @@
+// Submission ring reader and descriptor checker.
+`include "dgn_assert.svh"
+
+module dgn_sq_fetch
+  import dgn_pkg::*;
+#(
+    parameter int unsigned MAX_ENTRIES = 4  // entries per read transfer
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ring registers
+    input logic                           en_i,
+    input logic                           en_rise_i,
+    input logic          [AXI_ADDR_W-1:0] sq_base_i,
+    input logic          [RING_IDX_W-1:0] sq_size_i,
+    input logic          [RING_IDX_W-1:0] sq_tail_i,
+    input logic                           halted_i,
+    input logic          [       TAG_W:0] tags_free_i,
+    input dgn_slot_cfg_t [     SLOTS-1:0] slot_cfg_i,
+
+    // Read client
+    output logic       rd_req_valid_o,
+    output dgn_xfer_t  rd_req_o,
+    input  logic       rd_req_ready_i,
+    input  logic       rd_beat_valid_i,
+    input  dgn_rbeat_t rd_beat_i,
+    output logic       rd_beat_ready_o,
+
+    // Checked entry
+    output logic                       entry_valid_o,
+    output logic      [     CID_W-1:0] entry_cid_o,
+    output logic                       entry_encode_o,
+    output logic                       entry_bad_o,
+    output logic      [           1:0] entry_first_o,
+    output logic      [           1:0] entry_slot_o,
+    output logic      [           1:0] entry_sched_o,
+    output dgn_geom_t                  entry_geom_o,
+    output logic      [AXI_ADDR_W-1:0] entry_img0_o,
+    output logic      [AXI_ADDR_W-1:0] entry_dst_o,
+    output logic      [          31:0] entry_crc_o,
+    input  logic                       entry_ready_i,
+
+    output logic [RING_IDX_W-1:0] head_o,
+    output logic                  err_o,
+    output logic                  busy_o
+);
+
+  localparam int unsigned IMAGES_MAX = 5;
+  localparam int unsigned BEATS_PER_ENTRY = SQE_BYTES / AXI_STRB_W;
+  localparam int unsigned COUNT_W = $clog2(MAX_ENTRIES + 1);
+  localparam int unsigned END_W = AXI_ADDR_W + 1;
+
+  // RING POINTERS AND CREDITS
+  logic [RING_IDX_W-1:0] req_idx_d, req_idx_q;  // next entry to request
+  logic [RING_IDX_W-1:0] head_d, head_q;  // next entry to hand over
+  logic [TAG_W:0] fetch_entries_d, fetch_entries_q;  // requested, not yet handed over
+  logic drop_d, drop_q;  // discard beats after a read error
+  logic req_valid_d, req_valid_q;
+  dgn_xfer_t req_d, req_q;
+
+  logic                  tail_ahead;
+  logic [RING_IDX_W-1:0] tail_gap;
+  logic [RING_IDX_W-1:0] end_gap;
+  logic [       TAG_W:0] credit;
+  logic [   COUNT_W-1:0] req_count;
+  logic                  req_load;
+  logic                  req_fire;
+  logic                  rewind;
+
+  // BEAT COLLECTION
+  logic beat_odd_d, beat_odd_q;
+  logic [AXI_DATA_W-1:0] low_d, low_q;
+  logic beat_fire;
+  logic beat_drop;
+  logic entry_drop;
+  logic s1_load;
+
+  // PIPELINE
+  logic s1_valid_q, s2_valid_q, s3_valid_q;
+  logic s1_ready, s2_ready, s3_ready;
+  dgn_sqe_t s1_q, s2_q, s3_q;
+  logic s2_fmt_bad_q;
+  logic [END_W-1:0] s2_src_end_q, s2_dst_end_q;
+  logic                  s3_bad_q;
+  logic                  entry_fire;
+
+  // Stage 1 checks
+  logic                  s1_encode;
+  logic                  s1_decode;
+  logic                  s1_fmt_bad;
+  logic                  s1_decode_bad;
+  dgn_geom_t             s1_geom;
+  logic      [     12:0] s1_info_len;
+  logic      [     12:0] s1_image_len;
+  logic      [END_W-1:0] s1_src_end;
+  logic      [END_W-1:0] s1_dst_end;
+  logic                  s2_overlap;
+
+  // REQUEST
+  assign tail_ahead = sq_tail_i > req_idx_q;
+  assign tail_gap   = sq_tail_i - req_idx_q;
+  assign end_gap    = sq_size_i - req_idx_q;
+  assign credit     = tags_free_i - fetch_entries_q;
+
+  // Entries to request: stop at the tail, at the ring end and at the free tags
+  always_comb begin
+    req_count = '0;
+    for (int k = 1; k <= MAX_ENTRIES; k++) begin
+      if ((!tail_ahead || tail_gap >= RING_IDX_W'(k)) && end_gap >= RING_IDX_W'(k - 1) &&
+          credit >= (TAG_W + 1)'(k)) begin
+        req_count = COUNT_W'(k);
+      end
+    end
+  end
+
+  assign req_load = !req_valid_q && en_i && !en_rise_i && !halted_i && !drop_q &&
+      sq_tail_i != req_idx_q && req_count != '0;
+  assign req_fire = req_valid_q && rd_req_ready_i;
+
+  always_comb begin
+    req_valid_d = req_valid_q;
+    req_d       = req_q;
+    req_idx_d   = req_idx_q;
+    if (req_fire) begin
+      req_valid_d = 1'b0;
+    end
+    if (req_load) begin
+      req_valid_d = 1'b1;
+      req_d.addr  = sq_base_i + AXI_ADDR_W'({req_idx_q, 6'b0});
+      req_d.beats = XFER_BEATS_W'(req_count * BEATS_PER_ENTRY);
+      if (end_gap == RING_IDX_W'(req_count - 1'b1)) begin
+        req_idx_d = '0;
+      end else begin
+        req_idx_d = req_idx_q + RING_IDX_W'(req_count);
+      end
+    end
+    if (rewind) begin
+      req_idx_d = head_q;
+    end
+    if (en_rise_i) begin
+      req_idx_d = '0;
+    end
+  end
+
+  assign rd_req_valid_o  = req_valid_q;
+  assign rd_req_o        = req_q;
+
+  // BEATS
+  // Beats pair up into entries because every transfer holds whole entries. An error on
+  // the first half sets drop, which then discards the second half as well.
+  assign rd_beat_ready_o = drop_q || !beat_odd_q || s1_ready;
+  assign beat_fire       = rd_beat_valid_i && rd_beat_ready_o;
+  assign beat_drop       = drop_q || rd_beat_i.err;
+  assign entry_drop      = beat_fire && beat_odd_q && beat_drop;
+  assign s1_load         = beat_fire && beat_odd_q && !beat_drop;
+  assign err_o           = beat_fire && rd_beat_i.err && !drop_q;
+
+  always_comb begin
+    beat_odd_d = beat_odd_q;
+    low_d      = low_q;
+    drop_d     = drop_q;
+    if (beat_fire) begin
+      beat_odd_d = !beat_odd_q;
+      if (!beat_odd_q) begin
+        low_d = rd_beat_i.data;
+      end
+      if (rd_beat_i.err) begin
+        drop_d = 1'b1;
+      end
+    end
+    if (rewind) begin
+      drop_d = 1'b0;
+    end
+  end
+
+  // Retry from the failed entry once every beat in flight has been drained
+  assign rewind = drop_q && !halted_i && fetch_entries_q == '0;
+
+  // PIPELINE HANDSHAKES
+  assign s3_ready = !s3_valid_q || entry_ready_i;
+  assign s2_ready = !s2_valid_q || s3_ready;
+  assign s1_ready = !s1_valid_q || s2_ready;
+  assign entry_fire = s3_valid_q && entry_ready_i;
+
+  // STAGE 1 FORMAT CHECKS
+  assign s1_encode = s1_q.opcode == OP_ENCODE;
+  assign s1_decode = s1_q.opcode == OP_DECODE;
+  assign s1_geom = '{size: s1_q.size, mq: s1_q.mq, pq: s1_q.pq};
+
+  assign s1_decode_bad = s1_q.first == 2'd3 || s1_q.last == 2'd3 || s1_q.first > s1_q.last ||
+      s1_q.nimg == '0 || s1_q.nimg > 3'(IMAGES_MAX) ||
+      (s1_q.last == STAGE_SOFT && s1_q.nimg == 3'd1) ||
+      (s1_q.nimg > 3'd1 && (s1_q.imglist[4:0] != '0 || s1_q.imglist[63:AXI_ADDR_W] != '0));
+
+  assign s1_fmt_bad = !(s1_encode || s1_decode) || s1_q.mq > 4'(MQ_MAX) ||
+      s1_q.pq > 6'(PQ_MAX) || s1_q.img0[4:0] != '0 || s1_q.img0[63:AXI_ADDR_W] != '0 ||
+      s1_q.dst[4:0] != '0 || s1_q.dst[63:AXI_ADDR_W] != '0 || (s1_decode && s1_decode_bad);
+
+  // Ranges for the overlap check
+  assign s1_info_len = info_bytes(s1_geom);
+  assign s1_image_len = image_bytes(s1_geom, slot_cfg_i[s1_q.slot].mb);
+  assign s1_src_end   = {1'b0, s1_q.img0[AXI_ADDR_W-1:0]} +
+      END_W'(s1_encode ? s1_info_len : s1_image_len);
+  assign s1_dst_end   = {1'b0, s1_q.dst[AXI_ADDR_W-1:0]} +
+      END_W'(s1_encode ? s1_image_len : s1_info_len);
+
+  // STAGE 2 OVERLAP
+  assign s2_overlap = {1'b0, s2_q.dst[AXI_ADDR_W-1:0]} < s2_src_end_q &&
+      {1'b0, s2_q.img0[AXI_ADDR_W-1:0]} < s2_dst_end_q;
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_idx_q       <= '0;
+      head_q          <= '0;
+      fetch_entries_q <= '0;
+      drop_q          <= 1'b0;
+      req_valid_q     <= 1'b0;
+      req_q           <= '0;
+      beat_odd_q      <= 1'b0;
+      s1_valid_q      <= 1'b0;
+      s2_valid_q      <= 1'b0;
+      s3_valid_q      <= 1'b0;
+    end else begin
+      req_idx_q       <= req_idx_d;
+      head_q          <= head_d;
+      fetch_entries_q <= fetch_entries_d;
+      drop_q          <= drop_d;
+      req_valid_q     <= req_valid_d;
+      req_q           <= req_d;
+      beat_odd_q      <= beat_odd_d;
+      if (s1_ready) begin
+        s1_valid_q <= s1_load;
+      end
+      if (s2_ready) begin
+        s2_valid_q <= s1_valid_q;
+      end
+      if (s3_ready) begin
+        s3_valid_q <= s2_valid_q;
+      end
+    end
+  end
+
+  // Datapath registers need no reset
+  always_ff @(posedge clk_i) begin
+    low_q <= low_d;
+    if (s1_ready && s1_load) begin
+      s1_q <= dgn_sqe_t'({rd_beat_i.data, low_q});
+    end
+    if (s2_ready && s1_valid_q) begin
+      s2_q         <= s1_q;
+      s2_fmt_bad_q <= s1_fmt_bad;
+      s2_src_end_q <= s1_src_end;
+      s2_dst_end_q <= s1_dst_end;
+    end
+    if (s3_ready && s2_valid_q) begin
+      s3_q     <= s2_q;
+      s3_bad_q <= s2_fmt_bad_q || s2_overlap;
+    end
+  end
+
+  // HEAD AND ENTRY COUNT
+  always_comb begin
+    head_d          = head_q;
+    fetch_entries_d = fetch_entries_q;
+    if (entry_fire) begin
+      head_d = (head_q == sq_size_i) ? '0 : head_q + 1'b1;
+    end
+    if (en_rise_i) begin
+      head_d = '0;
+    end
+    fetch_entries_d = fetch_entries_q + (req_load ? (TAG_W + 1)'(req_count) : '0) -
+        (TAG_W + 1)'(entry_fire) - (TAG_W + 1)'(entry_drop);
+  end
+
+  // OUTPUTS
+  assign entry_valid_o  = s3_valid_q;
+  assign entry_cid_o    = s3_q.cid;
+  assign entry_encode_o = s3_q.opcode == OP_ENCODE;
+  assign entry_bad_o    = s3_bad_q;
+  assign entry_first_o  = s3_q.first;
+  assign entry_slot_o   = s3_q.slot;
+  assign entry_sched_o  = s3_q.sched;
+  assign entry_geom_o   = '{size: s3_q.size, mq: s3_q.mq, pq: s3_q.pq};
+  assign entry_img0_o   = s3_q.img0[AXI_ADDR_W-1:0];
+  assign entry_dst_o    = s3_q.dst[AXI_ADDR_W-1:0];
+  assign entry_crc_o    = s3_q.crc;
+  assign head_o         = head_q;
+  assign busy_o         = fetch_entries_q != '0;
+
+  // Fields the engine does not use, kept out of the final stage by synthesis
+  logic unused_fields;
+  assign unused_fields = ^{s3_q.dw15, s3_q.dw14, s3_q.dw13, s3_q.dw12, s3_q.dw11, s3_q.llr,
+                           s3_q.dst[63:AXI_ADDR_W], s3_q.imglist, s3_q.img0[63:AXI_ADDR_W],
+                           s3_q.dw2_rsvd, s3_q.dw2_rsvd_b, s3_q.dw1_rsvd_c, s3_q.dw1_rsvd_b,
+                           s3_q.nimg, s3_q.dw1_rsvd_a2, s3_q.last, s3_q.dw1_rsvd_a1,
+                           s3_q.dw1_rsvd_a0, s3_q.dw0_rsvd, rd_beat_i.last};
+
+  // ASSERTIONS
+  `DGN_ASSERT_HANDSHAKE(RdReqStable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DGN_ASSERT_HANDSHAKE(EntryStable, entry_valid_o, entry_ready_i, {entry_cid_o, entry_bad_o,
+                                                                    entry_img0_o, entry_dst_o})
+  `DGN_ASSERT_KNOWN(RdReqValidKnown, rd_req_valid_o)
+  `DGN_ASSERT_KNOWN(EntryValidKnown, entry_valid_o)
+  `DGN_ASSERT(ReqBeatsEven, rd_req_valid_o |-> rd_req_o.beats[0] == 1'b0 && rd_req_o.beats != '0)
+  `DGN_ASSERT(CreditHeld, fetch_entries_q <= tags_free_i)
+  `DGN_ASSERT(NoFetchWhenHalted, req_load |-> !halted_i && en_i)
+  `DGN_ASSERT(LastOnEntryEnd, beat_fire && rd_beat_i.last |-> beat_odd_q)
+  `DGN_ASSERT(BeatExpected, rd_beat_valid_i |-> fetch_entries_q != '0)
+  `DGN_ASSERT(HeadInRing, en_i && !en_rise_i |-> head_q <= sq_size_i)
+  `DGN_COVER(FetchMany, req_fire && rd_req_o.beats == XFER_BEATS_W'(MAX_ENTRIES * BEATS_PER_ENTRY))
+  `DGN_COVER(FetchWrap, req_load && req_idx_d == '0)
+  `DGN_COVER(FetchRewind, rewind)
+  `DGN_COVER(EntryOverlap, s3_ready && s2_valid_q && s2_overlap && !s2_fmt_bad_q)
+
+endmodule
