@@ -1,0 +1,1010 @@
+// Unit testbench of the AXI manager against a reordering, error-injecting memory.
+module tb_axi_mgr;
+  import dgn_pkg::*;
+  import tb_axi_pkg::*;
+
+  localparam longint unsigned STALL_LIMIT = 20000;  // cycles without any handshake
+  localparam longint unsigned CYCLE_LIMIT = 1500000;
+  localparam longint unsigned DRAIN_LIMIT = 200000;
+
+  localparam addr_t READ_BASE = 40'h10_0000_0000;
+  localparam addr_t WRITE_BASE = 40'h20_0000_0000;
+  localparam addr_t CLIENT_STRIDE = 40'h00_1000_0000;
+  localparam addr_t READ_SPAN = 40'h00_0004_0000;  // random reads stay inside this window
+
+  typedef struct packed {
+    addr_t       addr;
+    int unsigned beats;
+    int unsigned beat;   // next beat to check
+    logic        err;    // expected write response error
+    int unsigned seq;
+  } xfer_t;
+
+  typedef struct packed {
+    line_t       data;
+    mask_t       strb;
+    logic        last;
+    int unsigned seq;
+  } wbeat_t;
+
+  typedef struct packed {
+    addr_t      addr;
+    logic [1:0] resp;
+  } err_event_t;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // DUT WIRING
+  logic         [RD_CLIENTS-1:0] rd_req_valid;
+  dgn_xfer_t    [RD_CLIENTS-1:0] rd_req;
+  logic         [RD_CLIENTS-1:0] rd_req_ready;
+  logic         [RD_CLIENTS-1:0] rd_beat_valid;
+  dgn_rbeat_t                    rd_beat;
+  logic         [RD_CLIENTS-1:0] rd_beat_ready;
+  logic         [WR_CLIENTS-1:0] wr_req_valid;
+  dgn_xfer_t    [WR_CLIENTS-1:0] wr_req;
+  logic         [WR_CLIENTS-1:0] wr_req_ready;
+  logic         [WR_CLIENTS-1:0] wr_beat_valid;
+  dgn_wbeat_t   [WR_CLIENTS-1:0] wr_beat;
+  logic         [WR_CLIENTS-1:0] wr_beat_ready;
+  logic         [WR_CLIENTS-1:0] wr_rsp_valid;
+  logic         [WR_CLIENTS-1:0] wr_rsp_err;
+  logic         [WR_CLIENTS-1:0] wr_rsp_ready;
+  dgn_axi_err_t                  axi_err;
+  logic                          idle;
+
+  logic         [  AXI_ID_W-1:0] awid;
+  logic         [AXI_ADDR_W-1:0] awaddr;
+  logic         [           7:0] awlen;
+  logic         [           2:0] awsize;
+  logic         [           1:0] awburst;
+  logic                          awlock;
+  logic         [           3:0] awcache;
+  logic         [           2:0] awprot;
+  logic         [           3:0] awqos;
+  logic                          awvalid;
+  logic                          awready;
+  logic         [AXI_DATA_W-1:0] wdata;
+  logic         [AXI_STRB_W-1:0] wstrb;
+  logic                          wlast;
+  logic                          wvalid;
+  logic                          wready;
+  logic         [  AXI_ID_W-1:0] bid;
+  logic         [           1:0] bresp;
+  logic                          bvalid;
+  logic                          bready;
+  logic         [  AXI_ID_W-1:0] arid;
+  logic         [AXI_ADDR_W-1:0] araddr;
+  logic         [           7:0] arlen;
+  logic         [           2:0] arsize;
+  logic         [           1:0] arburst;
+  logic                          arlock;
+  logic         [           3:0] arcache;
+  logic         [           2:0] arprot;
+  logic         [           3:0] arqos;
+  logic                          arvalid;
+  logic                          arready;
+  logic         [  AXI_ID_W-1:0] rid;
+  logic         [AXI_DATA_W-1:0] rdata;
+  logic         [           1:0] rresp;
+  logic                          rlast;
+  logic                          rvalid;
+  logic                          rready;
+
+  dgn_axi_mgr u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_i       (rd_req),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_beat_valid_o(rd_beat_valid),
+      .rd_beat_o      (rd_beat),
+      .rd_beat_ready_i(rd_beat_ready),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_i       (wr_req),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_beat_valid_i(wr_beat_valid),
+      .wr_beat_i      (wr_beat),
+      .wr_beat_ready_o(wr_beat_ready),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_err_o   (wr_rsp_err),
+      .wr_rsp_ready_i (wr_rsp_ready),
+      .err_o          (axi_err),
+      .idle_o         (idle),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awlock_o (awlock),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_awqos_o  (awqos),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arlock_o (arlock),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_arqos_o  (arqos),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready)
+  );
+
+  tb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awlock_i (awlock),
+      .awcache_i(awcache),
+      .awprot_i (awprot),
+      .awqos_i  (awqos),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arlock_i (arlock),
+      .arcache_i(arcache),
+      .arprot_i (arprot),
+      .arqos_i  (arqos),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  // CLIENT STATE
+  xfer_t rd_todo[RD_CLIENTS][$];
+  xfer_t rd_open[RD_CLIENTS][$];
+  xfer_t wr_todo[WR_CLIENTS][$];
+  wbeat_t wbeat_todo[WR_CLIENTS][$];
+  xfer_t wr_open[WR_CLIENTS][$];
+  err_event_t err_expected[2][RD_CLIENTS][$];
+  int unsigned wr_seq[WR_CLIENTS];
+  int unsigned wr_accepted[WR_CLIENTS];
+  int unsigned wr_pushed[WR_CLIENTS];  // beats handed to the manager
+  int unsigned wr_retired[WR_CLIENTS];  // beats of answered transfers
+  addr_t wr_next[WR_CLIENTS];
+
+  // Client knobs
+  int unsigned req_pct = 60;
+  int unsigned rd_ready_pct = 80;
+  int unsigned wbeat_pct = 80;
+  int unsigned rsp_ready_pct = 70;
+  int unsigned data_lead = 1;  // transfers whose beats may precede their request
+  bit hold_req = 1'b0;
+
+  // Statistics
+  int unsigned rd_xfers, wr_xfers, rd_beats, wr_beats_sent, err_events, rd_err_beats, wr_err_rsps;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+
+  // STIMULUS HELPERS
+  function automatic void queue_read(input int c, input addr_t addr, input int unsigned beats);
+    addr_t             a;
+    int unsigned       left;
+    int unsigned       n;
+    logic        [1:0] first;
+    logic        [1:0] resp;
+    rd_todo[c].push_back('{addr: addr, beats: beats, beat: 0, err: 1'b0, seq: 0});
+    a    = addr;
+    left = beats;
+    while (left != 0) begin
+      n     = burst_beats(a, left);
+      first = AXI_RESP_OKAY;
+      for (int unsigned k = 0; k < n; k++) begin
+        resp = resp_at(1'b0, a + addr_t'(k) * BEAT_BYTES);
+        if (!first[1] && resp[1]) first = resp;
+      end
+      if (first[1]) err_expected[0][c].push_back('{addr: a, resp: first});
+      a    = a + addr_t'(n) * BEAT_BYTES;
+      left = left - n;
+    end
+  endfunction
+
+  // strb_mode 0: full beats, 1: random strobes, 2: full beats with a partial final beat
+  function automatic void queue_write(input int c, input addr_t addr, input int unsigned beats,
+                                      input int strb_mode);
+    addr_t             a;
+    addr_t             line;
+    int unsigned       left;
+    int unsigned       n;
+    int unsigned       index;
+    logic        [1:0] first;
+    logic        [1:0] resp;
+    logic              any_err;
+    wbeat_t            beat;
+    index   = 0;
+    any_err = 1'b0;
+    a       = addr;
+    left    = beats;
+    while (left != 0) begin
+      n     = burst_beats(a, left);
+      first = AXI_RESP_OKAY;
+      for (int unsigned k = 0; k < n; k++) begin
+        resp = resp_at(1'b1, a + addr_t'(k) * BEAT_BYTES);
+        if (!first[1] && resp[1]) first = resp;
+      end
+      if (first[1]) begin
+        err_expected[1][c].push_back('{addr: a, resp: first});
+        any_err = 1'b1;
+      end
+      for (int unsigned k = 0; k < n; k++) begin
+        for (int w = 0; w < AXI_DATA_W / 32; w++) beat.data[32*w+:32] = $urandom;
+        case (strb_mode)
+          1: beat.strb = mask_t'($urandom);
+          2:
+          beat.strb = (index == beats - 1) ? mask_t'((64'd1 << (1 + $urandom_range(30))) - 1) : '1;
+          default: beat.strb = '1;
+        endcase
+        beat.last = (index == beats - 1);
+        beat.seq  = wr_seq[c];
+        wbeat_todo[c].push_back(beat);
+        // Error bursts are not stored by the memory, so they leave no trace in the shadow.
+        line = (a + addr_t'(k) * BEAT_BYTES) / BEAT_BYTES;
+        if (!first[1] && (beat.strb != '0)) begin
+          if (!shadow_data.exists(line)) begin
+            shadow_data[line] = '0;
+            shadow_mask[line] = '0;
+          end
+          if ((shadow_mask[line] & beat.strb) != '0) begin
+            fail($sformatf("testbench wrote line %0h twice", line));
+          end
+          shadow_data[line] = merge(shadow_data[line], beat.data, beat.strb);
+          shadow_mask[line] = shadow_mask[line] | beat.strb;
+        end
+        index++;
+      end
+      a    = a + addr_t'(n) * BEAT_BYTES;
+      left = left - n;
+    end
+    wr_todo[c].push_back('{addr: addr, beats: beats, beat: 0, err: any_err, seq: wr_seq[c]});
+    wr_seq[c]++;
+  endfunction
+
+  // Next free write address of a client, with a random offset inside a 512-byte window
+  function automatic addr_t alloc_write(input int c, input int unsigned beats, input bit aligned);
+    addr_t a;
+    a = wr_next[c];
+    if (!aligned) a = a + addr_t'($urandom_range(32'(WINDOW_BEATS) - 1)) * BEAT_BYTES;
+    wr_next[c] = (a + addr_t'(beats) * BEAT_BYTES + BOUNDARY - 1) / BOUNDARY * BOUNDARY;
+    return a;
+  endfunction
+
+  function automatic addr_t random_read_addr(input int c);
+    return READ_BASE + CLIENT_STRIDE * addr_t'(c) +
+        addr_t'($urandom_range(int'(READ_SPAN / BEAT_BYTES) - 1)) * BEAT_BYTES;
+  endfunction
+
+  function automatic int unsigned random_beats();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 45) return $urandom_range(1, 16);
+    if (pick < 80) return $urandom_range(17, 64);
+    return $urandom_range(65, 255);
+  endfunction
+
+  function automatic bit chance(input int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic bit traffic_done();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if ((rd_todo[c].size() != 0) || (rd_open[c].size() != 0)) return 1'b0;
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if ((wr_todo[c].size() != 0) || (wbeat_todo[c].size() != 0)) return 1'b0;
+      if (wr_open[c].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void compare_line(input addr_t line);
+    logic has_mem;
+    logic has_shadow;
+    has_mem    = mem_data.exists(line);
+    has_shadow = shadow_data.exists(line);
+    if (has_mem != has_shadow) begin
+      fail($sformatf(
+           "line %0h: memory %s written, shadow %s",
+           line * BEAT_BYTES,
+           has_mem ? "is" : "not",
+           has_shadow ? "is" : "not"
+           ));
+    end else if (has_mem) begin
+      if (mem_mask[line] != shadow_mask[line]) begin
+        fail($sformatf(
+             "line %0h: strobes %h, expected %h",
+             line * BEAT_BYTES,
+             mem_mask[line],
+             shadow_mask[line]
+             ));
+      end else if (merge(
+              '0, mem_data[line], mem_mask[line]
+          ) != merge(
+              '0, shadow_data[line], shadow_mask[line]
+          )) begin
+        fail($sformatf("line %0h: data differs from the bytes written", line * BEAT_BYTES));
+      end
+    end
+  endfunction
+
+  function automatic void compare_memory();
+    foreach (shadow_data[line]) compare_line(line);
+    foreach (mem_data[line]) begin
+      if (!shadow_data.exists(line)) compare_line(line);
+    end
+  endfunction
+
+  function automatic void clear_clients();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      rd_todo[c].delete();
+      rd_open[c].delete();
+      err_expected[0][c].delete();
+      err_expected[1][c].delete();
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      wr_todo[c].delete();
+      wbeat_todo[c].delete();
+      wr_open[c].delete();
+      wr_seq[c]      = 0;
+      wr_accepted[c] = 0;
+      wr_pushed[c]   = 0;
+      wr_retired[c]  = 0;
+    end
+    mem_data.delete();
+    mem_mask.delete();
+    shadow_data.delete();
+    shadow_mask.delete();
+  endfunction
+
+  // CLIENTS AND CHECKERS
+  logic       [RD_CLIENTS-1:0] beat_hold;
+  dgn_rbeat_t                  beat_prev;
+  logic       [WR_CLIENTS-1:0] rsp_hold;
+  logic       [WR_CLIENTS-1:0] rsp_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_valid  <= '0;
+      rd_req        <= '0;
+      rd_beat_ready <= '0;
+      wr_req_valid  <= '0;
+      wr_req        <= '0;
+      wr_beat_valid <= '0;
+      wr_beat       <= '0;
+      wr_rsp_ready  <= '0;
+      beat_hold     <= '0;
+      rsp_hold      <= '0;
+    end else begin
+      bit    busy;
+      xfer_t x;
+      addr_t a;
+      logic [1:0] resp;
+
+      // Idle must stay low while the clients wait on anything
+      busy = 1'b0;
+      for (int c = 0; c < RD_CLIENTS; c++) busy |= (rd_open[c].size() != 0);
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        busy |= (wr_open[c].size() != 0) || (wr_pushed[c] != wr_retired[c]);
+      end
+      if (busy && idle) fail("idle_o high with transfers in flight");
+      if (idle && (arvalid || awvalid || wvalid)) fail("idle_o high with a valid address or data");
+
+      // Client handshake stability
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        if (beat_hold[c] && (!rd_beat_valid[c] || (rd_beat != beat_prev))) begin
+          fail($sformatf("read client %0d: beat dropped or changed before ready", c));
+        end
+      end
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (rsp_hold[c] && (!wr_rsp_valid[c] || (wr_rsp_err[c] != rsp_prev[c]))) begin
+          fail($sformatf("write client %0d: response dropped or changed before ready", c));
+        end
+      end
+      beat_hold <= rd_beat_valid & ~rd_beat_ready;
+      beat_prev <= rd_beat;
+      rsp_hold  <= wr_rsp_valid & ~wr_rsp_ready;
+      rsp_prev  <= wr_rsp_err;
+
+      // Error events
+      if (axi_err.valid) begin
+        err_events++;
+        if (err_expected[axi_err.write][axi_err.client].size() == 0) begin
+          fail($sformatf(
+               "unexpected error event: write %0d client %0d addr %0h resp %0d",
+               axi_err.write,
+               axi_err.client,
+               axi_err.addr,
+               axi_err.resp
+               ));
+        end else begin
+          err_event_t e;
+          e = err_expected[axi_err.write][axi_err.client].pop_front();
+          if ((e.addr != axi_err.addr) || (e.resp != axi_err.resp)) begin
+            fail($sformatf(
+                 "error event write %0d client %0d: addr %0h resp %0d, expected %0h %0d",
+                 axi_err.write,
+                 axi_err.client,
+                 axi_err.addr,
+                 axi_err.resp,
+                 e.addr,
+                 e.resp
+                 ));
+          end
+        end
+      end
+
+      // Read beats
+      if ($countones(rd_beat_valid) > 1) fail("rd_beat_valid_o not one-hot");
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        if (rd_beat_valid[c] && rd_beat_ready[c]) begin
+          if (rd_open[c].size() == 0) begin
+            fail($sformatf("read client %0d: beat with no transfer open", c));
+          end else begin
+            x    = rd_open[c][0];
+            a    = x.addr + addr_t'(x.beat) * BEAT_BYTES;
+            resp = resp_at(1'b0, a);
+            rd_beats++;
+            if (resp[1]) rd_err_beats++;
+            if (rd_beat.err != resp[1]) begin
+              fail($sformatf(
+                   "read client %0d beat %0h: err %0d, expected %0d", c, a, rd_beat.err, resp[1]));
+            end
+            if (!resp[1] && (rd_beat.data != shadow_read(a))) begin
+              fail($sformatf("read client %0d beat %0h: data mismatch", c, a));
+            end
+            if (rd_beat.last != (x.beat == x.beats - 1)) begin
+              fail($sformatf(
+                   "read client %0d beat %0h: last %0d on beat %0d of %0d",
+                   c,
+                   a,
+                   rd_beat.last,
+                   x.beat,
+                   x.beats
+                   ));
+            end
+            if (x.beat == x.beats - 1) begin
+              void'(rd_open[c].pop_front());
+            end else begin
+              rd_open[c][0].beat++;
+            end
+          end
+        end
+      end
+
+      // Write responses, with the memory checked against the shadow at that point
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (wr_rsp_valid[c] && wr_rsp_ready[c]) begin
+          if (wr_open[c].size() == 0) begin
+            fail($sformatf("write client %0d: response with no transfer open", c));
+          end else begin
+            x = wr_open[c].pop_front();
+            if (wr_rsp_err[c]) wr_err_rsps++;
+            if (wr_rsp_err[c] != x.err) begin
+              fail($sformatf(
+                   "write client %0d transfer %0h: err %0d, expected %0d",
+                   c,
+                   x.addr,
+                   wr_rsp_err[c],
+                   x.err
+                   ));
+            end
+            for (int unsigned k = 0; k < x.beats; k++) begin
+              compare_line((x.addr + addr_t'(k) * BEAT_BYTES) / BEAT_BYTES);
+            end
+            wr_retired[c] += x.beats;
+          end
+        end
+      end
+
+      // Read requests and beat backpressure
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        logic valid_next;
+        valid_next = rd_req_valid[c];
+        if (rd_req_valid[c] && rd_req_ready[c]) begin
+          rd_open[c].push_back(rd_todo[c].pop_front());
+          rd_xfers++;
+          valid_next = 1'b0;
+        end
+        if (!valid_next && !hold_req && (rd_todo[c].size() != 0) && chance(req_pct)) begin
+          valid_next = 1'b1;
+          rd_req[c].addr  <= rd_todo[c][0].addr;
+          rd_req[c].beats <= XFER_BEATS_W'(rd_todo[c][0].beats);
+        end
+        rd_req_valid[c]  <= valid_next;
+        rd_beat_ready[c] <= chance(rd_ready_pct);
+      end
+
+      // Write requests, beats and response backpressure
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        logic valid_next;
+        valid_next = wr_req_valid[c];
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          wr_open[c].push_back(wr_todo[c].pop_front());
+          wr_accepted[c]++;
+          wr_xfers++;
+          valid_next = 1'b0;
+        end
+        if (!valid_next && !hold_req && (wr_todo[c].size() != 0) && chance(req_pct)) begin
+          valid_next = 1'b1;
+          wr_req[c].addr  <= wr_todo[c][0].addr;
+          wr_req[c].beats <= XFER_BEATS_W'(wr_todo[c][0].beats);
+        end
+        wr_req_valid[c] <= valid_next;
+
+        valid_next = wr_beat_valid[c];
+        if (wr_beat_valid[c] && wr_beat_ready[c]) begin
+          void'(wbeat_todo[c].pop_front());
+          wr_pushed[c]++;
+          wr_beats_sent++;
+          valid_next = 1'b0;
+        end
+        if (!valid_next && (wbeat_todo[c].size() != 0)
+            && (wbeat_todo[c][0].seq < wr_accepted[c] + data_lead) && chance(
+                wbeat_pct
+            )) begin
+          valid_next = 1'b1;
+          wr_beat[c].data <= wbeat_todo[c][0].data;
+          wr_beat[c].strb <= wbeat_todo[c][0].strb;
+          wr_beat[c].last <= wbeat_todo[c][0].last;
+        end
+        wr_beat_valid[c] <= valid_next;
+        wr_rsp_ready[c]  <= chance(rsp_ready_pct);
+      end
+    end
+  end
+
+  // RESET VALUES
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (arvalid || awvalid || wvalid || rready || bready) begin
+        fail("AXI valid or ready high in reset");
+      end
+      if ((rd_req_ready != '0) || (rd_beat_valid != '0) || (wr_req_ready != '0)
+          || (wr_beat_ready != '0) || (wr_rsp_valid != '0) || axi_err.valid) begin
+        fail("client valid or ready high in reset");
+      end
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if ((arvalid && arready) || (awvalid && awready) || (wvalid && wready) || (rvalid && rready)
+        || (bvalid && bready) || ((rd_req_valid & rd_req_ready) != '0)
+        || ((wr_beat_valid & wr_beat_ready) != '0) || !rst_n) begin
+      last_progress <= cycle;
+    end
+    if (cycle - last_progress > STALL_LIMIT) begin
+      $fatal(1, "watchdog: no handshake for %0d cycles at cycle %0d", STALL_LIMIT, cycle);
+    end
+    if (cycle > CYCLE_LIMIT) begin
+      $fatal(1, "watchdog: cycle limit %0d reached", CYCLE_LIMIT);
+    end
+  end
+
+  // PHASES
+  task automatic drain(input string name);
+    longint unsigned start;
+    int unsigned     quiet;
+    start = cycle;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      quiet = (traffic_done() && idle) ? quiet + 1 : 0;
+      if (cycle - start > DRAIN_LIMIT) begin
+        $fatal(1, "phase %s did not drain in %0d cycles", name, DRAIN_LIMIT);
+      end
+    end
+    if (u_mem.rd_open != 0 || u_mem.wr_open != 0) begin
+      fail($sformatf("phase %s: bursts still open at the memory while idle_o is high", name));
+    end
+    for (int w = 0; w < 2; w++) begin
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        if (err_expected[w][c].size() != 0) begin
+          fail($sformatf(
+               "phase %s: %0d error events of write %0d client %0d never reported",
+               name,
+               err_expected[w][c].size(),
+               w,
+               c
+               ));
+          err_expected[w][c].delete();
+        end
+      end
+    end
+    compare_memory();
+    $display("[%0d] phase %s done in %0d cycles, errors so far %0d", cycle, name, cycle - start,
+             errors);
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_clients();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void set_bus_knobs(input int unsigned ready_pct, input int unsigned valid_pct);
+    ar_ready_pct = ready_pct;
+    aw_ready_pct = ready_pct;
+    w_ready_pct  = ready_pct;
+    r_valid_pct  = valid_pct;
+    b_valid_pct  = valid_pct;
+  endfunction
+
+  task automatic phase_single();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      for (int i = 0; i < 6; i++) queue_read(c, random_read_addr(c), 1);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      for (int i = 0; i < 6; i++) queue_write(c, alloc_write(c, 1, 1'b0), 1, i % 3);
+    end
+    drain("single");
+  endtask
+
+  task automatic phase_4k();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      queue_read(c, READ_BASE + CLIENT_STRIDE * c + 40'h1000 - 40'h40, 40);
+      queue_read(c, READ_BASE + CLIENT_STRIDE * c + 40'h3000 - 40'h1E0, 200);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      addr_t a;
+      a = (wr_next[c] + 40'h1000) & ~addr_t'(40'hFFF);
+      queue_write(c, a - 40'h60, 40, 0);
+      wr_next[c] = a + 40'h1000;
+      queue_write(c, a + 40'h1000 - 40'h20, 9, 2);
+      wr_next[c] = a + 40'h2000;
+    end
+    drain("4k-crossing");
+  endtask
+
+  task automatic phase_long();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      queue_read(c, random_read_addr(c), 255);
+      queue_read(c, READ_BASE + CLIENT_STRIDE * c, 255);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      queue_write(c, alloc_write(c, 255, 1'b0), 255, 0);
+      queue_write(c, alloc_write(c, 255, 1'b1), 255, 2);
+    end
+    drain("255-beat");
+  endtask
+
+  task automatic phase_strobes();
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      for (int i = 0; i < 4; i++) begin
+        int unsigned n;
+        n = $urandom_range(1, 40);
+        queue_write(c, alloc_write(c, n, 1'b0), n, 1);
+        queue_write(c, alloc_write(c, n, 1'b0), n, 2);
+      end
+    end
+    drain("strobes");
+  endtask
+
+  // Transfers of three bursts with one error beat in the first, middle or last burst
+  task automatic phase_errors();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      addr_t base;
+      base = READ_BASE + CLIENT_STRIDE * c + 40'h8_0000;
+      for (int b = 0; b < 3; b++) begin
+        addr_t xfer;
+        xfer = base + addr_t'(b) * 40'h1000;
+        err_ranges.push_back('{write: 1'b0, base: xfer + addr_t'(b) * 40'h200 + 40'h60,
+                             limit: xfer + addr_t'(b) * 40'h200 + 40'h80,
+                             resp: (b == 1) ? AXI_RESP_DECERR : AXI_RESP_SLVERR});
+      end
+      // Two error beats in one burst: the first one's response is reported
+      err_ranges.push_back('{write: 1'b0, base: base + 40'h3020, limit: base + 40'h3040,
+                           resp: AXI_RESP_DECERR});
+      err_ranges.push_back('{write: 1'b0, base: base + 40'h3040, limit: base + 40'h3060,
+                           resp: AXI_RESP_SLVERR});
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      addr_t base;
+      base = (wr_next[c] + 40'hFFF) & ~addr_t'(40'hFFF);
+      for (int b = 0; b < 3; b++) begin
+        addr_t xfer;
+        xfer = base + addr_t'(b) * 40'h1000;
+        err_ranges.push_back('{write: 1'b1, base: xfer + addr_t'(b) * 40'h200 + 40'h1E0,
+                             limit: xfer + addr_t'(b) * 40'h200 + 40'h200,
+                             resp: (b == 2) ? AXI_RESP_DECERR : AXI_RESP_SLVERR});
+      end
+      wr_next[c] = base + 40'h4000;
+    end
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      addr_t base;
+      base = READ_BASE + CLIENT_STRIDE * c + 40'h8_0000;
+      for (int b = 0; b < 3; b++) queue_read(c, base + addr_t'(b) * 40'h1000, 48);
+      queue_read(c, base + 40'h3000, 4);
+      queue_read(c, base + 40'h3000, 16);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      addr_t base;
+      base = wr_next[c] - 40'h4000;
+      for (int b = 0; b < 3; b++) queue_write(c, base + addr_t'(b) * 40'h1000, 48, 0);
+      queue_write(c, base + 40'h3000, 20, 0);
+    end
+    drain("errors");
+    err_ranges.delete();
+  endtask
+
+  // Error responses on every burst of both directions, so read and write events collide
+  task automatic phase_error_storm();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      addr_t base;
+      base = READ_BASE + CLIENT_STRIDE * c + 40'h10_0000;
+      err_ranges.push_back('{write: 1'b0, base: base, limit: base + 40'h1000,
+                           resp: c[0] ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
+      for (int i = 0; i < 24; i++) begin
+        queue_read(c, base + addr_t'($urandom_range(127)) * BEAT_BYTES, $urandom_range(1, 3));
+      end
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      addr_t base;
+      base = (wr_next[c] + 40'hFFF) & ~addr_t'(40'hFFF);
+      wr_next[c] = base;
+      err_ranges.push_back('{write: 1'b1, base: base, limit: base + 40'h4000,
+                           resp: c[1] ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
+      for (int i = 0; i < 24; i++) queue_write(c, alloc_write(c, 1, 1'b0), 1, 0);
+    end
+    read_latency = 4;
+    set_bus_knobs(100, 100);
+    drain("error-storm");
+    err_ranges.delete();
+    read_latency = 80;
+    set_bus_knobs(70, 80);
+  endtask
+
+  task automatic phase_ms_cap();
+    read_latency = 150;
+    ms_outstanding_max = 0;
+    for (int i = 0; i < 4; i++) begin
+      queue_read(RD_MS, random_read_addr(RD_MS), 64);
+      queue_read(RD_LOAD, random_read_addr(RD_LOAD), 64);
+    end
+    drain("ms-cap");
+    if (ms_outstanding_max != MS_RD_MAX_OUTSTANDING) begin
+      fail($sformatf(
+           "min-sum reader reached %0d bursts outstanding, expected exactly %0d",
+           ms_outstanding_max,
+           MS_RD_MAX_OUTSTANDING
+           ));
+    end
+    read_latency = 80;
+  endtask
+
+  task automatic phase_limits();
+    int unsigned saved_rsp;
+    read_latency       = 200;
+    write_latency      = 200;
+    rd_outstanding_max = 0;
+    wr_outstanding_max = 0;
+    saved_rsp          = rsp_ready_pct;
+    set_bus_knobs(100, 100);
+    for (int c = 0; c < RD_CLIENTS; c++) queue_read(c, random_read_addr(c), 255);
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      for (int i = 0; i < 4; i++) queue_write(c, alloc_write(c, 64, 1'b1), 64, 0);
+    end
+    drain("limits");
+    if (rd_outstanding_max != AXI_MAX_OUTSTANDING) begin
+      fail($sformatf(
+           "read bursts outstanding peaked at %0d, expected %0d",
+           rd_outstanding_max,
+           AXI_MAX_OUTSTANDING
+           ));
+    end
+    if (wr_outstanding_max != AXI_MAX_OUTSTANDING) begin
+      fail($sformatf(
+           "write bursts outstanding peaked at %0d, expected %0d",
+           wr_outstanding_max,
+           AXI_MAX_OUTSTANDING
+           ));
+    end
+    read_latency  = 80;
+    write_latency = 4;
+    rsp_ready_pct = saved_rsp;
+    set_bus_knobs(70, 80);
+  endtask
+
+  // All clients wait with AR or AW held off, then drain in priority order
+  task automatic phase_priority();
+    logic [AXI_ID_W-1:0] expect_ar[$];
+    logic [AXI_ID_W-1:0] expect_aw[$];
+    int unsigned saved_req;
+    saved_req    = req_pct;
+    req_pct      = 100;
+    hold_req     = 1'b1;
+    ar_ready_pct = 0;
+    aw_ready_pct = 0;
+    ar_log.delete();
+    aw_log.delete();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      queue_read(c, READ_BASE + CLIENT_STRIDE * c + 40'h1_0000, 32);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) queue_write(c, alloc_write(c, 16, 1'b1), 16, 0);
+    repeat (60) @(posedge clk);
+    hold_req = 1'b0;
+    repeat (60) @(posedge clk);
+    set_bus_knobs(100, 80);
+    drain("priority");
+    expect_ar = '{4'h4, 4'h4, 4'h0, 4'h0, 4'hC, 4'hC, 4'h8, 4'h8};
+    expect_aw = '{4'h0, 4'hC, 4'h8, 4'h4};
+    if (ar_log != expect_ar) fail($sformatf("AR order %p, expected %p", ar_log, expect_ar));
+    if (aw_log != expect_aw) fail($sformatf("AW order %p, expected %p", aw_log, expect_aw));
+    set_bus_knobs(70, 80);
+    req_pct = saved_req;
+  endtask
+
+  task automatic phase_read_after_write();
+    addr_t a;
+    a = alloc_write(WR_ENC, 70, 1'b0);
+    queue_write(WR_ENC, a, 70, 1);
+    drain("raw-write");
+    queue_read(RD_LOAD, a, 70);
+    queue_read(RD_RING, a + 40'h40, 3);
+    drain("raw-read");
+  endtask
+
+  task automatic phase_random(input string name, input int unsigned per_client);
+    // A few error ranges inside the random read and write windows
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      addr_t a;
+      a = random_read_addr(c);
+      err_ranges.push_back('{write: 1'b0, base: a, limit: a + 40'h40,
+                           resp: chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      addr_t a;
+      a = wr_next[c] + addr_t'($urandom_range(0, 200)) * BEAT_BYTES;
+      err_ranges.push_back('{write: 1'b1, base: a, limit: a + 40'h20,
+                           resp: chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
+    end
+    for (int i = 0; i < per_client; i++) begin
+      for (int c = 0; c < RD_CLIENTS; c++) queue_read(c, random_read_addr(c), random_beats());
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        int unsigned n;
+        n = random_beats();
+        queue_write(c, alloc_write(c, n, 1'b0), n, $urandom_range(2));
+      end
+    end
+    drain(name);
+    err_ranges.delete();
+  endtask
+
+  // Reset in mid-traffic, then requests raised in the first cycle after reset
+  task automatic phase_reset();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      for (int i = 0; i < 4; i++) queue_read(c, random_read_addr(c), random_beats());
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      for (int i = 0; i < 4; i++) begin
+        int unsigned n;
+        n = random_beats();
+        queue_write(c, alloc_write(c, n, 1'b0), n, 0);
+      end
+    end
+    repeat (400 + $urandom_range(400)) @(posedge clk);
+    apply_reset(3);
+    drain("reset");
+  endtask
+
+  // Requests queued during reset are raised by the clients on the first clock edge after it
+  task automatic phase_after_reset();
+    int unsigned saved_req;
+    saved_req = req_pct;
+    req_pct   = 100;
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_clients();
+    queue_read(RD_RING, random_read_addr(RD_RING), 5);
+    queue_write(WR_CPL, alloc_write(WR_CPL, 1, 1'b0), 1, 0);
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (!rd_req_valid[RD_RING] || !wr_req_valid[WR_CPL]) begin
+      fail("requests not raised in the first cycle after reset");
+    end
+    req_pct = saved_req;
+    drain("after-reset");
+  endtask
+
+  initial begin
+    // Falling edge at 1 so the asynchronous reset acts on any start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cycle         = 0;
+    last_progress = 0;
+    for (int c = 0; c < WR_CLIENTS; c++) wr_next[c] = WRITE_BASE + CLIENT_STRIDE * addr_t'(c);
+    clear_clients();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    phase_single();
+    phase_4k();
+    phase_long();
+    phase_strobes();
+    phase_errors();
+    phase_error_storm();
+    phase_ms_cap();
+    phase_limits();
+    phase_priority();
+    phase_read_after_write();
+    phase_random("random-a", 30);
+    r_interleave = 1'b0;
+    req_pct      = 100;
+    rd_ready_pct = 100;
+    wbeat_pct    = 100;
+    data_lead    = 0;
+    set_bus_knobs(100, 100);
+    phase_random("random-full", 20);
+    r_interleave  = 1'b1;
+    req_pct       = 40;
+    rd_ready_pct  = 50;
+    wbeat_pct     = 60;
+    rsp_ready_pct = 40;
+    data_lead     = 1;
+    set_bus_knobs(40, 50);
+    phase_random("random-slow", 15);
+    phase_reset();
+    phase_after_reset();
+
+    $display("reads %0d transfers %0d beats (%0d err), writes %0d transfers %0d beats (%0d err)",
+             rd_xfers, rd_beats, rd_err_beats, wr_xfers, wr_beats_sent, wr_err_rsps);
+    $display("error events %0d, peak outstanding read %0d write %0d", err_events,
+             rd_outstanding_max, wr_outstanding_max);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

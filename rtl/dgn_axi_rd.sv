@@ -1,0 +1,353 @@
+// Read side of the AXI manager: burst issue on AR and beat routing from R.
+module dgn_axi_rd
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Clients
+    input  logic       [RD_CLIENTS-1:0] rd_req_valid_i,
+    input  dgn_xfer_t  [RD_CLIENTS-1:0] rd_req_i,
+    output logic       [RD_CLIENTS-1:0] rd_req_ready_o,
+    output logic       [RD_CLIENTS-1:0] rd_beat_valid_o,
+    output dgn_rbeat_t                  rd_beat_o,
+    input  logic       [RD_CLIENTS-1:0] rd_beat_ready_i,
+
+    // Error event slot
+    output dgn_axi_err_t err_o,
+    input  logic         err_take_i,
+    output logic         idle_o,
+
+    // AR channel
+    output logic [  AXI_ID_W-1:0] ar_id_o,
+    output logic [AXI_ADDR_W-1:0] ar_addr_o,
+    output logic [           7:0] ar_len_o,
+    output logic                  ar_valid_o,
+    input  logic                  ar_ready_i,
+
+    // R channel
+    input  logic [  AXI_ID_W-1:0] r_id_i,
+    input  logic [AXI_DATA_W-1:0] r_data_i,
+    input  logic [           1:0] r_resp_i,
+    input  logic                  r_last_i,
+    input  logic                  r_valid_i,
+    output logic                  r_ready_o
+);
+
+  `include "dgn_assert.svh"
+
+  localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8);
+  localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
+  localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST);
+  localparam int unsigned CLIENT_W = $clog2(RD_CLIENTS);
+  localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
+  localparam int unsigned INFO_W = BEAT_ADDR_W + 1;  // burst address, final burst flag
+  localparam int unsigned R_SLICE_W = AXI_ID_W + AXI_DATA_W + 2 + 1;
+  localparam int unsigned R_SLICE_DEPTH = 2;
+  localparam int unsigned SLICE_COUNT_W = $clog2(R_SLICE_DEPTH + 1);
+  localparam int unsigned PRIORITY[RD_CLIENTS] = '{RD_LOAD, RD_RING, RD_ENC, RD_MS};
+
+  logic                                             run_q;
+
+  // Burst splitters
+  logic         [   RD_CLIENTS-1:0]                 split_valid;
+  logic         [   RD_CLIENTS-1:0][AXI_ADDR_W-1:0] split_addr;
+  logic         [   RD_CLIENTS-1:0][     LEN_W-1:0] split_len;
+  logic         [   RD_CLIENTS-1:0]                 split_last;
+
+  // Outstanding burst records
+  logic         [   RD_CLIENTS-1:0]                 info_ready;
+  logic         [   RD_CLIENTS-1:0]                 info_valid;
+  logic         [   RD_CLIENTS-1:0][    INFO_W-1:0] info_data;
+  logic         [   RD_CLIENTS-1:0]                 info_pop;
+
+  // Arbitration and AR register
+  logic         [   RD_CLIENTS-1:0]                 eligible;
+  logic         [   RD_CLIENTS-1:0]                 winner;
+  logic         [   RD_CLIENTS-1:0]                 grant;
+  logic                                             issue_ok;
+  logic                                             grant_any;
+  logic                                             ar_free;
+  logic         [     CLIENT_W-1:0]                 grant_client;
+  logic         [   AXI_ADDR_W-1:0]                 grant_addr;
+  logic         [        LEN_W-1:0]                 grant_len;
+  logic                                             ar_valid_q;
+  logic         [     CLIENT_W-1:0]                 ar_client_q;
+  logic         [   AXI_ADDR_W-1:0]                 ar_addr_q;
+  logic         [        LEN_W-1:0]                 ar_len_q;
+  logic         [      COUNT_W-1:0]                 count_d;
+  logic         [      COUNT_W-1:0]                 count_q;
+
+  // R slice
+  logic                                             slice_ready;
+  logic         [SLICE_COUNT_W-1:0]                 slice_count;
+  logic                                             slice_valid;
+  logic         [    R_SLICE_W-1:0]                 slice_data;
+  logic         [     AXI_ID_W-1:0]                 head_id;
+  logic         [   AXI_DATA_W-1:0]                 head_data;
+  logic         [              1:0]                 head_resp;
+  logic                                             head_last;
+  logic         [     CLIENT_W-1:0]                 head_client;
+  logic         [       INFO_W-1:0]                 head_info;
+  logic                                             beat_offer;
+  logic                                             beat_pop;
+  logic                                             beat_err;
+  logic                                             burst_done;
+
+  // Error tracking
+  logic         [   RD_CLIENTS-1:0]                 seen_d;
+  logic         [   RD_CLIENTS-1:0]                 seen_q;
+  logic         [   RD_CLIENTS-1:0][           1:0] seen_resp_d;
+  logic         [   RD_CLIENTS-1:0][           1:0] seen_resp_q;
+  dgn_axi_err_t                                     err_d;
+  dgn_axi_err_t                                     err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // PER-CLIENT SPLIT AND RECORDS
+  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_client
+    // The min-sum reader is capped by the depth of its record queue.
+    localparam int unsigned DEPTH = (c == RD_MS) ? MS_RD_MAX_OUTSTANDING : AXI_MAX_OUTSTANDING;
+
+    logic [$clog2(DEPTH+1)-1:0] info_count;
+
+    dgn_burst_split u_split (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_valid_i  (rd_req_valid_i[c]),
+        .req_i        (rd_req_i[c]),
+        .req_ready_o  (rd_req_ready_o[c]),
+        .burst_valid_o(split_valid[c]),
+        .burst_addr_o (split_addr[c]),
+        .burst_len_o  (split_len[c]),
+        .burst_last_o (split_last[c]),
+        .burst_take_i (grant[c])
+    );
+
+    dgn_fifo #(
+        .WIDTH(INFO_W),
+        .DEPTH(DEPTH)
+    ) u_info (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (grant[c]),
+        .in_ready_o (info_ready[c]),
+        .in_data_i  ({split_addr[c][AXI_ADDR_W-1:BEAT_BYTES_W], split_last[c]}),
+        .out_valid_o(info_valid[c]),
+        .out_ready_i(info_pop[c]),
+        .out_data_o (info_data[c]),
+        .count_o    (info_count)
+    );
+
+    `DGN_ASSERT(InfoCountBound_A, 32'(info_count) <= DEPTH)
+  end
+
+  // ARBITRATION
+  assign eligible = split_valid & info_ready;
+  assign ar_free  = !ar_valid_q || ar_ready_i;
+
+  always_comb begin
+    winner = '0;
+    for (int unsigned i = 0; i < RD_CLIENTS; i++) begin
+      if (eligible[PRIORITY[i]] && (winner == '0)) begin
+        winner[PRIORITY[i]] = 1'b1;
+      end
+    end
+  end
+
+  assign issue_ok = ar_free && (count_q < COUNT_W'(AXI_MAX_OUTSTANDING));
+  assign grant = issue_ok ? winner : '0;
+  assign grant_any = |grant;
+
+  always_comb begin
+    grant_client = '0;
+    grant_addr   = '0;
+    grant_len    = '0;
+    for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
+      grant_client |= {CLIENT_W{grant[c]}} & CLIENT_W'(c);
+      grant_addr |= {AXI_ADDR_W{grant[c]}} & split_addr[c];
+      grant_len |= {LEN_W{grant[c]}} & split_len[c];
+    end
+  end
+
+  // AR REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_free) begin
+      ar_valid_q <= grant_any;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_client_q <= '0;
+      ar_addr_q   <= '0;
+      ar_len_q    <= '0;
+    end else if (grant_any) begin
+      ar_client_q <= grant_client;
+      ar_addr_q   <= grant_addr;
+      ar_len_q    <= grant_len;
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_id_o = {ar_client_q, (AXI_ID_W - CLIENT_W)'(0)};
+  assign ar_addr_o = ar_addr_q;
+  assign ar_len_o = 8'(ar_len_q);
+
+  // OUTSTANDING COUNT
+  always_comb begin
+    count_d = count_q;
+    if (grant_any && !burst_done) begin
+      count_d = count_q + COUNT_W'(1);
+    end else if (!grant_any && burst_done) begin
+      count_d = count_q - COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  // R SLICE
+  dgn_fifo #(
+      .WIDTH(R_SLICE_W),
+      .DEPTH(R_SLICE_DEPTH)
+  ) u_r_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (r_valid_i && run_q),
+      .in_ready_o (slice_ready),
+      .in_data_i  ({r_id_i, r_data_i, r_resp_i, r_last_i}),
+      .out_valid_o(slice_valid),
+      .out_ready_i(beat_pop),
+      .out_data_o (slice_data),
+      .count_o    (slice_count)
+  );
+
+  assign r_ready_o = slice_ready && run_q;
+  assign {head_id, head_data, head_resp, head_last} = slice_data;
+  assign head_client = head_id[AXI_ID_W-1-:CLIENT_W];
+  assign head_info = info_data[head_client];
+
+  // BEAT ROUTING
+  // A full error slot holds the beats back, so no error event is ever dropped.
+  assign beat_offer = slice_valid && !err_q.valid;
+  assign beat_pop = beat_offer && rd_beat_ready_i[head_client];
+  assign beat_err = head_resp[1];
+  assign burst_done = beat_pop && head_last;
+
+  always_comb begin
+    rd_beat_valid_o = '0;
+    rd_beat_valid_o[head_client] = beat_offer;
+    info_pop = '0;
+    info_pop[head_client] = burst_done;
+  end
+
+  assign rd_beat_o.data = head_data;
+  assign rd_beat_o.err  = beat_err;
+  assign rd_beat_o.last = head_last && head_info[0];
+
+  // ERROR EVENTS
+  always_comb begin
+    seen_d      = seen_q;
+    seen_resp_d = seen_resp_q;
+    err_d       = err_q;
+    if (err_take_i) begin
+      err_d.valid = 1'b0;
+    end
+    if (beat_pop) begin
+      if (head_last) begin
+        seen_d[head_client] = 1'b0;
+        if (seen_q[head_client] || beat_err) begin
+          err_d.valid  = 1'b1;
+          err_d.write  = 1'b0;
+          err_d.client = head_client;
+          err_d.resp   = seen_q[head_client] ? seen_resp_q[head_client] : head_resp;
+          err_d.addr   = {head_info[INFO_W-1:1], BEAT_BYTES_W'(0)};
+        end
+      end else if (beat_err && !seen_q[head_client]) begin
+        seen_d[head_client]      = 1'b1;
+        seen_resp_d[head_client] = head_resp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q      <= '0;
+      seen_resp_q <= '0;
+      err_q       <= '0;
+    end else begin
+      seen_q      <= seen_d;
+      seen_resp_q <= seen_resp_d;
+      err_q       <= err_d;
+    end
+  end
+
+  assign err_o  = err_q;
+  assign idle_o = (count_q == '0) && (split_valid == '0) && !err_q.valid;
+
+  // ASSERTIONS
+  `DGN_ASSERT_KNOWN(ArValidKnown_A, ar_valid_o)
+  `DGN_ASSERT_KNOWN(RReadyKnown_A, r_ready_o)
+  `DGN_ASSERT_KNOWN(BeatValidKnown_A, rd_beat_valid_o)
+  `DGN_ASSERT_HANDSHAKE(ArHandshake_A, ar_valid_o, ar_ready_i, {ar_id_o, ar_addr_o, ar_len_o})
+  `DGN_ASSERT_HANDSHAKE(RHandshake_A, r_valid_i, r_ready_o, {r_id_i, r_data_i, r_resp_i, r_last_i})
+  `DGN_ASSERT(CountBound_A, count_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
+  `DGN_ASSERT(ArInWindow_A,
+              ar_valid_o |-> (32'(ar_addr_o[BEAT_BYTES_W+:LEN_W]) + 32'(ar_len_o) < AXI_MAX_BURST))
+  `DGN_ASSERT(BeatValidOneHot_A, $onehot0(rd_beat_valid_o))
+  `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
+  `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
+  `DGN_ASSERT(SliceCountBound_A, 32'(slice_count) <= R_SLICE_DEPTH)
+  `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
+
+  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_client_assert
+    `DGN_ASSERT_HANDSHAKE(BeatHandshake_A, rd_beat_valid_o[c], rd_beat_ready_i[c], rd_beat_o)
+  end
+
+  `DGN_COVER(AllOutstanding_C, count_q == COUNT_W'(AXI_MAX_OUTSTANDING))
+  `DGN_COVER(MsCapReached_C, split_valid[RD_MS] && !info_ready[RD_MS])
+  `DGN_COVER(ErrorEvent_C, err_q.valid)
+
+`ifndef SYNTHESIS
+  // Bursts accepted on AR whose RLAST has not arrived, per client
+  logic [RD_CLIENTS-1:0][COUNT_W-1:0] open_q;
+  logic [  CLIENT_W-1:0]              r_client;
+
+  assign r_client = r_id_i[AXI_ID_W-1-:CLIENT_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
+        open_q[c] <= open_q[c]
+                     + COUNT_W'(ar_valid_o && ar_ready_i && (ar_client_q == CLIENT_W'(c)))
+                     - COUNT_W'(r_valid_i && r_ready_o && r_last_i && (r_client == CLIENT_W'(c)));
+      end
+    end
+  end
+
+  `DGN_ASSERT(RIdOutstanding_A,
+              r_valid_i |-> ((r_id_i[AXI_ID_W-CLIENT_W-1:0] == '0) && (open_q[r_client] != '0)))
+`endif
+
+endmodule

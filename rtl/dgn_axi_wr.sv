@@ -1,0 +1,522 @@
+// Write side of the AXI manager: burst buffers, AW and W issue, B routing.
+module dgn_axi_wr
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Clients
+    input  logic       [WR_CLIENTS-1:0] wr_req_valid_i,
+    input  dgn_xfer_t  [WR_CLIENTS-1:0] wr_req_i,
+    output logic       [WR_CLIENTS-1:0] wr_req_ready_o,
+    input  logic       [WR_CLIENTS-1:0] wr_beat_valid_i,
+    input  dgn_wbeat_t [WR_CLIENTS-1:0] wr_beat_i,
+    output logic       [WR_CLIENTS-1:0] wr_beat_ready_o,
+    output logic       [WR_CLIENTS-1:0] wr_rsp_valid_o,
+    output logic       [WR_CLIENTS-1:0] wr_rsp_err_o,
+    input  logic       [WR_CLIENTS-1:0] wr_rsp_ready_i,
+
+    // Error event slot
+    output dgn_axi_err_t err_o,
+    input  logic         err_take_i,
+    output logic         idle_o,
+
+    // AW channel
+    output logic [  AXI_ID_W-1:0] aw_id_o,
+    output logic [AXI_ADDR_W-1:0] aw_addr_o,
+    output logic [           7:0] aw_len_o,
+    output logic                  aw_valid_o,
+    input  logic                  aw_ready_i,
+
+    // W channel
+    output logic [AXI_DATA_W-1:0] w_data_o,
+    output logic [AXI_STRB_W-1:0] w_strb_o,
+    output logic                  w_last_o,
+    output logic                  w_valid_o,
+    input  logic                  w_ready_i,
+
+    // B channel
+    input  logic [AXI_ID_W-1:0] b_id_i,
+    input  logic [         1:0] b_resp_i,
+    input  logic                b_valid_i,
+    output logic                b_ready_o
+);
+
+  `include "dgn_assert.svh"
+
+  localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8);
+  localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
+  localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST);
+  localparam int unsigned SPAN_W = LEN_W + 1;  // 0..16 beats
+  localparam int unsigned CLIENT_W = $clog2(WR_CLIENTS);
+  localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
+  localparam int unsigned INFO_W = BEAT_ADDR_W + 1;  // burst address, final burst flag
+  localparam int unsigned BEAT_W = AXI_DATA_W + AXI_STRB_W;
+  localparam int unsigned BUFFER_DEPTH = AXI_MAX_BURST;
+  localparam int unsigned ORDER_W = CLIENT_W + LEN_W;
+  localparam int unsigned ORDER_DEPTH = 4;  // bursts accepted on AW ahead of W
+  localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned B_SLICE_W = AXI_ID_W + 2;
+  localparam int unsigned B_SLICE_DEPTH = 2;
+  localparam int unsigned SLICE_COUNT_W = $clog2(B_SLICE_DEPTH + 1);
+  localparam int unsigned PRIORITY[WR_CLIENTS] = '{WR_FAST, WR_CPL, WR_ENC, WR_MS};
+
+  logic run_q;
+
+  // Burst splitters and buffers
+  logic [WR_CLIENTS-1:0] split_valid;
+  logic [WR_CLIENTS-1:0][AXI_ADDR_W-1:0] split_addr;
+  logic [WR_CLIENTS-1:0][LEN_W-1:0] split_len;
+  logic [WR_CLIENTS-1:0] split_last;
+  logic [WR_CLIENTS-1:0] buffer_ready;
+  logic [WR_CLIENTS-1:0] buffer_valid;
+  logic [WR_CLIENTS-1:0][BEAT_W-1:0] buffer_data;
+  logic [WR_CLIENTS-1:0] buffer_pop;
+  logic [WR_CLIENTS-1:0] buffer_push;
+  logic [WR_CLIENTS-1:0][SPAN_W-1:0] free_beats_d;
+  logic [WR_CLIENTS-1:0][SPAN_W-1:0] free_beats_q;  // buffered, not yet granted
+
+  // Outstanding burst records
+  logic [WR_CLIENTS-1:0] info_ready;
+  logic [WR_CLIENTS-1:0] info_valid;
+  logic [WR_CLIENTS-1:0][INFO_W-1:0] info_data;
+  logic [WR_CLIENTS-1:0] info_pop;
+
+  // Arbitration and AW register
+  logic [WR_CLIENTS-1:0] eligible;
+  logic [WR_CLIENTS-1:0] winner;
+  logic [WR_CLIENTS-1:0] grant;
+  logic issue_ok;
+  logic grant_any;
+  logic aw_free;
+  logic order_room;
+  logic [CLIENT_W-1:0] grant_client;
+  logic [AXI_ADDR_W-1:0] grant_addr;
+  logic [LEN_W-1:0] grant_len;
+  logic aw_valid_q;
+  logic [CLIENT_W-1:0] aw_client_q;
+  logic [AXI_ADDR_W-1:0] aw_addr_q;
+  logic [LEN_W-1:0] aw_len_q;
+  logic aw_fire;
+  logic [COUNT_W-1:0] count_d;
+  logic [COUNT_W-1:0] count_q;
+
+  // W order queue and W register
+  logic order_ready;
+  logic order_valid;
+  logic [ORDER_W-1:0] order_data;
+  logic [ORDER_COUNT_W-1:0] order_count;
+  logic [CLIENT_W-1:0] w_client;
+  logic [LEN_W-1:0] w_len;
+  logic w_free;
+  logic w_load;
+  logic w_final;
+  logic [LEN_W-1:0] w_beat_q;
+  logic [BEAT_W-1:0] w_select;
+  logic w_valid_q;
+  logic [AXI_DATA_W-1:0] w_data_q;
+  logic [AXI_STRB_W-1:0] w_strb_q;
+  logic w_last_q;
+
+  // B slice and responses
+  logic slice_ready;
+  logic [SLICE_COUNT_W-1:0] slice_count;
+  logic slice_valid;
+  logic [B_SLICE_W-1:0] slice_data;
+  logic [AXI_ID_W-1:0] head_id;
+  logic [1:0] head_resp;
+  logic [CLIENT_W-1:0] head_client;
+  logic [INFO_W-1:0] head_info;
+  logic head_final;
+  logic head_err;
+  logic rsp_room;
+  logic b_pop;
+  logic [WR_CLIENTS-1:0] xfer_err_d;
+  logic [WR_CLIENTS-1:0] xfer_err_q;
+  logic [WR_CLIENTS-1:0] rsp_valid_d;
+  logic [WR_CLIENTS-1:0] rsp_valid_q;
+  logic [WR_CLIENTS-1:0] rsp_err_d;
+  logic [WR_CLIENTS-1:0] rsp_err_q;
+  dgn_axi_err_t err_d;
+  dgn_axi_err_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // PER-CLIENT SPLIT, BUFFER AND RECORDS
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client
+    logic [       $clog2(BUFFER_DEPTH+1)-1:0] buffer_count;
+    logic [$clog2(AXI_MAX_OUTSTANDING+1)-1:0] info_count;
+
+    dgn_burst_split u_split (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_valid_i  (wr_req_valid_i[c]),
+        .req_i        (wr_req_i[c]),
+        .req_ready_o  (wr_req_ready_o[c]),
+        .burst_valid_o(split_valid[c]),
+        .burst_addr_o (split_addr[c]),
+        .burst_len_o  (split_len[c]),
+        .burst_last_o (split_last[c]),
+        .burst_take_i (grant[c])
+    );
+
+    dgn_fifo #(
+        .WIDTH(BEAT_W),
+        .DEPTH(BUFFER_DEPTH)
+    ) u_buffer (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (wr_beat_valid_i[c] && run_q),
+        .in_ready_o (buffer_ready[c]),
+        .in_data_i  ({wr_beat_i[c].data, wr_beat_i[c].strb}),
+        .out_valid_o(buffer_valid[c]),
+        .out_ready_i(buffer_pop[c]),
+        .out_data_o (buffer_data[c]),
+        .count_o    (buffer_count)
+    );
+
+    assign wr_beat_ready_o[c] = buffer_ready[c] && run_q;
+    assign buffer_push[c] = wr_beat_valid_i[c] && wr_beat_ready_o[c];
+
+    dgn_fifo #(
+        .WIDTH(INFO_W),
+        .DEPTH(AXI_MAX_OUTSTANDING)
+    ) u_info (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (grant[c]),
+        .in_ready_o (info_ready[c]),
+        .in_data_i  ({split_addr[c][AXI_ADDR_W-1:BEAT_BYTES_W], split_last[c]}),
+        .out_valid_o(info_valid[c]),
+        .out_ready_i(info_pop[c]),
+        .out_data_o (info_data[c]),
+        .count_o    (info_count)
+    );
+
+    `DGN_ASSERT(FreeBeatsBound_A, free_beats_q[c] <= SPAN_W'(buffer_count))
+    `DGN_ASSERT(InfoCountBound_A, 32'(info_count) <= AXI_MAX_OUTSTANDING)
+    `DGN_ASSERT_HANDSHAKE(BeatHandshake_A, wr_beat_valid_i[c], wr_beat_ready_o[c], wr_beat_i[c])
+    `DGN_ASSERT_HANDSHAKE(RspHandshake_A, wr_rsp_valid_o[c], wr_rsp_ready_i[c], wr_rsp_err_o[c])
+  end
+
+  // BUFFERED BEATS NOT YET GRANTED
+  always_comb begin
+    for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
+      free_beats_d[c] = free_beats_q[c] + SPAN_W'(buffer_push[c])
+                        - ({SPAN_W{grant[c]}} & (SPAN_W'(split_len[c]) + SPAN_W'(1)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_beats_q <= '0;
+    end else begin
+      free_beats_q <= free_beats_d;
+    end
+  end
+
+  // ARBITRATION
+  // A burst competes only once its whole data sits in the buffer.
+  always_comb begin
+    for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
+      eligible[c] = split_valid[c] && info_ready[c] && (free_beats_q[c] > SPAN_W'(split_len[c]));
+    end
+  end
+
+  assign aw_free = !aw_valid_q || aw_ready_i;
+  assign order_room = (32'(order_count) + 32'(aw_valid_q)) < ORDER_DEPTH;
+
+  always_comb begin
+    winner = '0;
+    for (int unsigned i = 0; i < WR_CLIENTS; i++) begin
+      if (eligible[PRIORITY[i]] && (winner == '0)) begin
+        winner[PRIORITY[i]] = 1'b1;
+      end
+    end
+  end
+
+  assign issue_ok = aw_free && order_room && (count_q < COUNT_W'(AXI_MAX_OUTSTANDING));
+  assign grant = issue_ok ? winner : '0;
+  assign grant_any = |grant;
+
+  always_comb begin
+    grant_client = '0;
+    grant_addr   = '0;
+    grant_len    = '0;
+    for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
+      grant_client |= {CLIENT_W{grant[c]}} & CLIENT_W'(c);
+      grant_addr |= {AXI_ADDR_W{grant[c]}} & split_addr[c];
+      grant_len |= {LEN_W{grant[c]}} & split_len[c];
+    end
+  end
+
+  // AW REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_free) begin
+      aw_valid_q <= grant_any;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_client_q <= '0;
+      aw_addr_q   <= '0;
+      aw_len_q    <= '0;
+    end else if (grant_any) begin
+      aw_client_q <= grant_client;
+      aw_addr_q   <= grant_addr;
+      aw_len_q    <= grant_len;
+    end
+  end
+
+  assign aw_valid_o = aw_valid_q;
+  assign aw_id_o = {aw_client_q, (AXI_ID_W - CLIENT_W)'(0)};
+  assign aw_addr_o = aw_addr_q;
+  assign aw_len_o = 8'(aw_len_q);
+  assign aw_fire = aw_valid_q && aw_ready_i;
+
+  // OUTSTANDING COUNT
+  always_comb begin
+    count_d = count_q;
+    if (grant_any && !b_pop) begin
+      count_d = count_q + COUNT_W'(1);
+    end else if (!grant_any && b_pop) begin
+      count_d = count_q - COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  // W ORDER QUEUE
+  // Bursts enter at their AW handshake, so W never runs ahead of its address.
+  dgn_fifo #(
+      .WIDTH(ORDER_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_fire),
+      .in_ready_o (order_ready),
+      .in_data_i  ({aw_client_q, aw_len_q}),
+      .out_valid_o(order_valid),
+      .out_ready_i(w_load && w_final),
+      .out_data_o (order_data),
+      .count_o    (order_count)
+  );
+
+  assign {w_client, w_len} = order_data;
+
+  // W REGISTER
+  assign w_free = !w_valid_q || w_ready_i;
+  assign w_load = order_valid && w_free;
+  assign w_final = (w_beat_q == w_len);
+
+  always_comb begin
+    buffer_pop = '0;
+    buffer_pop[w_client] = w_load;
+    w_select = '0;
+    for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
+      w_select |= {BEAT_W{w_client == CLIENT_W'(c)}} & buffer_data[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
+      w_beat_q  <= '0;
+    end else if (w_free) begin
+      w_valid_q <= w_load;
+      if (w_load) begin
+        w_last_q <= w_final;
+        w_beat_q <= w_final ? '0 : w_beat_q + LEN_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      {w_data_q, w_strb_q} <= w_select;
+    end
+  end
+
+  assign w_valid_o = w_valid_q;
+  assign w_data_o  = w_data_q;
+  assign w_strb_o  = w_strb_q;
+  assign w_last_o  = w_last_q;
+
+  // B SLICE
+  dgn_fifo #(
+      .WIDTH(B_SLICE_W),
+      .DEPTH(B_SLICE_DEPTH)
+  ) u_b_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (b_valid_i && run_q),
+      .in_ready_o (slice_ready),
+      .in_data_i  ({b_id_i, b_resp_i}),
+      .out_valid_o(slice_valid),
+      .out_ready_i(b_pop),
+      .out_data_o (slice_data),
+      .count_o    (slice_count)
+  );
+
+  assign b_ready_o = slice_ready && run_q;
+  assign {head_id, head_resp} = slice_data;
+  assign head_client = head_id[AXI_ID_W-1-:CLIENT_W];
+  assign head_info = info_data[head_client];
+  assign head_final = head_info[0];
+  assign head_err = head_resp[1];
+
+  // RESPONSES
+  // The final burst of a transfer waits until the client's response register is free.
+  assign rsp_room = !rsp_valid_q[head_client] || wr_rsp_ready_i[head_client];
+  assign b_pop = slice_valid && !err_q.valid && (!head_final || rsp_room);
+
+  always_comb begin
+    info_pop = '0;
+    info_pop[head_client] = b_pop;
+    xfer_err_d = xfer_err_q;
+    rsp_valid_d = rsp_valid_q & ~wr_rsp_ready_i;
+    rsp_err_d = rsp_err_q;
+    err_d = err_q;
+    if (err_take_i) begin
+      err_d.valid = 1'b0;
+    end
+    if (b_pop) begin
+      if (head_final) begin
+        xfer_err_d[head_client]  = 1'b0;
+        rsp_valid_d[head_client] = 1'b1;
+        rsp_err_d[head_client]   = xfer_err_q[head_client] || head_err;
+      end else begin
+        xfer_err_d[head_client] = xfer_err_q[head_client] || head_err;
+      end
+      if (head_err) begin
+        err_d.valid  = 1'b1;
+        err_d.write  = 1'b1;
+        err_d.client = head_client;
+        err_d.resp   = head_resp;
+        err_d.addr   = {head_info[INFO_W-1:1], BEAT_BYTES_W'(0)};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_err_q  <= '0;
+      rsp_valid_q <= '0;
+      rsp_err_q   <= '0;
+      err_q       <= '0;
+    end else begin
+      xfer_err_q  <= xfer_err_d;
+      rsp_valid_q <= rsp_valid_d;
+      rsp_err_q   <= rsp_err_d;
+      err_q       <= err_d;
+    end
+  end
+
+  assign wr_rsp_valid_o = rsp_valid_q;
+  assign wr_rsp_err_o = rsp_err_q;
+  assign err_o = err_q;
+  assign idle_o = (count_q == '0) && (split_valid == '0) && (buffer_valid == '0)
+                  && (rsp_valid_q == '0) && !err_q.valid;
+
+  // ASSERTIONS
+  `DGN_ASSERT_KNOWN(AwValidKnown_A, aw_valid_o)
+  `DGN_ASSERT_KNOWN(WValidKnown_A, w_valid_o)
+  `DGN_ASSERT_KNOWN(BReadyKnown_A, b_ready_o)
+  `DGN_ASSERT_KNOWN(RspValidKnown_A, wr_rsp_valid_o)
+  `DGN_ASSERT_HANDSHAKE(AwHandshake_A, aw_valid_o, aw_ready_i, {aw_id_o, aw_addr_o, aw_len_o})
+  `DGN_ASSERT_HANDSHAKE(WHandshake_A, w_valid_o, w_ready_i, {w_data_o, w_strb_o, w_last_o})
+  `DGN_ASSERT_HANDSHAKE(BHandshake_A, b_valid_i, b_ready_o, {b_id_i, b_resp_i})
+  `DGN_ASSERT(CountBound_A, count_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
+  `DGN_ASSERT(AwInWindow_A,
+              aw_valid_o |-> (32'(aw_addr_o[BEAT_BYTES_W+:LEN_W]) + 32'(aw_len_o) < AXI_MAX_BURST))
+  `DGN_ASSERT(OrderNoOverflow_A, aw_fire |-> order_ready)
+  `DGN_ASSERT(BufferHasBeat_A, w_load |-> buffer_valid[w_client])
+  `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
+  `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
+  `DGN_ASSERT(SliceCountBound_A, 32'(slice_count) <= B_SLICE_DEPTH)
+  `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
+
+  `DGN_COVER(AllOutstanding_C, count_q == COUNT_W'(AXI_MAX_OUTSTANDING))
+  `DGN_COVER(OrderFull_C, !order_ready)
+  `DGN_COVER(RspStall_C, slice_valid && head_final && !rsp_room)
+
+`ifndef SYNTHESIS
+  // Independent record of AW bursts in issue order, for the W and B checks
+  localparam int unsigned SHADOW_DEPTH = AXI_MAX_OUTSTANDING;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  logic [SHADOW_DEPTH-1:0][         7:0] shadow_len_q;
+  logic [SHADOW_DEPTH-1:0][CLIENT_W-1:0] shadow_client_q;
+  logic [    SHADOW_W-1:0]               shadow_wr_q;
+  logic [    SHADOW_W-1:0]               shadow_rd_q;
+  logic [     COUNT_W-1:0]               shadow_count_q;
+  logic [             7:0]               shadow_beat_q;
+  logic                                  w_fire;
+  logic [  WR_CLIENTS-1:0][ COUNT_W-1:0] open_q;
+  logic [    CLIENT_W-1:0]               b_client;
+
+  assign w_fire   = w_valid_o && w_ready_i;
+  assign b_client = b_id_i[AXI_ID_W-1-:CLIENT_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_len_q    <= '0;
+      shadow_client_q <= '0;
+      shadow_wr_q     <= '0;
+      shadow_rd_q     <= '0;
+      shadow_count_q  <= '0;
+      shadow_beat_q   <= '0;
+      open_q          <= '0;
+    end else begin
+      if (aw_fire) begin
+        shadow_len_q[shadow_wr_q] <= aw_len_o;
+        shadow_client_q[shadow_wr_q] <= aw_client_q;
+        shadow_wr_q <= shadow_wr_q + SHADOW_W'(1);
+      end
+      if (w_fire) begin
+        shadow_beat_q <= w_last_o ? 8'd0 : shadow_beat_q + 8'd1;
+        if (w_last_o) begin
+          shadow_rd_q <= shadow_rd_q + SHADOW_W'(1);
+        end
+      end
+      shadow_count_q <= shadow_count_q + COUNT_W'(aw_fire) - COUNT_W'(w_fire && w_last_o);
+      for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
+        open_q[c] <= open_q[c]
+                     + COUNT_W'(w_fire && w_last_o && (shadow_client_q[shadow_rd_q] == CLIENT_W'(c)))
+                     - COUNT_W'(b_valid_i && b_ready_o && (b_client == CLIENT_W'(c)));
+      end
+    end
+  end
+
+  `DGN_ASSERT(WAfterAw_A, w_valid_o |-> (shadow_count_q != '0))
+  `DGN_ASSERT(WLastExact_A,
+              w_valid_o |-> (w_last_o == (shadow_beat_q == shadow_len_q[shadow_rd_q])))
+  `DGN_ASSERT(BIdOutstanding_A,
+              b_valid_i |-> ((b_id_i[AXI_ID_W-CLIENT_W-1:0] == '0) && (open_q[b_client] != '0)))
+`endif
+
+endmodule
