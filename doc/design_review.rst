@@ -1,0 +1,148 @@
+=============
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below is a concrete failing case, and the plan
+was fixed before the RTL was written. Rows 1 to 15 come from the first round, which
+looked at ordinary operation, limits, errors and mode changes, and the budgets. Rows 16
+to 20 come from a second round on the fixed plan. A test marked "owed, min-sum not
+built" lands with the min-sum engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - Min-sum at a 512-byte sector with 256 punctured bits and rate 0.867. Rows keep about
+       five circulants, and row 1 reads a column of row 12 before row 12 has written it
+       back
+     - Serious
+     - Scoreboard with a pending bit per column and per row. A circulant issues only when
+       its column and the column's last writer are clear, otherwise a later circulant of
+       the layer goes first.
+     - Owed, min-sum not built (maximum shortening with puncturing at all rates, and an
+       assertion that no read hits a pending column)
+   * - 2
+     - The deferred message of a parity column, of p0, of a check pass across groups, or
+       of the first rows of a job came from the wrong row or from the previous job
+     - Serious
+     - Last writer kept per column and read by every pass. Message 0 for a column with no
+       writer, and a fresh bit per row for its first use in a job.
+     - Owed, min-sum not built (every parity column at all rates, back-to-back jobs on
+       different slots)
+   * - 3
+     - A soft job's output pass held the only result writer, and min-sum reads filled all
+       16 outstanding bursts ahead of the loader
+     - Serious
+     - Separate output contexts, write bursts granted per burst with the fast path first
+       and AW only when the data is buffered, a count pass of its own, at most two
+       min-sum read bursts outstanding
+     - test_throughput and dv/unit/axi_mgr. The run with a soft job beside the fast path
+       is owed, min-sum not built.
+   * - 4
+     - A job escalating from hard to soft min-sum read entry 1 as a reliable one in one
+       stage and as region 1 in the other
+     - Serious
+     - Regions use entries 0 to 5, the hard stage uses entries 6 and 7
+     - Owed, min-sum not built (one job through all three stages)
+   * - 5
+     - With all 64 tags busy, an abort of a job still in the ring or in fetch found
+       nothing, and the job later completed normally
+     - Serious
+     - Abort latched with the submission tail and matched against entries as they are
+       fetched, result in ``ABORT_STATUS``
+     - test_abort
+   * - 6
+     - Storage figures were low, and 22 APP rows in flops broke "APP memory in SRAM
+       macros"
+     - Minor
+     - Table recounted, upper APP rows in 32 x 46 register files, images beyond the first
+       named through a list
+     - make synth (storage count)
+   * - 7
+     - A row of more than 64 circulants overflowed the 6-bit first-minimum position, and
+       the enable check was weak
+     - Minor
+     - Enable rejects such rows. Information columns have one circulant per group by the
+       format, and the parity part is fixed by the hardware.
+     - test_slot
+   * - 8
+     - Check passes were missing from the release bound
+     - Minor
+     - The bound counts a check pass with every iteration
+     - Owed, min-sum not built (undecodable frame at the cap, busy cycles against the
+       bound)
+   * - 9
+     - A register write during a job changed that job
+     - Minor
+     - Caps, offset and schedule captured per job at fetch
+     - test_reg_midjob
+   * - 10
+     - An aborted job freed its tag while its reads were still in flight
+     - Minor
+     - Tag and use count held until all of the job's reads and writes have drained
+     - test_abort (abort while loading at 80 cycles of read latency, with an assertion
+       on tag reuse)
+   * - 11
+     - An error response on a completion write lost that completion
+     - Minor
+     - Engine halts and logs the CID, and ``CTRL.RESUME`` retries the same completion
+     - test_axi_err
+   * - 12
+     - Soft escalation with one image repeated the hard decode
+     - Minor
+     - LAST = soft with NIMG = 1 is a bad descriptor
+     - test_bad_desc
+   * - 13
+     - Bit flipping at heavy shortening read checks before its own flips had landed and
+       oscillated
+     - Minor
+     - Each iteration drains the flipping pipeline before the next starts
+     - dv/unit/bf_decoder (maximum shortening), test_geometry
+   * - 14
+     - Decode and write-out share the single flip plane and run in series
+     - Minor
+     - None needed. About 230 to 370 cycles a sector fits the 546-cycle budget.
+     - test_throughput
+   * - 15
+     - The encoder repeats the loader's syndrome shifters
+     - Minor
+     - None. Sharing them would let encode jobs stall decode loads.
+     - test_encode, make synth (storage count)
+   * - 16
+     - Enabling a slot overwrote the only min-sum view while a job on another slot was
+       using it
+     - Serious
+     - Min-sum views built from the code table at the start of every min-sum job, never
+       at slot enable
+     - Owed, min-sum not built (min-sum job on slot 0 while slot 1 is rewritten and
+       enabled)
+   * - 17
+     - An unchecked m (for example 0) hung the min-sum sequencer
+     - Serious
+     - Enable rejects MB other than 12, 16 or 20, m outside 1 to MB-2 or with m mod 4 not
+       1 or 2, and information circulants at rows >= MB
+     - test_slot
+   * - 18
+     - After a reset of the block alone, read data of an old AXI transaction was taken as
+       a new job's data
+     - Serious
+     - The fabric is reset with ``rst_ni``, or software stops and drains first
+       (``CTRL.EN`` = 0, then ``STATUS.IDLE`` = 1)
+     - test_reset
+   * - 19
+     - A min-sum job read image 0 again after its destination had overwritten it
+     - Serious
+     - A destination that overlaps any image of the job is a bad descriptor
+     - test_bad_desc
+   * - 20
+     - A second abort replaced the first while the first job was still unfetched
+     - Minor
+     - ``ABORT_STATUS.PENDING``, and a second abort while pending fails with PSLVERR
+     - test_abort

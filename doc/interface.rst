@@ -1,0 +1,1256 @@
+===================================
+Dungun-LDPC interface specification
+===================================
+
+Dungun-LDPC encodes and decodes 4 KiB-class sectors with a family of QC-LDPC codes.
+Software places jobs on a submission ring in memory and reads their results from a
+completion ring. The block fetches the entries, moves all job data through one AXI4
+manager port, and reports through a 32-bit APB4 register port and one interrupt line.
+Everything runs on one clock (``clk_i``, 400 MHz target) with one active-low reset
+(``rst_ni``), and APB is synchronous to ``clk_i``.
+
+This version decodes with bit flipping only. The min-sum decoder and the soft combiner
+are specified as far as they are known in `Min-sum path`_ and are not built yet.
+
+Ports
+=====
+
+All ports belong to ``dgn_top``. Widths come from ``dgn_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, all ports are synchronous to it
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, asserted asynchronously, released synchronously to ``clk_i``
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes, must be ``4'hF`` on writes
+   * - ``pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 response
+   * - ``m_axi_aw{id,addr,len,size,burst,lock,cache,prot,qos,valid}_o``
+     - out
+     - 4, 40, 8, 3, 2, 1, 4, 3, 4, 1
+     - AXI4 write address
+   * - ``m_axi_awready_i``
+     - in
+     - 1
+     - AXI4 write address ready
+   * - ``m_axi_w{data,strb,last,valid}_o``
+     - out
+     - 256, 32, 1, 1
+     - AXI4 write data
+   * - ``m_axi_wready_i``
+     - in
+     - 1
+     - AXI4 write data ready
+   * - ``m_axi_b{id,resp,valid}_i``
+     - in
+     - 4, 2, 1
+     - AXI4 write response
+   * - ``m_axi_bready_o``
+     - out
+     - 1
+     - AXI4 write response ready
+   * - ``m_axi_ar{id,addr,len,size,burst,lock,cache,prot,qos,valid}_o``
+     - out
+     - 4, 40, 8, 3, 2, 1, 4, 3, 4, 1
+     - AXI4 read address
+   * - ``m_axi_arready_i``
+     - in
+     - 1
+     - AXI4 read address ready
+   * - ``m_axi_r{id,data,resp,last,valid}_i``
+     - in
+     - 4, 256, 2, 1, 1
+     - AXI4 read data
+   * - ``m_axi_rready_o``
+     - out
+     - 1
+     - AXI4 read data ready
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, see `Interrupts`_
+
+Clock and reset
+===============
+
+While ``rst_ni`` is low the block drives ``pready_o``, ``pslverr_o``, ``m_axi_awvalid_o``,
+``m_axi_wvalid_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``, ``m_axi_bready_o`` and
+``irq_o`` low, so no port accepts or offers a transfer. All control state returns to
+the reset values given in `Registers`_ and `Code table`_.
+
+In the first cycle after ``rst_ni`` rises the block accepts an APB setup phase
+(``psel_i`` high, ``penable_i`` low). The access then completes as it would at any
+other time, without extra wait states except where `Access rules`_ allows them.
+
+A reset of the block alone loses the AXI transactions still outstanding, and a
+response that arrives afterwards would be taken for a new one. The AXI fabric must
+therefore be reset together with ``rst_ni``. Where that is not possible, software
+stops and drains the block first:
+
+#. write ``CTRL.EN`` = 0,
+#. wait until ``STATUS.IDLE`` = 1 (no job in flight, no completion pending, no AXI
+   transaction outstanding),
+#. assert ``rst_ni``.
+
+Code family
+===========
+
+The circulant size is Z = 256. A codeword has KB = 130 information block columns and
+MB = 12, 16 or 20 parity block rows, so NB = 130 + MB block columns (at most 150).
+
+.. list-table::
+   :header-rows: 1
+
+   * - MB
+     - Rate
+     - Codeword bits
+     - Default slot
+   * - 12
+     - 0.915
+     - 36,352
+     - 0
+   * - 16
+     - 0.890
+     - 37,376
+     - 1
+   * - 20
+     - 0.867
+     - 38,400
+     - 2
+
+Block row r belongs to group r mod 4, so each group has MB/4 rows. A circulant of
+shift s at block row r and block column c connects check bit i of row r to bit
+(i + s) mod 256 of column c. The contribution of a column vector x to row r is
+therefore ``rotr(x, s)``, with ``rotr(x, s)[i] = x[(i + s) mod 256]`` and bit 0 the
+least significant bit. Seen from the column, bit j of column c meets check bit
+(j - s) mod 256 of row r.
+
+Each information column c (0 to 129) has one circulant in each group g, given
+by the code table as a row index within the group (row = 4 * index + g) and a shift.
+The parity part is fixed by the hardware from MB and the slot values m and x:
+
+* p0 (block column 130) has circulants at row 0 (shift x), row m (shift 0) and row
+  MB-1 (shift x), where 1 <= m <= MB-2 and m mod 4 is 1 or 2,
+* pj (block column 130 + j, j = 1 to MB-1) has circulants of shift 0 at rows j-1 and j.
+
+For any information bits there is one parity that makes all MB x 256 checks zero.
+The encoder computes it by accumulation, see *Dungun-LDPC microarchitecture*, section
+*Encoder*.
+
+Codeword layout
+===============
+
+A job names its geometry with three fields of the submission entry:
+
+* data S = 512 * (SIZE + 1) bytes, SIZE 0 to 7,
+* metadata M = 8 * MQ bytes, MQ 0 to 8,
+* punctured bits P = 8 * PQ, PQ 0 to 32.
+
+The information part is 4,160 bytes. Its byte b is ``data[b]`` for b < S,
+``meta[b - S]`` for S <= b < S + M, and a shortened zero beyond. Bit k of byte b is
+information bit 8b + k. Block column c holds information bits 256c to 256c + 255,
+which are bytes 32c to 32c + 31, and byte k of a 256-bit AXI beat holds bits 8k to
+8k + 7 of the column. A 32-byte aligned beat of the information part is therefore
+exactly one block column.
+
+The first n_info = ceil((S + M) / 32) columns carry stored bits. Columns n_info to 129
+are wholly shortened and skipped by all engines. When r = (S + M) mod 32 is not zero
+(r is then 8, 16 or 24), column n_info - 1 is partial and its bytes r to 31 are
+shortened zeros.
+
+The parity part is MB columns of 32 bytes, p0 first. The punctured bits are the last P
+bits of the last parity column, that is bits 256 - P to 255 of block column NB - 1 and
+its last P/8 bytes.
+
+The stored image is the data, the metadata and the parity bytes less the last P/8,
+with no gaps:
+
+* length L = S + M + 32 * MB - P/8 bytes,
+* parity byte q (counted from the first byte of p0) at image offset S + M + q,
+* a 32-byte aligned start address, read as ceil(L/32) beats.
+
+The CRC of a job is zlib's CRC-32 (reflected polynomial ``0xEDB88320``, initial value
+and final XOR ``0xFFFFFFFF``) over the S + M bytes of data and then metadata.
+
+What a job writes:
+
+* a decode writes S + M bytes (data then metadata) at its destination,
+* an encode writes the stored image (L bytes) at its destination,
+* the last beat of a write that ends inside a beat has only its valid low bytes set in
+  ``WSTRB``, and no byte outside these ranges is ever written.
+
+Reads always fetch whole beats, so up to 31 bytes after the end of an image or of the
+encode source are read and ignored.
+
+Jobs and rings
+==============
+
+Submission ring
+---------------
+
+The submission ring holds ``SQ_SIZE`` + 1 entries of 64 bytes at ``SQ_BASE``, with entry
+i at ``SQ_BASE + 64 * i``. Software writes entries and then the index of the next free
+entry to the ``SQ_TAIL`` doorbell. While ``CTRL.EN`` = 1, the engine is not halted and
+head differs from tail, the engine fetches the entry at the head as soon as one of its
+64 tags is free, and ``SQ_HEAD`` then advances. A ring with n entries holds at most n - 1
+submitted entries, as usual for this kind of ring.
+
+Each fetched entry holds one tag until the write of its completion entry has received
+its response. A job that is not rejected at fetch also holds a use count on its code
+slot for the same time.
+
+Submission entry
+----------------
+
+The entry is 16 little-endian dwords. Reserved bits are ignored, and so are fields the
+opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST and LLR).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 14 68
+
+   * - DW
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - OPCODE
+     - ``0x01`` encode, ``0x02`` decode
+   * - 0
+     - 31:16
+     - CID
+     - Command identifier, returned in the completion
+   * - 1
+     - 1:0
+     - SLOT
+     - Code slot
+   * - 1
+     - 5:4
+     - FIRST
+     - First stage: 0 bit flipping, 1 hard min-sum, 2 soft min-sum
+   * - 1
+     - 9:8
+     - LAST
+     - Last stage, same encoding
+   * - 1
+     - 14:12
+     - NIMG
+     - Number of read images, 1 to 5
+   * - 1
+     - 17:16
+     - SCHED
+     - Flip threshold schedule, selects ``BF_SCHED0`` to ``BF_SCHED3``
+   * - 2
+     - 2:0
+     - SIZE
+     - S = 512 * (SIZE + 1)
+   * - 2
+     - 7:4
+     - MQ
+     - M = 8 * MQ
+   * - 2
+     - 13:8
+     - PQ
+     - P = 8 * PQ
+   * - 3
+     - 31:0
+     - CRC
+     - Expected CRC-32 of a decode
+   * - 4, 5
+     - 63:0
+     - IMG0
+     - Image 0 of a decode, or source of an encode (40-bit address in a 64-bit field)
+   * - 6, 7
+     - 63:0
+     - IMGLIST
+     - Address of a 32-byte list of four 64-bit addresses, images 1 to 4
+   * - 8, 9
+     - 63:0
+     - DST
+     - Destination address
+   * - 10
+     - 31:0
+     - LLR
+     - Eight 4-bit soft-bit codes, entry e in bits 4e+3:4e
+   * - 11 to 15
+     - 
+     - 
+     - Reserved
+
+Descriptor checks
+-----------------
+
+A fetched entry is checked before any data access. An entry that fails completes
+at once as ``BAD_DESC``, with no data access and no use count. The checks are:
+
+* OPCODE is neither 1 nor 2,
+* MQ > 8 or PQ > 32,
+* IMG0 or DST is not 32-byte aligned, or has a bit set in 63:40,
+* the destination range overlaps the source range (for a decode
+  ``[DST, DST + S + M)`` against ``[IMG0, IMG0 + L)``, for an encode
+  ``[DST, DST + L)`` against ``[IMG0, IMG0 + S + M)``).
+
+A decode is also a bad descriptor when:
+
+* FIRST or LAST is 3, or FIRST > LAST,
+* NIMG is 0 or above 5,
+* LAST is 2 (soft) and NIMG is 1,
+* NIMG > 1 and IMGLIST is not 32-byte aligned or has a bit set in 63:40.
+
+An entry that passes these checks but names a slot whose ``SLOT_STATUS.ENABLED`` is 0 at
+fetch completes at once as ``BAD_SLOT``, with no data access and no use count.
+``BAD_DESC`` is reported in preference to ``BAD_SLOT``.
+
+Otherwise the engine takes a use count on the slot and captures with the job the slot
+values MB, m and x, ``BF_ITER_CAP``, ``MS_ITER_CAP``, ``MS_OFFSET`` and the schedule
+selected by SCHED. Later register writes never change a job already fetched.
+
+Completion ring
+---------------
+
+Completion entries are 16 bytes, entry i at ``CQ_BASE + 16 * i`` in a ring of
+``CQ_SIZE`` + 1 entries. The engine writes each completion at its internal tail
+(``CQ_TAIL``) and advances the tail. The phase bit written in the entries starts at 1
+and inverts each time the tail wraps to 0. Software consumes entries and writes the
+index of the next entry it will read to the ``CQ_HEAD`` doorbell.
+
+The ring is full when (tail + 1) mod (``CQ_SIZE`` + 1) equals the head. Finished jobs
+then wait, holding their tags, and nothing is lost or overwritten. Completions are
+written in the order jobs finish, which is not the submission order.
+
+Completion entry
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 16 66
+
+   * - DW
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - CID
+     - CID of the submission entry
+   * - 0
+     - 19:16
+     - STATUS
+     - See `Job statuses`_
+   * - 0
+     - 21:20
+     - STAGE
+     - Last stage run (0 bit flipping, 1 hard min-sum, 2 soft min-sum)
+   * - 0
+     - 31
+     - PHASE
+     - Phase bit
+   * - 1
+     - 15:0
+     - CORRECTED
+     - Stored bits flipped by the decoder
+   * - 1
+     - 28:16
+     - SYNDROME
+     - Final syndrome weight
+   * - 2
+     - 31:0
+     - CRC
+     - Decode: CRC-32 of the data written. Encode: CRC-32 of the input data and metadata
+   * - 3
+     - 11:0
+     - SQ_HEAD
+     - Submission head when the entry was written (index of the next entry to fetch)
+   * - 3
+     - 23:16
+     - ITERATIONS
+     - Iterations of the last stage run
+   * - 0 to 3
+     - others
+     - 
+     - Written as 0
+
+STAGE is 0 in all completions of this version.
+
+Job statuses
+------------
+
+A job completes as ``OK`` only when its syndrome is zero and its CRC matches. Counts
+and CRC not named in the table are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 40 36
+
+   * - Code
+     - Status
+     - Destination
+     - Completion fields
+   * - 0
+     - ``OK`` (decode)
+     - Holds the S + M corrected bytes
+     - ITERATIONS, CORRECTED, SYNDROME = 0, CRC of the written data
+   * - 0
+     - ``OK`` (encode)
+     - Holds the stored image
+     - CRC of the input, ITERATIONS = 0
+   * - 1
+     - ``UNCORRECTABLE``
+     - Untouched
+     - ITERATIONS = the job's cap, SYNDROME = final weight
+   * - 2
+     - ``CRC_MISMATCH``
+     - Holds the decoded S + M bytes
+     - ITERATIONS, CORRECTED, SYNDROME = 0, CRC as computed
+   * - 3
+     - ``ABORTED``
+     - Undefined within its range
+     - None
+   * - 4
+     - ``READ_ERROR``
+     - Decode: untouched. Encode: undefined within its range
+     - None
+   * - 5
+     - ``WRITE_ERROR``
+     - Undefined within its range
+     - None
+   * - 6
+     - ``BAD_DESC``
+     - Untouched, nothing read
+     - None
+   * - 7
+     - ``BAD_SLOT``
+     - Untouched, nothing read
+     - None
+
+A decode whose FIRST stage is min-sum completes at once as ``UNCORRECTABLE`` with no
+data access and all counts 0 (see `Decoding stages`_). A decode that fails bit flipping
+completes as ``UNCORRECTABLE`` whatever its LAST stage.
+
+Decoding stages
+===============
+
+A decode names a first and a last stage, and the decoder escalates from one to the next
+until a stage succeeds or the last stage fails:
+
+* stage 0, bit flipping on image 0 (the fast path),
+* stage 1, hard min-sum on image 0,
+* stage 2, soft min-sum on images 0 to NIMG - 1.
+
+In this version only stage 0 is built:
+
+* FIRST = 0 runs bit flipping. A failure completes as ``UNCORRECTABLE`` even when LAST
+  is 1 or 2, because escalation is not built.
+* FIRST = 1 or 2 completes at once as ``UNCORRECTABLE`` with STAGE, ITERATIONS, counts
+  and CRC all 0 and no data access. The job still takes and returns its slot use count.
+
+Bit-flipping decoder
+--------------------
+
+The decoder is bit-exact with the following rules, which the reference model follows.
+
+State:
+
+* the syndrome S, MB rows of 256 bits (``S_r``),
+* one flip bit F per codeword bit,
+* the loaded hard bits y, with shortened and punctured bits 0.
+
+Steps:
+
+#. Load. S = H * y over all rows.
+#. Punctured start. For each punctured bit i of p(MB-1) (bits 256 - P to 255 of block
+   column NB - 1), set ``F[i] = S_(MB-1)[i]``, then ``S_(MB-1)[i] ^= F[i]`` and
+   ``S_(MB-2)[i] ^= F[i]``. All punctured bits are set in one step from S after load.
+#. If S = 0 the job is done with ITERATIONS = 0.
+#. Word list. Word w covers block columns 8w to 8w + 7 (words 0 to 18). Column c is
+   active when c < n_info or 130 <= c < 130 + MB. The word list of an iteration is
+   each word with at least one active column, in increasing order (word 16 appears once).
+#. Iteration t = 1, 2, ... up to the cap. The threshold T is entry min(t, 8) of the
+   job's schedule, and an entry of 0 is read as 1. The words are taken in list order.
+   All bits of word k decide against the same S, which holds the flips of all
+   earlier iterations and of the words before k - 1 in this iteration, but not the flips
+   of word k - 1 (one-word lag). For bit j of an active column c that is not shortened:
+
+   * u = number of circulants (r, s) of c with ``S_r[(j - s) mod 256]`` = 1,
+   * d = ``F[c][j]`` for a stored bit and 0 for a punctured bit,
+   * Tw = T for an information column and max(T - 1, 1) for a parity column (p0 and
+     p1 to p(MB-1) alike),
+   * the bit flips when u + d >= Tw.
+
+   A flip toggles ``F[c][j]`` and, for each circulant (r, s) of c, ``S_r[(j - s) mod 256]``.
+   The flips of one word are applied together, so two toggles of one check bit cancel.
+   Shortened bits (bytes r to 31 of a partial last information column) never flip.
+#. When the flips of the last word of iteration t have been applied, a zero S ends the
+   decode as converged with ITERATIONS = t. Otherwise, when t equals the cap, the decode
+   fails with ITERATIONS = cap. Otherwise the next iteration starts.
+#. Results. The decoded bits are y XOR F. CORRECTED is the number of set F bits over
+   stored bits (neither shortened nor punctured). SYNDROME is the number of set bits of S
+   at the end.
+
+In model form the lag reads::
+
+    pending = none
+    for each word k in the list:
+        f = decide(S, F)
+        apply(pending)
+        pending = f
+    apply(pending)
+
+The threshold schedules are ``BF_SCHED0`` to ``BF_SCHED3`` and the cap is
+``BF_ITER_CAP``, both as captured at fetch.
+
+Min-sum path
+------------
+
+Not built in this version. The rules below are fixed so that the descriptor format,
+the reference model and the tests do not change when it is built.
+
+* Images. Image 0 is at IMG0, and images 1 to NIMG - 1 are the first entries of the
+  list at IMGLIST (64-bit little-endian addresses, unused entries ignored). All images
+  have the stored image layout of `Codeword layout`_.
+* LLR table. Each of the eight 4-bit entries holds a soft-bit code. The soft stage
+  counts for each bit the images that read it as 1, giving a region 0 to NIMG, and uses
+  entries 0 to 5 for regions 0 to 5. The hard stage reads image 0 alone and uses entry 6
+  for a bit read as 0 and entry 7 for a bit read as 1. One table therefore serves a job
+  that escalates from hard to soft.
+* Parameters. ``MS_ITER_CAP`` and ``MS_OFFSET`` as captured at fetch.
+* Code views. The min-sum engine builds its views of the code from the code table at the
+  start of every min-sum job, never at slot enable, so enabling or rewriting another
+  slot does not disturb a running job.
+* Destination overlap. The destination must not overlap any image of the job. Image 0
+  is checked at fetch (`Descriptor checks`_). Images 1 to 4 are checked when the
+  min-sum engine reads the list, together with the same alignment and 40-bit rules as
+  IMG0. A failure completes the job as ``BAD_DESC`` without any write to the
+  destination.
+* Completion. STAGE gives the last stage run, and ITERATIONS counts the iterations of
+  that stage.
+
+The fixed-point rules known so far are in *Dungun-LDPC microarchitecture*, section
+*Min-sum engine*.
+
+AXI usage
+=========
+
+AXI transactions of the block have these attributes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``AxSIZE``
+     - 5 (32 bytes)
+   * - ``AxBURST``
+     - INCR
+   * - ``AxLEN``
+     - 0 to 15 (1 to 16 beats)
+   * - ``AxLOCK``, ``AxPROT``, ``AxQOS``
+     - 0
+   * - ``AxCACHE``
+     - ``4'b0011``
+   * - ``AxID[3:2]``
+     - Client, see below
+   * - ``AxID[1:0]``
+     - 0
+
+A burst starts on a 32-byte boundary and does not cross a 512-byte boundary (so
+never a 4 KiB one). A completion write is one beat at the 32-byte aligned address that
+contains the entry, with ``WSTRB`` set for the entry's 16 bytes only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID[3:2]
+     - Read client
+     - Write client
+   * - 0
+     - Ring fetch
+     - Fast-path result writer
+   * - 1
+     - Fast-path loader
+     - Min-sum output (not built)
+   * - 2
+     - Min-sum reader (not built)
+     - Encoder output
+   * - 3
+     - Encoder input
+     - Completion writer
+
+Ordering and limits:
+
+* at most 16 read bursts (AR issued, last R beat not yet received) and at most 16
+  write bursts (AW issued, B not yet received) are outstanding,
+* a write burst's AW is issued only when all of its data is buffered in the block, and
+  its W beats follow in AW order with no beats of another burst in between,
+* read arbitration is loader, ring fetch, encoder, min-sum in that priority, with at most
+  two min-sum bursts outstanding,
+* write arbitration is per burst, fast path, completion, encoder, min-sum in that
+  priority,
+* responses are matched by ID, and responses with different IDs may arrive in any order
+  AXI4 allows, including R beats of different IDs interleaved,
+* ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy.
+
+Error responses:
+
+* ``EXOKAY`` is treated as ``OKAY``,
+* ``SLVERR`` or ``DECERR`` on a read beat or a write response of a job's data fails
+  that job (``READ_ERROR`` or ``WRITE_ERROR``),
+* ``SLVERR`` or ``DECERR`` on a ring fetch or a completion write halts the engine, see
+  `Concurrent requests`_,
+* each error response (a failing R beat or a failing B) is logged in the
+  ``ERR_*`` registers and counted in ``ERR_COUNT``.
+
+A job that failed still drains the reads and writes it issued before it completes.
+
+Registers
+=========
+
+Access rules
+------------
+
+Registers are 32 bits wide at byte offsets of ``paddr_i``. An access fails with
+``pslverr_o`` = 1 and changes nothing when:
+
+* the address is not in the map, or its low two bits are not 0 (a read then returns 0),
+* it writes a read-only register,
+* it writes with ``pstrb_i`` other than ``4'hF``,
+* it breaks a rule given with the register below.
+
+Reads of a mapped address never fail, and write-only registers read as 0. Bits not
+listed read as 0 and ignore writes. ``pprot_i`` is ignored. Accesses complete with
+no wait state, except accesses to ``SLOT_CTRL``, ``SLOT_CFG`` and the code-table window,
+which may hold ``pready_o`` low for a few cycles.
+
+Register map
+------------
+
+Registers not given a reset value reset to 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - ``0x000``
+     - ``VERSION``
+     - RO
+     - ``0x0001_0000``
+   * - ``0x004``
+     - ``CTRL``
+     - RW
+     - Enable, resume, statistics clear
+   * - ``0x008``
+     - ``STATUS``
+     - RO
+     - Engine state
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - RO
+     - Interrupt causes
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enables, same bits
+   * - ``0x018``
+     - ``IRQ_CLEAR``
+     - WO
+     - Write 1 to clear ``IRQ_STATUS`` bits
+   * - ``0x020``
+     - ``SQ_BASE_LO``
+     - RW
+     - [31:6] submission ring base, bits 5:0 read 0
+   * - ``0x024``
+     - ``SQ_BASE_HI``
+     - RW
+     - [7:0] base bits 39:32
+   * - ``0x028``
+     - ``SQ_SIZE``
+     - RW
+     - [11:0] entries - 1
+   * - ``0x02C``
+     - ``SQ_TAIL``
+     - RW
+     - [11:0] submission doorbell
+   * - ``0x030``
+     - ``SQ_HEAD``
+     - RO
+     - [11:0] next entry to fetch
+   * - ``0x040``
+     - ``CQ_BASE_LO``
+     - RW
+     - [31:4] completion ring base, bits 3:0 read 0
+   * - ``0x044``
+     - ``CQ_BASE_HI``
+     - RW
+     - [7:0] base bits 39:32
+   * - ``0x048``
+     - ``CQ_SIZE``
+     - RW
+     - [11:0] entries - 1
+   * - ``0x04C``
+     - ``CQ_HEAD``
+     - RW
+     - [11:0] completion doorbell
+   * - ``0x050``
+     - ``CQ_TAIL``
+     - RO
+     - [11:0] tail, [16] phase (1 after reset)
+   * - ``0x060``
+     - ``ABORT_CID``
+     - WO
+     - [15:0] CID, a write starts an abort
+   * - ``0x064``
+     - ``ABORT_STATUS``
+     - RO
+     - Abort result
+   * - ``0x070``
+     - ``BF_ITER_CAP``
+     - RW
+     - [5:0] bit-flipping cap 1 to 63, reset 20
+   * - ``0x074``
+     - ``MS_ITER_CAP``
+     - RW
+     - [5:0] min-sum cap 1 to 63, reset 30
+   * - ``0x078``
+     - ``MS_OFFSET``
+     - RW
+     - [3:0] min-sum offset, reset 2
+   * - ``0x080 + 4n``
+     - ``BF_SCHEDn``, n = 0 to 3
+     - RW
+     - Flip thresholds
+   * - ``0x0A0 + 4s``
+     - ``SLOT_CTRLs``, s = 0 to 3
+     - RW
+     - Slot enable
+   * - ``0x0B0 + 4s``
+     - ``SLOT_STATUSs``
+     - RO
+     - Slot state
+   * - ``0x0C0 + 4s``
+     - ``SLOT_CFGs``
+     - RW, protected
+     - Parity parameters of the slot
+   * - ``0x100``
+     - ``STAT_DECODES``
+     - RO
+     - Fast-path decodes completed
+   * - ``0x104``
+     - ``STAT_CORRECTED``
+     - RO
+     - Decodes completed ``OK``
+   * - ``0x108``
+     - ``STAT_UNCORR``
+     - RO
+     - Decodes completed ``UNCORRECTABLE``
+   * - ``0x10C``
+     - ``STAT_CRC_FAIL``
+     - RO
+     - Decodes completed ``CRC_MISMATCH``
+   * - ``0x110``
+     - ``STAT_BITS``
+     - RO
+     - Sum of CORRECTED
+   * - ``0x114``
+     - ``STAT_ITERS``
+     - RO
+     - Sum of ITERATIONS
+   * - ``0x120``
+     - ``ERR_ADDR_LO``
+     - RO
+     - Address bits 31:0 of the burst of the latest error response
+   * - ``0x124``
+     - ``ERR_ADDR_HI``
+     - RO
+     - [7:0] address bits 39:32
+   * - ``0x128``
+     - ``ERR_INFO``
+     - RO
+     - Latest error response
+   * - ``0x12C``
+     - ``ERR_COUNT``
+     - RO
+     - Error responses, saturating
+   * - ``0x4000 + 0x1000s + 4(4c + g)``
+     - Code-table window
+     - RW, protected
+     - Slot s, column c (0 to 129), group g
+
+CTRL
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - EN
+     - RW
+     - 1 fetches submission entries. A write of 0 stops fetching, and jobs in flight
+       still complete. A write that sets EN from 0 to 1 restarts the ring pointers
+       (SQ head and tail, CQ head and tail to 0, phase to 1) and fails with PSLVERR
+       unless ``STATUS.IDLE`` = 1.
+   * - 1
+     - RESUME
+     - W1, reads 0
+     - Writing 1 while halted retries the failed ring access and leaves the halt. No
+       effect otherwise.
+   * - 2
+     - STAT_CLR
+     - W1, reads 0
+     - Writing 1 clears the ``STAT_*`` and ``ERR_*`` registers
+
+STATUS
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - IDLE
+     - No job in flight, no completion pending and no AXI transaction outstanding
+   * - 1
+     - HALTED
+     - The engine halted on a ring access error
+   * - 2
+     - ENABLED
+     - Copy of ``CTRL.EN``
+   * - 14:8
+     - BUSY_TAGS
+     - Tags held, 0 to 64
+
+IRQ_STATUS, IRQ_ENABLE and IRQ_CLEAR
+------------------------------------
+
+The bits are listed under `Interrupts`_. ``IRQ_STATUS`` bits are set by their events
+and cleared by writing 1 to the same bit of ``IRQ_CLEAR``.
+
+Ring registers
+--------------
+
+* ``SQ_SIZE`` and ``CQ_SIZE`` hold the number of entries minus 1. Values 1 to 4095 give
+  rings of 2 to 4096 entries. The reset value 0 gives a ring of one entry, which can
+  never hold a submission or accept a completion.
+* ``SQ_BASE_*``, ``SQ_SIZE``, ``CQ_BASE_*`` and ``CQ_SIZE`` writes fail with PSLVERR while
+  ``CTRL.EN`` = 1.
+* A doorbell write (``SQ_TAIL`` or ``CQ_HEAD``) of a value above the register's
+  ``*_SIZE`` fails with PSLVERR and changes nothing. A doorbell read returns the last
+  value written.
+* Doorbells written while ``CTRL.EN`` = 0 are lost when EN is next set, because the
+  pointers restart then.
+
+ABORT_STATUS
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - PENDING
+     - The abort matched no tag and waits for the entry to be fetched
+   * - 1
+     - FOUND
+     - A job was aborted
+   * - 2
+     - NOT_FOUND
+     - The submission head reached the latched tail without a match
+   * - 3
+     - LATE
+     - Only jobs whose result was already committed matched
+   * - 31:16
+     - CID
+     - CID of the latest accepted abort
+
+A write to ``ABORT_CID`` fails with PSLVERR and changes nothing while PENDING = 1.
+Otherwise it clears FOUND, NOT_FOUND and LATE, stores the CID and starts the abort
+described in `Concurrent requests`_.
+
+BF_SCHEDn
+---------
+
+Eight thresholds of 3 bits. Iteration t (1 to 8) uses bits 3(t-1)+2:3(t-1), and later
+iterations use entry 8. Values 0 to 7 are all stored, and a threshold of 0 is used as 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset value
+     - Thresholds of iterations 1 to 8
+   * - ``BF_SCHED0``
+     - ``0x006D_B6E4``
+     - 4, 4, 3, 3, 3, 3, 3, 3
+   * - ``BF_SCHED1``
+     - ``0x006D_B6DC``
+     - 4, 3, 3, 3, 3, 3, 3, 3
+   * - ``BF_SCHED2``
+     - ``0x006D_B6DB``
+     - 3, 3, 3, 3, 3, 3, 3, 3
+   * - ``BF_SCHED3``
+     - ``0x006D_B924``
+     - 4, 4, 4, 4, 3, 3, 3, 3
+
+Iteration caps and offset
+-------------------------
+
+A write of 0 to ``BF_ITER_CAP`` or ``MS_ITER_CAP`` fails with PSLVERR. ``MS_OFFSET``
+takes any value 0 to 15.
+
+Statistics
+----------
+
+The ``STAT_*`` counters are 32 bits, saturate at ``0xFFFF_FFFF`` and clear on
+``CTRL.STAT_CLR``. They count the results of the fast path as the result writer hands
+them to the engine. ``STAT_DECODES`` counts every such result, including one whose
+completion the engine then turns into ``ABORTED`` because the abort arrived first.
+``STAT_CORRECTED``, ``STAT_UNCORR`` and ``STAT_CRC_FAIL`` count the results with status
+``OK``, ``UNCORRECTABLE`` and ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up
+their CORRECTED and ITERATIONS fields. Jobs that complete at fetch are not counted.
+
+ERR_INFO
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - RESP
+     - ``RRESP`` or ``BRESP`` of the error
+   * - 2
+     - WRITE
+     - 1 for a write response
+   * - 4:3
+     - CLIENT
+     - ID[3:2] of the burst
+   * - 8
+     - VALID
+     - An error has been logged since reset or ``CTRL.STAT_CLR``
+   * - 31:16
+     - CID
+     - CID of the completion for an error on a completion write, otherwise 0
+
+``ERR_ADDR_*`` and ``ERR_INFO`` describe the latest error response. They and
+``ERR_COUNT`` clear on ``CTRL.STAT_CLR``.
+
+SLOT_CTRL, SLOT_STATUS and SLOT_CFG
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 14 56
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``SLOT_CTRLs``
+     - 0
+     - EN
+     - Reads as ``SLOT_STATUS.ENABLED``. Writing 1 starts the enable check and fails with
+       PSLVERR if the slot is enabled or checking. Writing 0 disables the slot at once
+       and always succeeds.
+   * - ``SLOT_STATUSs``
+     - 0
+     - ENABLED
+     - The slot serves new jobs
+   * - 
+     - 1
+     - CHECKING
+     - The enable check is running
+   * - 
+     - 2
+     - REJECTED
+     - The latest check failed
+   * - 
+     - 6:4
+     - ERR
+     - Reason of the latest failed check, 0 after a passing check
+   * - 
+     - 14:8
+     - USE
+     - Jobs holding the slot, 0 to 64
+   * - ``SLOT_CFGs``
+     - 4:0
+     - MB
+     - Parity block rows
+   * - 
+     - 12:8
+     - m
+     - Middle row of p0
+   * - 
+     - 23:16
+     - x
+     - Shift of p0 at rows 0 and MB-1
+
+Code table
+==========
+
+Slot format
+-----------
+
+Each of the four slots holds the information part of one base matrix, one word per
+information column and group, plus the ``SLOT_CFG`` values. The window word of slot s,
+column c and group g is at ``0x4000 + 0x1000 * s + 4 * (4c + g)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - Shift of the circulant
+   * - 10:8
+     - Row index within group g (row = 4 * index + g)
+
+Window addresses of a slot with c >= 130 fail with PSLVERR, for reads too.
+
+Enable check
+------------
+
+Writing 1 to ``SLOT_CTRL.EN`` starts a check that walks the slot one column a cycle
+(about 130 cycles) with ``SLOT_STATUS.CHECKING`` = 1. At its end the slot is either
+enabled, or left disabled with REJECTED = 1 and one of these codes in ERR:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - ERR
+     - Rejected when
+   * - 1
+     - MB is not 12, 16 or 20
+   * - 2
+     - m < 1, m > MB - 2, or m mod 4 is neither 1 nor 2
+   * - 3
+     - An information circulant has a row index >= MB/4 (a row at or above MB)
+   * - 4
+     - A block row has more than 64 circulants, counting its information circulants and
+       the parity circulants of the row
+
+When several reasons apply the lowest code is reported. Weight 4 with one circulant per
+group holds by construction of the format. Either way the check raises the ``SLOT``
+interrupt cause. A write of 0 to ``SLOT_CTRL.EN`` during the check lets the check run to
+its end and report, but the slot stays disabled.
+
+Write protection
+----------------
+
+A write to a slot's window or ``SLOT_CFG`` fails with PSLVERR and changes nothing while
+the slot is enabled, checking, or has USE above 0. Reads always succeed. A slot
+disabled while jobs use it therefore stays protected until the last of those jobs has
+written its completion.
+
+Reset contents
+--------------
+
+After reset all slots are disabled with USE = 0. Slots 0, 1 and 2 hold the default
+matrices for MB = 12, 16 and 20 (with the ``SLOT_CFG`` values of the generated table).
+Slot 3 is all zero, so enabling it unchanged is rejected with ERR = 1. Software must
+enable a slot before jobs can use it.
+
+Interrupts
+==========
+
+``irq_o`` is a flop that follows the OR of ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - CPL
+     - A completion entry write received its response
+   * - 1
+     - HALT
+     - The engine halted on a ring access error
+   * - 2
+     - DATA_ERR
+     - A job completed as ``READ_ERROR`` or ``WRITE_ERROR``
+   * - 3
+     - ABORT
+     - An abort was decided (FOUND, NOT_FOUND or LATE)
+   * - 4
+     - SLOT
+     - A slot enable check finished, passed or failed
+
+Concurrent requests
+===================
+
+Where requests meet on one resource, the outcome is given here. Where it says the order
+is free, tests must accept either outcome.
+
+Abort
+-----
+
+A write to ``ABORT_CID`` (with PENDING = 0) compares the CID with the CIDs of all busy
+tags at once.
+
+* Each matching tag whose result is not yet committed is marked aborted, and the status
+  becomes FOUND. A result is committed in the cycle the engine accepts the unit's
+  response handshake for the tag. Jobs that complete at fetch (``BAD_DESC``,
+  ``BAD_SLOT``, min-sum first stage, pending abort) are committed at fetch.
+* If tags matched but all were committed, the status becomes LATE and the jobs complete
+  normally.
+* If no tag matched, PENDING is set and the current ``SQ_TAIL`` is latched. The first
+  entry fetched with that CID completes at once as ``ABORTED`` with no data access and no
+  use count, and the status becomes FOUND. If the submission head reaches the latched
+  tail first, the status becomes NOT_FOUND. An entry whose fetch is in flight is still
+  ahead of the head, because the head advances only when a fetched entry has been
+  checked. A pending abort also wins over the descriptor checks of the entry it matches.
+
+An aborted job keeps its tag and use count until all reads and writes it issued have
+drained. It then completes as ``ABORTED`` whatever its unit returned, so a fetched
+entry always gets one completion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Abort meets
+     - Outcome
+   * - A job queued, loading, decoding or writing
+     - FOUND, ``ABORTED``
+   * - The cycle the decoder converges
+     - FOUND, ``ABORTED``, because commit comes only after the result is written
+   * - The engine accepting the job's response
+     - Order free. Either FOUND with ``ABORTED``, or LATE with the normal completion.
+       ABORT_STATUS always agrees with the completion.
+   * - A committed job whose completion is not yet written (ring full or halted)
+     - LATE, normal completion
+   * - A job whose completion has been written
+     - No tag matches, so the abort is pending and ends NOT_FOUND unless a later entry
+       with the same CID is fetched before the latched tail
+   * - A job not yet fetched (including all 64 tags busy)
+     - PENDING, then FOUND when it is fetched, ``ABORTED``
+   * - A job whose fetch read is in flight
+     - PENDING, then FOUND when its entry arrives, ``ABORTED``
+   * - A second ``ABORT_CID`` write while PENDING = 1
+     - PSLVERR, nothing changes
+   * - ``CTRL.EN`` set from 0 to 1 while PENDING = 1
+     - NOT_FOUND, because the ring pointers restart
+
+Code slots
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request meets
+     - Outcome
+   * - Slot disabled after a job's fetch
+     - The job runs to its end on that slot. New jobs get ``BAD_SLOT``.
+   * - Slot disabled or enabled in the cycle a job naming it is checked
+     - Order free (``BAD_SLOT`` or a normal job)
+   * - Window or ``SLOT_CFG`` write to a slot that is enabled, checking or in use
+     - PSLVERR, nothing changes
+   * - Slot rewritten and enabled while another slot's jobs run
+     - Independent. Running jobs see no change.
+   * - Enable check finishing while jobs naming the slot are fetched
+     - Jobs checked before ENABLED = 1 get ``BAD_SLOT``
+   * - Use count taken and returned in the same cycle
+     - Both apply
+
+Rings and engine
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request meets
+     - Outcome
+   * - ``SQ_TAIL`` write during a fetch
+     - The fetch in flight completes. Entries up to the new tail are fetched in order.
+   * - Completion ring full
+     - Finished jobs wait in finish order, holding their tags. Fetch goes on while tags
+       are free. Nothing is lost or overwritten.
+   * - All 64 tags busy
+     - Fetch waits. Entries stay in the ring, and a pending abort still reaches them.
+   * - Register writes while jobs run
+     - Caps, offset, schedule and slot values are captured per job at fetch. Jobs already
+       fetched keep their values. A write in the cycle of a fetch applies to that job or
+       not, order free.
+   * - Ring base or size write while ``CTRL.EN`` = 1
+     - PSLVERR, nothing changes
+   * - ``CTRL.EN`` set while not idle
+     - PSLVERR, nothing changes
+   * - Event and ``IRQ_CLEAR`` of the same bit in one cycle
+     - The bit stays set
+   * - ``CTRL.STAT_CLR`` in the cycle a response is counted
+     - Order free for that one response
+
+Ring access errors
+------------------
+
+An error response on a submission fetch or a completion write halts the engine:
+
+* ``STATUS.HALTED`` is set, the error is logged in ``ERR_*`` (with the CID for a
+  completion write) and the ``HALT`` cause is raised,
+* while halted no entry is fetched and no completion is written, and jobs already running
+  continue and then wait with their tags,
+* software fixes the cause and writes ``CTRL.RESUME`` = 1. The engine retries the same
+  access (the same submission entry, or the same completion at the same ring index with
+  the same phase) and goes on.
+
+No completion is lost this way. A halt lasts until ``CTRL.RESUME`` or reset, and
+``STATUS.IDLE`` stays 0 while a completion waits.
