@@ -1,0 +1,48 @@
+#ifndef DGN_CHANNEL_H
+#define DGN_CHANNEL_H
+
+#include <stdint.h>
+
+#include "dgn_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define DGN_READS_MAX 5
+#define DGN_REGIONS_MAX (DGN_READS_MAX + 1)
+
+/* A cell storing 0 sits at +1 and a cell storing 1 at -1 (erased cells read 1). A read
+   returns 1 when the cell lies below its threshold. Reads 0 to 4 use thresholds 0, -d, +d,
+   -2d and +2d, and the region of a bit is the number of reads that returned 1. */
+typedef struct {
+  double sigma; /* noise standard deviation */
+  double step;  /* threshold step d */
+  int reads;    /* 1 to 5 */
+} dgn_vt_t;
+
+double dgn_gauss(dgn_rng_t *rng);
+
+double dgn_vt_threshold(const dgn_vt_t *vt, int read);
+
+/* Probability of each region 0..reads for a stored bit value */
+void dgn_vt_region_prob(const dgn_vt_t *vt, int bit, double prob[DGN_REGIONS_MAX]);
+
+/* Exact LLR of each region 0..reads, positive toward 0 */
+void dgn_vt_region_llr(const dgn_vt_t *vt, double llr[DGN_REGIONS_MAX]);
+
+/* Reads a stored image of len bytes into vt->reads hard images of the same layout */
+void dgn_vt_read(const dgn_vt_t *vt, const uint8_t *image, int len, dgn_rng_t *rng,
+                 uint8_t *const images[]);
+
+/* Region of every stored bit (index 8b+k) from count images */
+void dgn_vt_regions(const uint8_t *const images[], int count, int len, uint8_t *region);
+
+/* Channel LLR of every stored bit from its region */
+void dgn_vt_channel_llr(const dgn_vt_t *vt, const uint8_t *region, int len, double *llr);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
