@@ -1,0 +1,30 @@
++incdir+rtl
+rtl/dgn_pkg.sv
+rtl/dgn_code_rom_pkg.sv
+rtl/dgn_ram_1r1w.sv
+rtl/dgn_ram_1rw.sv
+rtl/dgn_fifo.sv
+rtl/dgn_axi_mgr.sv
+rtl/dgn_axi_rd.sv
+rtl/dgn_axi_wr.sv
+rtl/dgn_bf_core.sv
+rtl/dgn_bf_decoder.sv
+rtl/dgn_bf_flip_plane.sv
+rtl/dgn_bf_lane.sv
+rtl/dgn_bf_loader.sv
+rtl/dgn_bf_syndrome.sv
+rtl/dgn_burst_split.sv
+rtl/dgn_code_table.sv
+rtl/dgn_cq_writer.sv
+rtl/dgn_crc32.sv
+rtl/dgn_enc_accum.sv
+rtl/dgn_encoder.sv
+rtl/dgn_job_dispatch.sv
+rtl/dgn_job_engine.sv
+rtl/dgn_job_table.sv
+rtl/dgn_rate_match_in.sv
+rtl/dgn_rate_match_out.sv
+rtl/dgn_regs.sv
+rtl/dgn_result_writer.sv
+rtl/dgn_sq_fetch.sv
+rtl/dgn_top.sv

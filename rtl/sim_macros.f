@@ -1,0 +1,2 @@
+rtl/macros/sim/fakeregfile_128x64.sv
+rtl/macros/sim/fakeregfile_32x46.sv
