@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/dgn_pkg.sv
+rtl/dgn_fifo.sv
+rtl/dgn_crc32.sv
+rtl/dgn_rate_match_out.sv
+rtl/dgn_result_writer.sv
+dv/unit/dpath/tb_result_writer.sv

@@ -1,0 +1,472 @@
+// Result writer against a decoder plane model, a memory write client and a serial CRC.
+module tb_result_writer;
+  import dgn_pkg::*;
+
+  localparam int unsigned MAX_JOBS = 256;
+  localparam int unsigned TIMEOUT = 200000;
+
+  logic clk;
+  logic rst_n;
+  int   cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  logic                     job_valid;
+  dgn_wr_job_t              job;
+  logic                     job_ready;
+  logic                     col_rd_valid;
+  logic         [COL_W-1:0] col_rd_col;
+  logic         [    Z-1:0] col_data;
+  logic         [    Z-1:0] col_flips;
+  logic                     done;
+  logic                     wr_req_valid;
+  dgn_xfer_t                wr_req;
+  logic                     wr_req_ready;
+  logic                     wr_beat_valid;
+  dgn_wbeat_t               wr_beat;
+  logic                     wr_beat_ready;
+  logic                     wr_rsp_valid;
+  logic                     wr_rsp_err;
+  logic                     wr_rsp_ready;
+  logic                     rsp_valid;
+  dgn_job_rsp_t             rsp;
+  logic                     rsp_ready;
+  logic                     stat_clr;
+  dgn_stats_t               stats;
+
+  dgn_result_writer u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .job_valid_i    (job_valid),
+      .job_i          (job),
+      .job_ready_o    (job_ready),
+      .col_rd_valid_o (col_rd_valid),
+      .col_rd_col_o   (col_rd_col),
+      .col_data_i     (col_data),
+      .col_flips_i    (col_flips),
+      .done_o         (done),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_o       (wr_req),
+      .wr_req_ready_i (wr_req_ready),
+      .wr_beat_valid_o(wr_beat_valid),
+      .wr_beat_o      (wr_beat),
+      .wr_beat_ready_i(wr_beat_ready),
+      .wr_rsp_valid_i (wr_rsp_valid),
+      .wr_rsp_err_i   (wr_rsp_err),
+      .wr_rsp_ready_o (wr_rsp_ready),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_o          (rsp),
+      .rsp_ready_i    (rsp_ready),
+      .stat_clr_i     (stat_clr),
+      .stats_o        (stats)
+  );
+
+  // JOB RECORDS
+  typedef struct {
+    dgn_wr_job_t  job;
+    int           n_info;
+    int           info_len;
+    bit           wr_err;
+    dgn_job_rsp_t want;
+  } job_rec_t;
+
+  job_rec_t             jobs [MAX_JOBS];
+  byte unsigned         data [MAX_JOBS] [INFO_BYTES];
+  logic         [Z-1:0] flips[MAX_JOBS] [        KB];
+  int n_jobs, n_sent, n_rsp, errors;
+  int wr_gap, rsp_gap, job_gap, b_latency;
+  dgn_stats_t want_stats;
+
+  // Converged jobs in the order the writer reads them
+  int         read_queue [$];
+  int reads_done, done_seen, dones_owed;
+  // Converged jobs in the order the writer writes them
+  int write_queue[$];
+  int beats_done;
+  int b_queue    [$];  // finished transfers: job index
+  int b_due      [$];  // cycle of their response
+
+  function automatic logic [31:0] crc32_serial(int j);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < jobs[j].info_len; i++) begin
+      crc = crc ^ 32'(data[j][i]);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [Z-1:0] column(int j, int c);
+    logic [Z-1:0] v;
+    for (int b = 0; b < COL_BYTES; b++) begin
+      v[8*b+:8] = (COL_BYTES * c + b < jobs[j].info_len) ? data[j][COL_BYTES*c+b] : 8'h00;
+    end
+    return v;
+  endfunction
+
+  // Draws a job and its expected response
+  task automatic make_job(int j, dgn_bf_result_e result, int size, bit bad_crc, bit wr_err,
+                          int flip_rate);
+    int corrected;
+    jobs[j].job = '0;
+    jobs[j].job.tag = TAG_W'(j);
+    jobs[j].job.plane = 1'(j);
+    jobs[j].job.geom = '{
+        size: 3'(size),
+        mq: 4'($urandom_range(MQ_MAX)),
+        pq: 6'($urandom_range(PQ_MAX))
+    };
+    jobs[j].job.dst = {AXI_ADDR_W'($urandom()), 5'b00000};
+    jobs[j].job.result = result;
+    jobs[j].job.iterations = 8'($urandom_range(1, 63));
+    jobs[j].job.synd_weight = (result == BF_FAILED) ? 13'($urandom_range(1, 8000)) : '0;
+    jobs[j].info_len = 512 * (size + 1) + 8 * int'(jobs[j].job.geom.mq);
+    jobs[j].n_info = (jobs[j].info_len + COL_BYTES - 1) / COL_BYTES;
+    jobs[j].wr_err = wr_err;
+    for (int i = 0; i < INFO_BYTES; i++)
+      data[j][i] = (i < jobs[j].info_len) ? 8'($urandom()) : 8'h00;
+    corrected = 0;
+    for (int c = 0; c < KB; c++) begin
+      flips[j][c] = '0;
+      for (int b = 0; b < Z; b++) begin
+        if (COL_BYTES * c + b / 8 < jobs[j].info_len && $urandom_range(999) < flip_rate) begin
+          flips[j][c][b] = 1'b1;
+          corrected++;
+        end
+      end
+    end
+    jobs[j].job.crc = crc32_serial(j) ^ (bad_crc ? 32'h0000_0100 : 32'h0);
+
+    jobs[j].want = '0;
+    jobs[j].want.tag = TAG_W'(j);
+    unique case (result)
+      BF_CONVERGED: begin
+        if (wr_err) begin
+          jobs[j].want.status = ST_WRITE_ERROR;
+        end else begin
+          jobs[j].want.status = bad_crc ? ST_CRC_MISMATCH : ST_OK;
+          jobs[j].want.iterations = jobs[j].job.iterations;
+          jobs[j].want.corrected = (corrected > 16'hFFFF) ? 16'hFFFF : 16'(corrected);
+          jobs[j].want.crc = crc32_serial(j);
+        end
+      end
+      BF_FAILED: begin
+        jobs[j].want.status = ST_UNCORRECTABLE;
+        jobs[j].want.iterations = jobs[j].job.iterations;
+        jobs[j].want.synd_weight = jobs[j].job.synd_weight;
+      end
+      BF_READ_ERR: jobs[j].want.status = ST_READ_ERROR;
+      default: jobs[j].want.status = ST_ABORTED;
+    endcase
+  endtask
+
+  // DECODER MODEL: intake
+  initial begin
+    job_valid = 1'b0;
+    job = '0;
+    forever begin
+      @(negedge clk);
+      if (rst_n && n_sent < n_jobs && $urandom_range(99) >= job_gap) begin
+        job_valid = 1'b1;
+        job = jobs[n_sent].job;
+        do @(posedge clk); while (!job_ready);
+        if (job.result == BF_CONVERGED) begin
+          read_queue.push_back(n_sent);
+          write_queue.push_back(n_sent);
+          dones_owed++;
+        end
+        n_sent++;
+        @(negedge clk);
+        job_valid = 1'b0;
+        job = '0;
+      end
+    end
+  end
+
+  // DECODER MODEL: plane reads with fixed latency
+  int   rd_job_pipe  [BF_RD_LAT+1];
+  int   rd_col_pipe  [BF_RD_LAT+1];
+  logic rd_valid_pipe[BF_RD_LAT+1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i <= BF_RD_LAT; i++) rd_valid_pipe[i] <= 1'b0;
+    end else begin
+      rd_valid_pipe[0] <= col_rd_valid;
+      if (col_rd_valid) begin
+        if (read_queue.size() == 0) begin
+          $error("column read %0d with no converged job", col_rd_col);
+          errors++;
+        end else begin
+          if (int'(col_rd_col) != reads_done) begin
+            $error("job %0d: read column %0d, want %0d", read_queue[0], col_rd_col, reads_done);
+            errors++;
+          end
+          rd_job_pipe[0] <= read_queue[0];
+          rd_col_pipe[0] <= int'(col_rd_col);
+          if (reads_done == jobs[read_queue[0]].n_info - 1) begin
+            void'(read_queue.pop_front());
+            reads_done = 0;
+          end else begin
+            reads_done++;
+          end
+        end
+      end
+      for (int i = 1; i < BF_RD_LAT; i++) begin
+        rd_valid_pipe[i] <= rd_valid_pipe[i-1];
+        rd_job_pipe[i]   <= rd_job_pipe[i-1];
+        rd_col_pipe[i]   <= rd_col_pipe[i-1];
+      end
+    end
+  end
+
+  // Read data is valid BF_RD_LAT cycles after the request and X otherwise.
+  always_comb begin
+    if (rd_valid_pipe[BF_RD_LAT-1]) begin
+      col_data  = column(rd_job_pipe[BF_RD_LAT-1], rd_col_pipe[BF_RD_LAT-1]);
+      col_flips = flips[rd_job_pipe[BF_RD_LAT-1]][rd_col_pipe[BF_RD_LAT-1]];
+    end else begin
+      col_data  = 'x;
+      col_flips = 'x;
+    end
+  end
+
+  // done follows the return of the last column of a converged job
+  int last_return_cycle;
+  always @(posedge clk) begin
+    if (rst_n && rd_valid_pipe[BF_RD_LAT-1] &&
+        rd_col_pipe[BF_RD_LAT-1] == jobs[rd_job_pipe[BF_RD_LAT-1]].n_info - 1) begin
+      last_return_cycle <= cycle;
+    end
+    if (rst_n && done) begin
+      done_seen++;
+      if (dones_owed == 0 || cycle != last_return_cycle + 1) begin
+        $error("done at cycle %0d, last column returned at %0d, %0d owed", cycle,
+               last_return_cycle, dones_owed);
+        errors++;
+      end
+      dones_owed--;
+    end
+  end
+
+  // WRITE CLIENT
+  int wr_req_count;
+  int cur_write;
+
+  always @(posedge clk) begin
+    wr_req_ready  <= ($urandom_range(99) >= 20);
+    wr_beat_ready <= ($urandom_range(99) >= wr_gap);
+    rsp_ready     <= ($urandom_range(99) >= rsp_gap);
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      int j;
+      j = write_queue[wr_req_count];
+      if (wr_req.addr !== jobs[j].job.dst || int'(wr_req.beats) != jobs[j].n_info) begin
+        $error("job %0d: write request %h/%0d, want %h/%0d", j, wr_req.addr, wr_req.beats,
+               jobs[j].job.dst, jobs[j].n_info);
+        errors++;
+      end
+      wr_req_count++;
+    end
+    if (rst_n && wr_beat_valid && wr_beat_ready) begin
+      int j;
+      j = write_queue[cur_write];
+      if (cur_write >= wr_req_count) begin
+        $error("job %0d: write beat ahead of its request", j);
+        errors++;
+      end
+      for (int k = 0; k < COL_BYTES; k++) begin
+        int o;
+        o = COL_BYTES * beats_done + k;
+        if (wr_beat.strb[k] !== (o < jobs[j].info_len)) begin
+          $error("job %0d: byte %0d strobe %0b", j, o, wr_beat.strb[k]);
+          errors++;
+        end else if (o < jobs[j].info_len && wr_beat.data[8*k+:8] !== data[j][o]) begin
+          $error("job %0d: byte %0d is %h, want %h", j, o, wr_beat.data[8*k+:8], data[j][o]);
+          errors++;
+        end
+      end
+      if (wr_beat.last !== (beats_done == jobs[j].n_info - 1)) begin
+        $error("job %0d: beat %0d last %0b", j, beats_done, wr_beat.last);
+        errors++;
+      end
+      if (beats_done == jobs[j].n_info - 1) begin
+        beats_done = 0;
+        cur_write++;
+        b_queue.push_back(j);
+        b_due.push_back(cycle + b_latency);
+      end else begin
+        beats_done++;
+      end
+    end
+  end
+
+  // Responses in transfer order, each no earlier than its due cycle
+  initial begin
+    wr_rsp_valid = 1'b0;
+    wr_rsp_err   = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (b_queue.size() > 0 && cycle >= b_due[0]) begin
+        wr_rsp_valid = 1'b1;
+        wr_rsp_err   = jobs[b_queue[0]].wr_err;
+        do @(posedge clk); while (!wr_rsp_ready);
+        void'(b_queue.pop_front());
+        void'(b_due.pop_front());
+        @(negedge clk);
+        wr_rsp_valid = 1'b0;
+        wr_rsp_err   = 1'b0;
+      end
+    end
+  end
+
+  // RESPONSE CHECK
+  function automatic logic [31:0] sat(logic [31:0] a, logic [31:0] b);
+    logic [32:0] s;
+    s = {1'b0, a} + {1'b0, b};
+    return s[32] ? 32'hFFFF_FFFF : s[31:0];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      if (n_rsp >= n_sent) begin
+        $error("response with no job outstanding");
+        errors++;
+      end else if (rsp !== jobs[n_rsp].want) begin
+        $error(
+            "job %0d: response tag %0d %s it %0d corr %0d synd %0d crc %h, want tag %0d %s it %0d corr %0d synd %0d crc %h",
+            n_rsp, rsp.tag, rsp.status.name(), rsp.iterations, rsp.corrected, rsp.synd_weight,
+            rsp.crc, jobs[n_rsp].want.tag, jobs[n_rsp].want.status.name(),
+            jobs[n_rsp].want.iterations, jobs[n_rsp].want.corrected, jobs[n_rsp].want.synd_weight,
+            jobs[n_rsp].want.crc);
+        errors++;
+      end
+      if (!stat_clr && rsp.status != ST_ABORTED) begin
+        want_stats.decodes <= sat(want_stats.decodes, 1);
+        want_stats.corrected <= sat(want_stats.corrected, 32'(rsp.status == ST_OK));
+        want_stats.uncorr <= sat(want_stats.uncorr, 32'(rsp.status == ST_UNCORRECTABLE));
+        want_stats.crc_fail <= sat(want_stats.crc_fail, 32'(rsp.status == ST_CRC_MISMATCH));
+        want_stats.bits <= sat(want_stats.bits, 32'(rsp.corrected));
+        want_stats.iters <= sat(want_stats.iters, 32'(rsp.iterations));
+      end
+      n_rsp++;
+    end
+    if (stat_clr) want_stats <= '0;
+  end
+
+  task automatic wait_all(string what);
+    int start;
+    start = cycle;
+    while (n_rsp < n_jobs && cycle - start < TIMEOUT) @(negedge clk);
+    repeat (5) @(negedge clk);
+    if (n_rsp != n_jobs || done_seen != write_queue.size() || b_queue.size() != 0) begin
+      $error("%s: %0d of %0d responses, %0d done for %0d converged jobs", what, n_rsp, n_jobs,
+             done_seen, write_queue.size());
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int first_read, last_read, reads, want_reads;
+    errors = 0;
+    n_jobs = 0;
+    n_sent = 0;
+    n_rsp = 0;
+    reads_done = 0;
+    done_seen = 0;
+    dones_owed = 0;
+    beats_done = 0;
+    wr_req_count = 0;
+    cur_write = 0;
+    last_return_cycle = -10;
+    want_stats = '0;
+    stat_clr = 1'b0;
+    wr_gap = 0;
+    rsp_gap = 0;
+    job_gap = 0;
+    b_latency = 80;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Back-to-back 4 KiB converged jobs, no stalls, 80-cycle write responses:
+    // the column reads must run at one a cycle across job boundaries.
+    want_reads = 0;
+    for (int j = 0; j < 8; j++) begin
+      make_job(j, BF_CONVERGED, 7, 1'b0, 1'b0, 1);
+      want_reads += jobs[j].n_info;
+    end
+    first_read = -1;
+    last_read = 0;
+    reads = 0;
+    n_jobs = 8;
+    fork
+      begin
+        while (n_rsp < n_jobs) begin
+          @(posedge clk);
+          if (col_rd_valid) begin
+            if (first_read < 0) first_read = cycle;
+            last_read = cycle;
+            reads++;
+          end
+        end
+      end
+    join_none
+    wait_all("throughput");
+    $display("throughput: %0d column reads in %0d cycles", reads, last_read - first_read + 1);
+    if (reads != want_reads || last_read - first_read + 1 > want_reads + 8 * 4) begin
+      $error("throughput: %0d column reads took %0d cycles", reads, last_read - first_read + 1);
+      errors++;
+    end
+
+    // Random mix with stalls, CRC mismatches and write errors
+    for (int round = 0; round < 3; round++) begin
+      int base;
+      base = n_jobs;
+      wr_gap = 25 * round;
+      rsp_gap = 30 * round;
+      job_gap = 40 * round;
+      b_latency = (round == 1) ? 0 : 80;
+      for (int j = base; j < base + 60; j++) begin
+        int pick;
+        dgn_bf_result_e result;
+        pick = $urandom_range(9);
+        result = (pick < 6) ? BF_CONVERGED : ((pick < 8) ? BF_FAILED :
+                                              ((pick == 8) ? BF_READ_ERR : BF_ABORTED));
+        make_job(j, result, $urandom_range(7), $urandom_range(9) == 0, $urandom_range(11) == 0,
+                 $urandom_range(3) * 2);
+      end
+      n_jobs = base + 60;
+      wait_all("random");
+    end
+
+    // Statistics, then a clear
+    repeat (2) @(negedge clk);
+    if (stats !== want_stats) begin
+      $error("statistics %p, want %p", stats, want_stats);
+      errors++;
+    end
+    if (stats.decodes == 0 || stats.bits == 0 || stats.crc_fail == 0 || stats.uncorr == 0) begin
+      $error("statistics not exercised: %p", stats);
+      errors++;
+    end
+    stat_clr = 1'b1;
+    @(negedge clk);
+    stat_clr = 1'b0;
+    @(negedge clk);
+    if (stats !== '0) begin
+      $error("statistics not cleared: %p", stats);
+      errors++;
+    end
+
+    $display("tb_result_writer: %0d jobs, %0d errors", n_jobs, errors);
+    if (errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,559 @@
+// Fast-path result writer with the output stream, CRC check, responses and statistics.
+module dgn_result_writer
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Decoder
+    input  logic                    job_valid_i,
+    input  dgn_wr_job_t             job_i,
+    output logic                    job_ready_o,
+    output logic                    col_rd_valid_o,
+    output logic        [COL_W-1:0] col_rd_col_o,
+    input  logic        [    Z-1:0] col_data_i,
+    input  logic        [    Z-1:0] col_flips_i,
+    output logic                    done_o,
+
+    // Write client
+    output logic       wr_req_valid_o,
+    output dgn_xfer_t  wr_req_o,
+    input  logic       wr_req_ready_i,
+    output logic       wr_beat_valid_o,
+    output dgn_wbeat_t wr_beat_o,
+    input  logic       wr_beat_ready_i,
+    input  logic       wr_rsp_valid_i,
+    input  logic       wr_rsp_err_i,
+    output logic       wr_rsp_ready_o,
+
+    // Job engine
+    output logic         rsp_valid_o,
+    output dgn_job_rsp_t rsp_o,
+    input  logic         rsp_ready_i,
+    input  logic         stat_clr_i,
+    output dgn_stats_t   stats_o
+);
+
+  `include "dgn_assert.svh"
+
+  localparam int unsigned COL_BUF_DEPTH = 4;  // covers the read latency and the credit return
+  localparam int unsigned CREDIT_W = $clog2(COL_BUF_DEPTH + 1);
+  localparam int unsigned JOB_DEPTH = 2;  // jobs between intake and response
+  localparam int unsigned QWORDS = Z / 64;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = Z / CHUNK_W;
+  localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_W + 1);
+  localparam int unsigned COL_COUNT_W = $clog2(Z + 1);
+  localparam int unsigned CORRECTED_W = 16;
+  localparam int unsigned STAT_W = 32;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    dgn_bf_result_e   result;
+    logic [7:0]       iterations;
+    logic [12:0]      synd_weight;
+    logic [31:0]      crc;
+  } track_t;
+
+  typedef struct packed {
+    dgn_geom_t             geom;
+    logic [AXI_ADDR_W-1:0] dst;
+  } out_job_t;
+
+  typedef struct packed {
+    logic [31:0]            crc;
+    logic [CORRECTED_W-1:0] corrected;
+  } result_t;
+
+  typedef struct packed {
+    logic [Z-1:0]     data;
+    logic [COL_W-1:0] col;
+    logic             last;
+  } buffered_col_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       first;
+    logic       last;
+    logic [2:0] qwords;
+  } read_tag_t;
+
+  function automatic logic [COL_W-1:0] info_columns(input logic [2:0] size, input logic [3:0] mq);
+    return COL_W'({size, 4'b0000}) + COL_W'(16) + COL_W'((COL_W'(mq) + COL_W'(3)) >> 2);
+  endfunction
+
+  // INTAKE
+  logic             converged;
+  logic             accept;
+  logic             issuing_q;
+  logic [COL_W-1:0] issue_col_q;
+  logic [COL_W-1:0] issue_last_q;
+  logic [      1:0] issue_tail_q;
+  logic             track_in_ready;
+  logic             out_job_in_ready;
+
+  assign converged   = job_i.result == BF_CONVERGED;
+  assign job_ready_o = !issuing_q && track_in_ready && out_job_in_ready;
+  assign accept      = job_valid_i && job_ready_o;
+
+  // COLUMN READS
+  // A read is issued only against a free buffer entry, counted from issue to
+  // pop, because the planes cannot stall their read data.
+  logic [CREDIT_W-1:0] credits_used_q;
+  logic                buf_pop;
+  logic                issue;
+
+  assign issue          = issuing_q && (credits_used_q < CREDIT_W'(COL_BUF_DEPTH));
+  assign col_rd_valid_o = issue;
+  assign col_rd_col_o   = issue_col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issuing_q      <= 1'b0;
+      issue_col_q    <= '0;
+      issue_last_q   <= '0;
+      issue_tail_q   <= '0;
+      credits_used_q <= '0;
+    end else begin
+      if (accept && converged) begin
+        issuing_q    <= 1'b1;
+        issue_col_q  <= '0;
+        issue_last_q <= info_columns(job_i.geom.size, job_i.geom.mq) - COL_W'(1);
+        issue_tail_q <= job_i.geom.mq[1:0];
+      end else if (issue) begin
+        issue_col_q <= issue_col_q + COL_W'(1);
+        if (issue_col_q == issue_last_q) begin
+          issuing_q <= 1'b0;
+        end
+      end
+      credits_used_q <= credits_used_q + CREDIT_W'(issue) - CREDIT_W'(buf_pop);
+    end
+  end
+
+  // RETURN PATH
+  read_tag_t [BF_RD_LAT-1:0] read_tag_q;
+  read_tag_t                 issue_tag;
+  read_tag_t                 ret;
+
+  always_comb begin
+    issue_tag.valid = issue;
+    issue_tag.first = issue_col_q == '0;
+    issue_tag.last = issue_col_q == issue_last_q;
+    issue_tag.qwords = (issue_col_q == issue_last_q && issue_tail_q != 2'd0)
+                     ? {1'b0, issue_tail_q} : 3'(QWORDS);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tag_q <= '0;
+    end else begin
+      read_tag_q[0] <= issue_tag;
+      for (int i = 1; i < BF_RD_LAT; i++) begin
+        read_tag_q[i] <= read_tag_q[i-1];
+      end
+    end
+  end
+  assign ret = read_tag_q[BF_RD_LAT-1];
+
+  // Column buffer
+  buffered_col_t                               buf_in;
+  buffered_col_t                               buf_out;
+  logic                                        buf_in_ready;
+  logic                                        buf_out_valid;
+  logic                                        out_col_ready;
+  logic          [                  COL_W-1:0] ret_col_q;
+  logic          [$clog2(COL_BUF_DEPTH+1)-1:0] buf_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_col_q <= '0;
+    end else if (ret.valid) begin
+      ret_col_q <= ret.last ? '0 : ret_col_q + COL_W'(1);
+    end
+  end
+
+  assign buf_in = '{data: col_data_i, col: ret_col_q, last: ret.last};
+
+  dgn_fifo #(
+      .WIDTH($bits(buffered_col_t)),
+      .DEPTH(COL_BUF_DEPTH)
+  ) u_col_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ret.valid),
+      .in_ready_o (buf_in_ready),
+      .in_data_i  (buf_in),
+      .out_valid_o(buf_out_valid),
+      .out_ready_i(out_col_ready),
+      .out_data_o (buf_out),
+      .count_o    (buf_count)
+  );
+
+  assign buf_pop = buf_out_valid && out_col_ready;
+
+  // The plane is free once its last column has come back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+    end else begin
+      done_o <= ret.valid && ret.last;
+    end
+  end
+
+  // CRC and corrected-bit count
+  logic [31:0] crc;
+
+  dgn_crc32 u_crc32 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .init_i  (ret.valid && ret.first),
+      .valid_i (ret.valid),
+      .data_i  (col_data_i),
+      .qwords_i(ret.qwords),
+      .crc_o   (crc)
+  );
+
+  logic [     CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count_q;
+  logic [COL_COUNT_W-1:0]                    col_count_q;
+  logic [CORRECTED_W-1:0]                    corrected_q;
+  logic [            1:0]                    count_valid_q;
+  logic [            1:0]                    count_first_q;
+  logic [      CRC_LAT:0]                    ret_last_q;  // last column, delayed
+  logic [           31:0]                    crc_hold_q;
+  logic [COL_COUNT_W-1:0]                    col_count;
+  logic [  CORRECTED_W:0]                    corrected_sum;
+
+  always_comb begin
+    col_count = '0;
+    for (int c = 0; c < CHUNKS; c++) begin
+      col_count = col_count + COL_COUNT_W'(chunk_count_q[c]);
+    end
+    corrected_sum = (count_first_q[1] ? '0 : {1'b0, corrected_q}) + (CORRECTED_W + 1)'(col_count_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_valid_q <= '0;
+      count_first_q <= '0;
+      ret_last_q    <= '0;
+      corrected_q   <= '0;
+    end else begin
+      count_valid_q <= {count_valid_q[0], ret.valid};
+      count_first_q <= {count_first_q[0], ret.valid && ret.first};
+      ret_last_q    <= {ret_last_q[CRC_LAT-1:0], ret.valid && ret.last};
+      if (count_valid_q[1]) begin
+        corrected_q <= corrected_sum[CORRECTED_W] ? '1 : corrected_sum[CORRECTED_W-1:0];
+      end
+    end
+  end
+
+  logic [CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_ones;
+
+  always_comb begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      chunk_ones[c] = '0;
+      for (int b = 0; b < CHUNK_W; b++) begin
+        chunk_ones[c] = chunk_ones[c] + CHUNK_COUNT_W'(col_flips_i[c*CHUNK_W+b]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ret.valid) begin
+      for (int c = 0; c < CHUNKS; c++) begin
+        chunk_count_q[c] <= chunk_ones[c];
+      end
+    end
+    if (count_valid_q[0]) begin
+      col_count_q <= col_count;
+    end
+    if (ret_last_q[CRC_LAT-1]) begin
+      crc_hold_q <= crc;
+    end
+  end
+
+  // Results in write order
+  result_t result_in;
+  result_t result_out;
+  logic    result_in_ready;
+  logic    result_out_valid;
+  logic    result_pop;
+  logic [$clog2(JOB_DEPTH+1)-1:0] result_count;
+
+  assign result_in = '{crc: crc_hold_q, corrected: corrected_q};
+
+  dgn_fifo #(
+      .WIDTH($bits(result_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_results (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ret_last_q[CRC_LAT]),
+      .in_ready_o (result_in_ready),
+      .in_data_i  (result_in),
+      .out_valid_o(result_out_valid),
+      .out_ready_i(result_pop),
+      .out_data_o (result_out),
+      .count_o    (result_count)
+  );
+
+  // OUTPUT CONTEXT
+  out_job_t                           out_job_in;
+  out_job_t                           out_job;
+  logic                               out_job_valid;
+  logic                               out_start;
+  logic                               out_busy_q;
+  logic                               wr_req_pending_q;
+  logic                               out_beat_valid;
+  logic                               wr_beat_fire;
+  logic     [$clog2(JOB_DEPTH+1)-1:0] out_job_count;
+  logic     [       XFER_BEATS_W-1:0] out_beats_q;
+  logic     [       XFER_BEATS_W-1:0] out_beat_count_q;
+  logic     [         AXI_ADDR_W-1:0] out_dst_q;
+  dgn_col_t                           out_col;
+
+  assign out_job_in = '{geom: job_i.geom, dst: job_i.dst};
+
+  dgn_fifo #(
+      .WIDTH($bits(out_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_out_jobs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (accept && converged),
+      .in_ready_o (out_job_in_ready),
+      .in_data_i  (out_job_in),
+      .out_valid_o(out_job_valid),
+      .out_ready_i(out_start),
+      .out_data_o (out_job),
+      .count_o    (out_job_count)
+  );
+
+  // A job's stream starts after the previous one has left, and its request
+  // goes out with the start.
+  assign out_start = out_job_valid && !out_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_busy_q       <= 1'b0;
+      wr_req_pending_q <= 1'b0;
+      out_beats_q      <= '0;
+      out_beat_count_q <= '0;
+      out_dst_q        <= '0;
+    end else begin
+      if (out_start) begin
+        out_busy_q       <= 1'b1;
+        wr_req_pending_q <= 1'b1;
+        out_dst_q        <= out_job.dst;
+        out_beats_q      <= XFER_BEATS_W'(info_columns(out_job.geom.size, out_job.geom.mq));
+        out_beat_count_q <= '0;
+      end else begin
+        if (wr_req_valid_o && wr_req_ready_i) begin
+          wr_req_pending_q <= 1'b0;
+        end
+        if (wr_beat_fire) begin
+          out_beat_count_q <= out_beat_count_q + XFER_BEATS_W'(1);
+          if (wr_beat_o.last) begin
+            out_busy_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign wr_req_valid_o = wr_req_pending_q;
+  assign wr_req_o       = '{addr: out_dst_q, beats: out_beats_q};
+
+  always_comb begin
+    out_col      = '0;
+    out_col.data = buf_out.data;
+    out_col.col  = buf_out.col;
+    out_col.last = buf_out.last;
+  end
+
+  dgn_rate_match_out u_rate_match_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (out_start),
+      .geom_i      (out_job.geom),
+      .mb_i        ('0),
+      .parity_i    (1'b0),
+      .col_valid_i (buf_out_valid && out_busy_q),
+      .col_i       (out_col),
+      .col_ready_o (out_col_ready),
+      .beat_valid_o(out_beat_valid),
+      .beat_o      (wr_beat_o),
+      .beat_ready_i(wr_beat_ready_i && !wr_req_pending_q)
+  );
+
+  assign wr_beat_valid_o = out_beat_valid && !wr_req_pending_q;
+  assign wr_beat_fire    = wr_beat_valid_o && wr_beat_ready_i;
+
+  // RESPONSES
+  track_t                                 track_in;
+  track_t                                 track;
+  logic                                   track_valid;
+  logic                                   track_pop;
+  logic                                   head_ready;
+  logic                                   rsp_valid_q;
+  dgn_job_rsp_t                           rsp_q;
+  dgn_job_rsp_t                           rsp_d;
+  logic         [$clog2(JOB_DEPTH+1)-1:0] track_count;
+
+  assign track_in = '{
+          tag: job_i.tag,
+          result: job_i.result,
+          iterations: job_i.iterations,
+          synd_weight: job_i.synd_weight,
+          crc: job_i.crc
+      };
+
+  dgn_fifo #(
+      .WIDTH($bits(track_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (accept),
+      .in_ready_o (track_in_ready),
+      .in_data_i  (track_in),
+      .out_valid_o(track_valid),
+      .out_ready_i(track_pop),
+      .out_data_o (track),
+      .count_o    (track_count)
+  );
+
+  // A converged job answers once its write is acknowledged.
+  always_comb begin
+    head_ready = track_valid;
+    if (track.result == BF_CONVERGED) begin
+      head_ready = track_valid && result_out_valid && wr_rsp_valid_i;
+    end
+  end
+
+  assign track_pop      = head_ready && (!rsp_valid_q || rsp_ready_i);
+  assign result_pop     = track_pop && track.result == BF_CONVERGED;
+  assign wr_rsp_ready_o = result_pop;
+
+  always_comb begin
+    rsp_d     = '0;
+    rsp_d.tag = track.tag;
+    unique case (track.result)
+      BF_CONVERGED: begin
+        if (wr_rsp_err_i) begin
+          rsp_d.status = ST_WRITE_ERROR;
+        end else begin
+          rsp_d.status      = (result_out.crc == track.crc) ? ST_OK : ST_CRC_MISMATCH;
+          rsp_d.iterations  = track.iterations;
+          rsp_d.corrected   = result_out.corrected;
+          rsp_d.synd_weight = track.synd_weight;
+          rsp_d.crc         = result_out.crc;
+        end
+      end
+      BF_FAILED: begin
+        rsp_d.status      = ST_UNCORRECTABLE;
+        rsp_d.iterations  = track.iterations;
+        rsp_d.synd_weight = track.synd_weight;
+      end
+      BF_READ_ERR: begin
+        rsp_d.status = ST_READ_ERROR;
+      end
+      default: begin
+        rsp_d.status = ST_ABORTED;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
+    end else if (track_pop) begin
+      rsp_valid_q <= 1'b1;
+      rsp_q       <= rsp_d;
+    end else if (rsp_ready_i) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+  // STATISTICS
+  function automatic logic [STAT_W-1:0] saturate_add(input logic [STAT_W-1:0] count,
+                                                     input logic [STAT_W-1:0] step);
+    logic [STAT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, step};
+    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+  endfunction
+
+  dgn_stats_t stats_q;
+  logic       counted;
+
+  assign counted = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_q <= '0;
+    end else if (stat_clr_i) begin
+      stats_q <= '0;
+    end else if (counted) begin
+      stats_q.decodes   <= saturate_add(stats_q.decodes, STAT_W'(1));
+      stats_q.corrected <= saturate_add(stats_q.corrected, STAT_W'(rsp_q.status == ST_OK));
+      stats_q.uncorr    <= saturate_add(stats_q.uncorr, STAT_W'(rsp_q.status == ST_UNCORRECTABLE));
+      stats_q.crc_fail  <= saturate_add(stats_q.crc_fail, STAT_W'(rsp_q.status == ST_CRC_MISMATCH));
+      stats_q.bits      <= saturate_add(stats_q.bits, STAT_W'(rsp_q.corrected));
+      stats_q.iters     <= saturate_add(stats_q.iters, STAT_W'(rsp_q.iterations));
+    end
+  end
+
+  assign stats_o = stats_q;
+
+  logic unused_counts;
+  assign unused_counts = ^{buf_count, result_count, out_job_count, track_count, job_i.plane};
+
+  // ASSERTIONS
+  `DGN_ASSERT_KNOWN(JobReadyKnown_A, job_ready_o)
+  `DGN_ASSERT_KNOWN(ColRdValidKnown_A, col_rd_valid_o)
+  `DGN_ASSERT_KNOWN(DoneKnown_A, done_o)
+  `DGN_ASSERT_KNOWN(WrReqValidKnown_A, wr_req_valid_o)
+  `DGN_ASSERT_KNOWN(WrBeatValidKnown_A, wr_beat_valid_o)
+  `DGN_ASSERT_KNOWN(WrRspReadyKnown_A, wr_rsp_ready_o)
+  `DGN_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_o)
+  `DGN_ASSERT_HANDSHAKE(JobHandshake_A, job_valid_i, job_ready_o, job_i)
+  `DGN_ASSERT_HANDSHAKE(WrReqHandshake_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `DGN_ASSERT_HANDSHAKE(WrBeatHandshake_A, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o)
+  `DGN_ASSERT_HANDSHAKE(RspHandshake_A, rsp_valid_o, rsp_ready_i, rsp_o)
+  `DGN_ASSERT(CreditsBound_A, credits_used_q <= CREDIT_W'(COL_BUF_DEPTH))
+  `DGN_ASSERT_NEVER(ColumnOverflow_A, ret.valid && !buf_in_ready)
+  `DGN_ASSERT_NEVER(ResultOverflow_A, ret_last_q[CRC_LAT] && !result_in_ready)
+  `DGN_ASSERT(
+      BeatCount_A,
+      wr_beat_fire |-> (out_beat_count_q < out_beats_q && wr_beat_o.last == (out_beat_count_q == out_beats_q - XFER_BEATS_W'(1))))
+  `DGN_ASSERT(StartAfterLastBeat_A, out_start |-> !out_busy_q)
+  `DGN_ASSERT(WrRspOnlyWhenExpected_A, wr_rsp_valid_i |-> track_valid)
+
+  // Converged jobs still owed a done
+  logic [1:0] done_owed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_owed_q <= '0;
+    end else begin
+      done_owed_q <= done_owed_q + 2'(accept && converged) - 2'(done_o);
+    end
+  end
+  `DGN_ASSERT(DoneOncePerJob_A, done_o |-> done_owed_q != '0)
+
+  `DGN_COVER(BufferFull_C, credits_used_q == CREDIT_W'(COL_BUF_DEPTH) && issuing_q)
+  `DGN_COVER(AcceptWhileWaiting_C, accept && track_valid && track.result == BF_CONVERGED)
+  `DGN_COVER(CrcMismatch_C, track_pop && rsp_d.status == ST_CRC_MISMATCH)
+  `DGN_COVER(WriteError_C, track_pop && rsp_d.status == ST_WRITE_ERROR)
+
+endmodule
