@@ -1,0 +1,200 @@
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dgn_model.h"
+#include "dgn_tlm.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static dgn_rng_t channel_rng;
+static int channel_ready;
+
+static void codes_init(void) {
+  if (channel_ready) return;
+  dgn_rng_seed(&channel_rng, 1);
+  channel_ready = 1;
+}
+
+/* Code table as the testbench believes the block holds it, shared with the scoreboard */
+static dgn_code_t *code_of(int slot) { return dgn_tlm_code(slot); }
+
+/* OPEN ARRAYS */
+static int array_len(const svOpenArrayHandle h) { return svSize(h, 1); }
+
+static void array_in(const svOpenArrayHandle h, uint8_t *buf, int len) {
+  uint8_t *base = (uint8_t *)svGetArrayPtr(h);
+  int low = svLow(h, 1);
+  if (len > array_len(h)) len = array_len(h);
+  if (base) {
+    memcpy(buf, base, (size_t)len);
+    return;
+  }
+  for (int i = 0; i < len; i++) buf[i] = *(uint8_t *)svGetArrElemPtr1(h, low + i);
+}
+
+static void array_out(const svOpenArrayHandle h, const uint8_t *buf, int len) {
+  uint8_t *base = (uint8_t *)svGetArrayPtr(h);
+  int low = svLow(h, 1);
+  if (len > array_len(h)) len = array_len(h);
+  if (base) {
+    memcpy(base, buf, (size_t)len);
+    return;
+  }
+  for (int i = 0; i < len; i++) *(uint8_t *)svGetArrElemPtr1(h, low + i) = buf[i];
+}
+
+/* CODE TABLE */
+void dgn_dpi_code_reset(int slot) { dgn_code_default(slot, code_of(slot)); }
+
+void dgn_dpi_code_cfg(int slot, int mb, int m, int x) {
+  dgn_code_t *code = code_of(slot);
+  code->mb = mb;
+  code->m = m;
+  code->x = x;
+}
+
+void dgn_dpi_code_circ(int slot, int col, int group, int row_idx, int shift) {
+  dgn_code_t *code = code_of(slot);
+  if (col < 0 || col >= DGN_KB) return;
+  code->row_idx[col][group & 3] = (unsigned char)row_idx;
+  code->shift[col][group & 3] = (unsigned char)shift;
+}
+
+/* SLOT_CFG layout */
+int dgn_dpi_code_get_cfg(int slot) {
+  dgn_code_t *code = code_of(slot);
+  return (code->mb & 0x1F) | (code->m & 0x1F) << 8 | (code->x & 0xFF) << 16;
+}
+
+/* Code-table window layout: {row index, shift} */
+int dgn_dpi_code_get_circ(int slot, int col, int group) {
+  dgn_code_t *code = code_of(slot);
+  return (code->row_idx[col][group & 3] & 7) << 8 | code->shift[col][group & 3];
+}
+
+int dgn_dpi_code_check(int slot) { return dgn_code_check(code_of(slot)); }
+
+/* GEOMETRY AND CRC */
+int dgn_dpi_image_bytes(int slot, int s, int m, int p) {
+  return dgn_image_bytes(code_of(slot), s, m, p);
+}
+
+int dgn_dpi_crc32(const svOpenArrayHandle buf, int len) {
+  uint8_t *tmp = (uint8_t *)malloc((size_t)(len > 0 ? len : 1));
+  uint32_t crc;
+  array_in(buf, tmp, len);
+  crc = dgn_crc32(tmp, len);
+  free(tmp);
+  return (int)crc;
+}
+
+/* ENCODER AND DECODER */
+void dgn_dpi_encode(int slot, int s, int m, int p, const svOpenArrayHandle info,
+                    const svOpenArrayHandle image) {
+  static uint8_t in[DGN_INFO_BYTES], out[DGN_IMAGE_BYTES_MAX];
+  const dgn_code_t *code = code_of(slot);
+  array_in(info, in, s + m);
+  dgn_encode(code, s, m, p, in, out);
+  array_out(image, out, dgn_image_bytes(code, s, m, p));
+}
+
+void dgn_dpi_bf_decode(int slot, int s, int m, int p, const svOpenArrayHandle image, int sched,
+                       int cap, const svOpenArrayHandle out, int *converged, int *iterations,
+                       int *corrected, int *synd_weight) {
+  static uint8_t in[DGN_IMAGE_BYTES_MAX], dec[DGN_INFO_BYTES];
+  const dgn_code_t *code = code_of(slot);
+  uint8_t thresholds[8];
+  dgn_bf_result_t res;
+  dgn_sched_unpack((uint32_t)sched, thresholds);
+  array_in(image, in, dgn_image_bytes(code, s, m, p));
+  dgn_bf_decode(code, s, m, p, in, thresholds, cap, dec, &res);
+  array_out(out, dec, s + m);
+  *converged = res.converged;
+  *iterations = res.iterations;
+  *corrected = res.corrected;
+  *synd_weight = res.synd_weight;
+}
+
+int dgn_dpi_syndrome_weight(int slot, int s, int m, int p, const svOpenArrayHandle image) {
+  static uint8_t in[DGN_IMAGE_BYTES_MAX];
+  const dgn_code_t *code = code_of(slot);
+  array_in(image, in, dgn_image_bytes(code, s, m, p));
+  return dgn_syndrome_weight(code, s, m, p, in);
+}
+
+/* CHANNEL MODEL */
+void dgn_dpi_channel_seed(int seed) {
+  codes_init();
+  dgn_rng_seed(&channel_rng, (uint64_t)(uint32_t)seed);
+}
+
+/* Hard errors at a raw BER given in errors per 10^9 bits; returns the bits flipped */
+int dgn_dpi_channel_hard(const svOpenArrayHandle image, int len, int ber_ppb) {
+  static uint8_t buf[DGN_IMAGE_BYTES_MAX];
+  int flipped;
+  codes_init();
+  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  array_in(image, buf, len);
+  flipped = dgn_channel_hard(buf, len, ber_ppb * 1e-9, &channel_rng);
+  array_out(image, buf, len);
+  return flipped;
+}
+
+int dgn_dpi_random(void) {
+  codes_init();
+  return (int)(uint32_t)dgn_rng_next(&channel_rng);
+}
+
+/* TRANSACTION-LEVEL MODEL */
+void dgn_dpi_tlm_reset(void) { dgn_tlm_reset(); }
+void dgn_dpi_tlm_slot_enable(int slot, int enabled) { dgn_tlm_slot_enable(slot, enabled); }
+void dgn_dpi_tlm_set_bf_cap(int cap) { dgn_tlm_set_bf_cap(cap); }
+void dgn_dpi_tlm_set_sched(int n, int value) { dgn_tlm_set_sched(n, (uint32_t)value); }
+void dgn_dpi_tlm_set_cq(long long base, int entries) { dgn_tlm_set_cq((uint64_t)base, entries); }
+
+void dgn_dpi_tlm_mem_write(long long addr, const svOpenArrayHandle buf, int len) {
+  uint8_t *tmp = (uint8_t *)malloc((size_t)(len > 0 ? len : 1));
+  array_in(buf, tmp, len);
+  dgn_tlm_mem_write((uint64_t)addr, tmp, len);
+  free(tmp);
+}
+
+void dgn_dpi_tlm_error_range(long long lo, long long hi, int write) {
+  dgn_tlm_error_range((uint64_t)lo, (uint64_t)hi, write);
+}
+
+void dgn_dpi_tlm_error_clear(void) { dgn_tlm_error_clear(); }
+int dgn_dpi_tlm_submit(long long addr, int index) { return dgn_tlm_submit((uint64_t)addr, index); }
+void dgn_dpi_tlm_abort(int cid, int must) { dgn_tlm_abort(cid, must); }
+void dgn_dpi_tlm_drop_unfinished(void) { dgn_tlm_drop_unfinished(); }
+int dgn_dpi_tlm_write_allowed(long long addr) { return dgn_tlm_write_allowed((uint64_t)addr); }
+
+int dgn_dpi_tlm_job_dst(int cid, long long *addr, int *len) {
+  uint64_t a = 0;
+  int found = dgn_tlm_job_dst(cid, &a, len);
+  *addr = (long long)a;
+  if (!found) *len = 0;
+  return found;
+}
+
+int dgn_dpi_tlm_complete(const svOpenArrayHandle cqe, const svOpenArrayHandle dst, int dst_len,
+                         int sq_tail, int sq_entries) {
+  static uint8_t entry[16], bytes[DGN_IMAGE_BYTES_MAX];
+  if (dst_len > DGN_IMAGE_BYTES_MAX) dst_len = DGN_IMAGE_BYTES_MAX;
+  array_in(cqe, entry, 16);
+  array_in(dst, bytes, dst_len);
+  return dgn_tlm_complete(entry, bytes, dst_len, sq_tail, sq_entries);
+}
+
+int dgn_dpi_tlm_outstanding(void) { return dgn_tlm_outstanding(); }
+int dgn_dpi_tlm_expected_status(int cid) { return dgn_tlm_expected_status(cid); }
+int dgn_dpi_tlm_checked(void) { return dgn_tlm_checked(); }
+int dgn_dpi_tlm_errors(void) { return dgn_tlm_errors(); }
+
+#ifdef __cplusplus
+}
+#endif

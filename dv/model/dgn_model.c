@@ -1,0 +1,359 @@
+#include "dgn_model.h"
+
+#include <string.h>
+
+#include "dgn_base_matrices.h"
+
+/* CODE */
+void dgn_code_default(int slot, dgn_code_t *code) {
+  memset(code, 0, sizeof(*code));
+  if (slot < 0 || slot >= DGN_DEFAULT_SLOTS) return;
+  code->mb = dgn_default_codes[slot].mb;
+  code->m = dgn_default_codes[slot].m;
+  code->x = dgn_default_codes[slot].x;
+  memcpy(code->row_idx, dgn_default_codes[slot].row_idx, sizeof(code->row_idx));
+  memcpy(code->shift, dgn_default_codes[slot].shift, sizeof(code->shift));
+}
+
+/* Circulants of block column c as (row, shift) pairs; returns the column weight */
+static int column_circulants(const dgn_code_t *code, int c, int rows[4], int shifts[4]) {
+  int mb = code->mb;
+  if (c < DGN_KB) {
+    for (int g = 0; g < DGN_GROUPS; g++) {
+      rows[g] = 4 * code->row_idx[c][g] + g;
+      shifts[g] = code->shift[c][g];
+    }
+    return 4;
+  }
+  if (c == DGN_KB) {
+    rows[0] = 0;
+    shifts[0] = code->x & 0xFF;
+    rows[1] = code->m;
+    shifts[1] = 0;
+    rows[2] = mb - 1;
+    shifts[2] = code->x & 0xFF;
+    return 3;
+  }
+  if (c < DGN_KB + mb) {
+    int j = c - DGN_KB;
+    rows[0] = j - 1;
+    shifts[0] = 0;
+    rows[1] = j;
+    shifts[1] = 0;
+    return 2;
+  }
+  return 0;
+}
+
+int dgn_code_check(const dgn_code_t *code) {
+  int mb = code->mb;
+  int weight[DGN_MB_MAX];
+  if (mb != 12 && mb != 16 && mb != 20) return 1;
+  if (code->m < 1 || code->m > mb - 2 || (code->m % 4 != 1 && code->m % 4 != 2)) return 2;
+  for (int c = 0; c < DGN_KB; c++)
+    for (int g = 0; g < DGN_GROUPS; g++)
+      if (code->row_idx[c][g] >= mb / 4) return 3;
+  memset(weight, 0, sizeof(weight));
+  for (int c = 0; c < DGN_KB + mb; c++) {
+    int rows[4], shifts[4];
+    int w = column_circulants(code, c, rows, shifts);
+    for (int k = 0; k < w; k++) weight[rows[k]]++;
+  }
+  for (int r = 0; r < mb; r++)
+    if (weight[r] > 64) return 4;
+  return 0;
+}
+
+/* GEOMETRY */
+int dgn_info_cols(int s, int m) { return (s + m + DGN_COL_BYTES - 1) / DGN_COL_BYTES; }
+
+int dgn_image_bytes(const dgn_code_t *code, int s, int m, int p) {
+  return s + m + DGN_COL_BYTES * code->mb - p / 8;
+}
+
+void dgn_sched_unpack(uint32_t reg, uint8_t thresholds[8]) {
+  for (int t = 0; t < DGN_BF_SCHED_LEN; t++) thresholds[t] = (uint8_t)((reg >> (3 * t)) & 7);
+}
+
+/* CRC-32 */
+static uint32_t crc_table[256];
+static int crc_table_ready;
+
+static void crc_init(void) {
+  for (uint32_t n = 0; n < 256; n++) {
+    uint32_t c = n;
+    for (int k = 0; k < 8; k++) c = (c & 1) ? 0xEDB88320u ^ (c >> 1) : c >> 1;
+    crc_table[n] = c;
+  }
+  crc_table_ready = 1;
+}
+
+uint32_t dgn_crc32_update(uint32_t crc, const uint8_t *buf, int len) {
+  if (!crc_table_ready) crc_init();
+  crc = ~crc;
+  for (int i = 0; i < len; i++) crc = crc_table[(crc ^ buf[i]) & 0xFF] ^ (crc >> 8);
+  return ~crc;
+}
+
+uint32_t dgn_crc32(const uint8_t *buf, int len) { return dgn_crc32_update(0, buf, len); }
+
+/* BIT PLANES */
+typedef uint8_t plane_t[DGN_NB_MAX][DGN_Z];
+typedef uint8_t rows_t[DGN_MB_MAX][DGN_Z];
+
+typedef struct {
+  int s, m, p, mb, n_info, nb;
+  plane_t stored; /* 1 for bits held in the image */
+} layout_t;
+
+static void layout_init(layout_t *lay, const dgn_code_t *code, int s, int m, int p) {
+  lay->s = s;
+  lay->m = m;
+  lay->p = p;
+  lay->mb = code->mb;
+  lay->n_info = dgn_info_cols(s, m);
+  lay->nb = DGN_KB + code->mb;
+  memset(lay->stored, 0, sizeof(lay->stored));
+  for (int c = 0; c < lay->n_info; c++)
+    for (int j = 0; j < DGN_Z; j++) lay->stored[c][j] = (c * DGN_Z + j) < 8 * (s + m);
+  for (int q = 0; q < lay->mb; q++)
+    for (int j = 0; j < DGN_Z; j++)
+      lay->stored[DGN_KB + q][j] = (q * DGN_Z + j) < DGN_Z * lay->mb - p;
+}
+
+/* Stored image to the codeword plane: shortened and punctured bits are 0 */
+static void image_to_plane(const layout_t *lay, const uint8_t *image, plane_t y) {
+  int info = lay->s + lay->m;
+  int parity_stored = DGN_COL_BYTES * lay->mb - lay->p / 8;
+  memset(y, 0, sizeof(plane_t));
+  for (int c = 0; c < lay->n_info; c++)
+    for (int j = 0; j < DGN_Z; j++) {
+      int b = c * DGN_COL_BYTES + j / 8;
+      if (b < info) y[c][j] = (image[b] >> (j % 8)) & 1;
+    }
+  for (int q = 0; q < lay->mb; q++)
+    for (int j = 0; j < DGN_Z; j++) {
+      int b = q * DGN_COL_BYTES + j / 8;
+      if (b < parity_stored) y[DGN_KB + q][j] = (image[info + b] >> (j % 8)) & 1;
+    }
+}
+
+static void syndrome_build(const dgn_code_t *code, const layout_t *lay, plane_t y, rows_t syn) {
+  memset(syn, 0, sizeof(rows_t));
+  for (int c = 0; c < lay->nb; c++) {
+    int rows[4], shifts[4];
+    int w;
+    if (c >= lay->n_info && c < DGN_KB) continue;
+    w = column_circulants(code, c, rows, shifts);
+    for (int k = 0; k < w; k++)
+      for (int i = 0; i < DGN_Z; i++) syn[rows[k]][i] ^= y[c][(i + shifts[k]) % DGN_Z];
+  }
+}
+
+static int syndrome_popcount(const layout_t *lay, rows_t syn) {
+  int n = 0;
+  for (int r = 0; r < lay->mb; r++)
+    for (int i = 0; i < DGN_Z; i++) n += syn[r][i];
+  return n;
+}
+
+/* Punctured bits start from the values that satisfy the last parity row */
+static void punctured_start(const layout_t *lay, rows_t syn, plane_t flip) {
+  int last = DGN_KB + lay->mb - 1;
+  for (int i = DGN_Z - lay->p; i < DGN_Z; i++) {
+    flip[last][i] = syn[lay->mb - 1][i];
+    syn[lay->mb - 1][i] ^= flip[last][i];
+    syn[lay->mb - 2][i] ^= flip[last][i];
+  }
+}
+
+int dgn_syndrome_weight(const dgn_code_t *code, int s, int m, int p, const uint8_t *image) {
+  static layout_t lay;
+  static plane_t y, flip;
+  static rows_t syn;
+  layout_init(&lay, code, s, m, p);
+  image_to_plane(&lay, image, y);
+  syndrome_build(code, &lay, y, syn);
+  memset(flip, 0, sizeof(flip));
+  punctured_start(&lay, syn, flip);
+  return syndrome_popcount(&lay, syn);
+}
+
+/* ENCODER */
+static void rotr_xor(uint8_t *dst, const uint8_t *src, int s) {
+  for (int i = 0; i < DGN_Z; i++) dst[i] ^= src[(i + s) % DGN_Z];
+}
+
+void dgn_encode(const dgn_code_t *code, int s, int m, int p, const uint8_t *info,
+                uint8_t *image) {
+  static layout_t lay;
+  static plane_t x;
+  static rows_t lambda;
+  int mb = code->mb;
+  int parity_stored;
+  uint8_t *par0, *par;
+
+  layout_init(&lay, code, s, m, p);
+  memset(x, 0, sizeof(x));
+  for (int c = 0; c < lay.n_info; c++)
+    for (int j = 0; j < DGN_Z; j++) {
+      int b = c * DGN_COL_BYTES + j / 8;
+      if (b < s + m) x[c][j] = (info[b] >> (j % 8)) & 1;
+    }
+
+  /* row sums of the information part */
+  memset(lambda, 0, sizeof(lambda));
+  for (int c = 0; c < lay.n_info; c++)
+    for (int g = 0; g < DGN_GROUPS; g++)
+      rotr_xor(lambda[4 * code->row_idx[c][g] + g], x[c], code->shift[c][g]);
+
+  /* accumulation */
+  par0 = x[DGN_KB];
+  for (int r = 0; r < mb; r++)
+    for (int i = 0; i < DGN_Z; i++) par0[i] ^= lambda[r][i];
+  par = x[DGN_KB + 1];
+  memcpy(par, lambda[0], DGN_Z);
+  rotr_xor(par, par0, code->x & 0xFF);
+  for (int j = 1; j <= mb - 2; j++) {
+    uint8_t *next = x[DGN_KB + j + 1];
+    for (int i = 0; i < DGN_Z; i++)
+      next[i] = lambda[j][i] ^ x[DGN_KB + j][i] ^ (j == code->m ? par0[i] : 0);
+  }
+
+  /* stored image */
+  memcpy(image, info, (size_t)(s + m));
+  parity_stored = DGN_COL_BYTES * mb - p / 8;
+  for (int b = 0; b < parity_stored; b++) {
+    uint8_t v = 0;
+    for (int k = 0; k < 8; k++) v |= (uint8_t)(x[DGN_KB + b / 32][8 * (b % 32) + k] << k);
+    image[s + m + b] = v;
+  }
+}
+
+/* BIT-FLIPPING DECODER */
+typedef struct {
+  int count;
+  int col[DGN_BF_LANES * DGN_Z];
+  int bit[DGN_BF_LANES * DGN_Z];
+} flips_t;
+
+static void flips_apply(const dgn_code_t *code, const flips_t *f, rows_t syn, plane_t flip) {
+  for (int k = 0; k < f->count; k++) {
+    int rows[4], shifts[4];
+    int c = f->col[k], j = f->bit[k];
+    int w = column_circulants(code, c, rows, shifts);
+    flip[c][j] ^= 1;
+    for (int e = 0; e < w; e++) syn[rows[e]][(j - shifts[e] + DGN_Z) % DGN_Z] ^= 1;
+  }
+}
+
+static int column_active(const layout_t *lay, int c) {
+  return c < lay->n_info || (c >= DGN_KB && c < lay->nb);
+}
+
+void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *image,
+                   const uint8_t thresholds[8], int cap, uint8_t *out,
+                   dgn_bf_result_t *res) {
+  static layout_t lay;
+  static plane_t y, flip;
+  static rows_t syn;
+  static flips_t pending, current;
+  int words[DGN_BF_WORDS];
+  int n_words = 0;
+  int t = 0;
+  int converged;
+
+  layout_init(&lay, code, s, m, p);
+  image_to_plane(&lay, image, y);
+
+  /* load and punctured start */
+  syndrome_build(code, &lay, y, syn);
+  memset(flip, 0, sizeof(flip));
+  punctured_start(&lay, syn, flip);
+  converged = syndrome_popcount(&lay, syn) == 0;
+
+  for (int w = 0; w < DGN_BF_WORDS; w++) {
+    int active = 0;
+    for (int l = 0; l < DGN_BF_LANES; l++) active |= column_active(&lay, DGN_BF_LANES * w + l);
+    if (active) words[n_words++] = w;
+  }
+
+  /* iterations */
+  while (!converged && t < cap) {
+    int thr;
+    t++;
+    thr = thresholds[(t < DGN_BF_SCHED_LEN ? t : DGN_BF_SCHED_LEN) - 1];
+    if (thr == 0) thr = 1;
+    pending.count = 0;
+    for (int k = 0; k < n_words; k++) {
+      current.count = 0;
+      for (int l = 0; l < DGN_BF_LANES; l++) {
+        int c = DGN_BF_LANES * words[k] + l;
+        int rows[4], shifts[4];
+        int w, tw;
+        if (!column_active(&lay, c)) continue;
+        w = column_circulants(code, c, rows, shifts);
+        /* parity columns flip one vote earlier than information columns */
+        tw = c < DGN_KB ? thr : thr - 1;
+        if (tw < 1) tw = 1;
+        for (int j = 0; j < DGN_Z; j++) {
+          int u = 0, d;
+          if (c < DGN_KB && !lay.stored[c][j]) continue;
+          for (int e = 0; e < w; e++) u += syn[rows[e]][(j - shifts[e] + DGN_Z) % DGN_Z];
+          d = lay.stored[c][j] ? flip[c][j] : 0;
+          if (u + d >= tw) {
+            current.col[current.count] = c;
+            current.bit[current.count] = j;
+            current.count++;
+          }
+        }
+      }
+      flips_apply(code, &pending, syn, flip);
+      pending.count = current.count;
+      memcpy(pending.col, current.col, sizeof(int) * (size_t)current.count);
+      memcpy(pending.bit, current.bit, sizeof(int) * (size_t)current.count);
+    }
+    flips_apply(code, &pending, syn, flip);
+    converged = syndrome_popcount(&lay, syn) == 0;
+  }
+
+  /* results */
+  res->converged = converged;
+  res->iterations = t;
+  res->synd_weight = syndrome_popcount(&lay, syn);
+  res->corrected = 0;
+  for (int c = 0; c < lay.nb; c++)
+    for (int j = 0; j < DGN_Z; j++)
+      if (lay.stored[c][j]) res->corrected += flip[c][j];
+  for (int b = 0; b < s + m; b++) {
+    uint8_t v = 0;
+    int c = b / DGN_COL_BYTES, j0 = 8 * (b % DGN_COL_BYTES);
+    for (int k = 0; k < 8; k++) v |= (uint8_t)((y[c][j0 + k] ^ flip[c][j0 + k]) << k);
+    out[b] = v;
+  }
+}
+
+/* CHANNEL MODEL */
+void dgn_rng_seed(dgn_rng_t *rng, uint64_t seed) { rng->state = seed ^ 0x9E3779B97F4A7C15ull; }
+
+uint64_t dgn_rng_next(dgn_rng_t *rng) {
+  uint64_t z = (rng->state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+double dgn_rng_uniform(dgn_rng_t *rng) { return (double)(dgn_rng_next(rng) >> 11) * (1.0 / 9007199254740992.0); }
+
+int dgn_channel_hard(uint8_t *image, int len, double ber, dgn_rng_t *rng) {
+  int flipped = 0;
+  for (int b = 0; b < len; b++)
+    for (int k = 0; k < 8; k++)
+      if (dgn_rng_uniform(rng) < ber) {
+        image[b] ^= (uint8_t)(1u << k);
+        flipped++;
+      }
+  return flipped;
+}
+
+void dgn_channel_erased(uint8_t *image, int len) { memset(image, 0xFF, (size_t)len); }

@@ -1,0 +1,78 @@
+#ifndef DGN_MODEL_H
+#define DGN_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* CODE FAMILY */
+#define DGN_Z 256
+#define DGN_KB 130
+#define DGN_MB_MAX 20
+#define DGN_NB_MAX (DGN_KB + DGN_MB_MAX)
+#define DGN_GROUPS 4
+#define DGN_COL_BYTES 32
+#define DGN_INFO_BYTES (DGN_KB * DGN_COL_BYTES)
+#define DGN_IMAGE_BYTES_MAX (DGN_INFO_BYTES + DGN_MB_MAX * DGN_COL_BYTES)
+#define DGN_BF_LANES 8
+#define DGN_BF_WORDS ((DGN_NB_MAX + DGN_BF_LANES - 1) / DGN_BF_LANES)
+#define DGN_BF_SCHED_LEN 8
+
+typedef struct {
+  int mb, m, x;
+  unsigned char row_idx[130][4];
+  unsigned char shift[130][4];
+} dgn_code_t;
+
+typedef struct {
+  int converged, iterations, corrected, synd_weight;
+} dgn_bf_result_t;
+
+/* Default matrices of slots 0..2 (reset contents of the code table) */
+void dgn_code_default(int slot, dgn_code_t *code);
+
+/* Slot enable check: 0 when accepted, else the SLOT_STATUS.ERR code */
+int dgn_code_check(const dgn_code_t *code);
+
+/* Geometry: s data bytes, m metadata bytes, p punctured bits */
+int dgn_image_bytes(const dgn_code_t *code, int s, int m, int p);
+int dgn_info_cols(int s, int m);
+
+uint32_t dgn_crc32(const uint8_t *buf, int len);
+uint32_t dgn_crc32_update(uint32_t crc, const uint8_t *buf, int len);
+
+void dgn_encode(const dgn_code_t *code, int s, int m, int p, const uint8_t *info,
+                uint8_t *image);
+
+void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *image,
+                   const uint8_t thresholds[8], int cap, uint8_t *out,
+                   dgn_bf_result_t *res);
+
+/* Weight of H*y after the punctured start (zero for every encoded image) */
+int dgn_syndrome_weight(const dgn_code_t *code, int s, int m, int p, const uint8_t *image);
+
+/* BF_SCHEDn register value to the eight thresholds (entry t-1 in bits 3t-1:3t-3) */
+void dgn_sched_unpack(uint32_t reg, uint8_t thresholds[8]);
+
+/* CHANNEL MODEL */
+typedef struct {
+  uint64_t state;
+} dgn_rng_t;
+
+void dgn_rng_seed(dgn_rng_t *rng, uint64_t seed);
+uint64_t dgn_rng_next(dgn_rng_t *rng);
+double dgn_rng_uniform(dgn_rng_t *rng);
+
+/* Hard errors at a raw bit error rate on every stored bit; returns the number flipped */
+int dgn_channel_hard(uint8_t *image, int len, double ber, dgn_rng_t *rng);
+
+/* Fully erased sector: every stored byte reads 0xFF */
+void dgn_channel_erased(uint8_t *image, int len);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

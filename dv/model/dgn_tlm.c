@@ -1,0 +1,450 @@
+#include "dgn_tlm.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define PAGE_BYTES 4096
+#define MAX_RANGES 64
+
+/* MEMORY MIRROR */
+typedef struct {
+  uint64_t base;
+  uint8_t data[PAGE_BYTES];
+} page_t;
+
+static page_t **pages;
+static int page_count, page_cap, page_last;
+
+static page_t *page_find(uint64_t addr, int create) {
+  uint64_t base = addr & ~(uint64_t)(PAGE_BYTES - 1);
+  if (page_last < page_count && pages[page_last]->base == base) return pages[page_last];
+  for (int i = 0; i < page_count; i++)
+    if (pages[i]->base == base) {
+      page_last = i;
+      return pages[i];
+    }
+  if (!create) return NULL;
+  if (page_count == page_cap) {
+    page_cap = page_cap ? 2 * page_cap : 256;
+    pages = (page_t **)realloc(pages, sizeof(page_t *) * (size_t)page_cap);
+  }
+  pages[page_count] = (page_t *)calloc(1, sizeof(page_t));
+  pages[page_count]->base = base;
+  page_last = page_count;
+  return pages[page_count++];
+}
+
+void dgn_tlm_mem_write(uint64_t addr, const uint8_t *buf, int len) {
+  for (int i = 0; i < len; i++) {
+    page_t *pg = page_find(addr + (uint64_t)i, 1);
+    pg->data[(addr + (uint64_t)i) & (PAGE_BYTES - 1)] = buf[i];
+  }
+}
+
+void dgn_tlm_mem_read(uint64_t addr, uint8_t *buf, int len) {
+  for (int i = 0; i < len; i++) {
+    page_t *pg = page_find(addr + (uint64_t)i, 0);
+    buf[i] = pg ? pg->data[(addr + (uint64_t)i) & (PAGE_BYTES - 1)] : 0;
+  }
+}
+
+/* REGISTER STATE */
+static dgn_code_t codes[4];
+static int slot_enabled[4];
+static int bf_cap = 20, ms_cap = 30;
+static uint32_t sched[4] = {0x6DB6E4u, 0x6DB6DCu, 0x6DB6DBu, 0x6DB924u};
+static uint64_t cq_base;
+static int cq_entries;
+static int codes_ready;
+
+static void codes_init(void) {
+  if (codes_ready) return;
+  for (int s = 0; s < 4; s++) dgn_code_default(s, &codes[s]);
+  codes_ready = 1;
+}
+
+dgn_code_t *dgn_tlm_code(int slot) {
+  codes_init();
+  return &codes[slot & 3];
+}
+
+void dgn_tlm_slot_enable(int slot, int enabled) { slot_enabled[slot & 3] = enabled; }
+void dgn_tlm_set_bf_cap(int cap) { bf_cap = cap; }
+void dgn_tlm_set_ms_cap(int cap) { ms_cap = cap; }
+void dgn_tlm_set_sched(int n, uint32_t value) { sched[n & 3] = value; }
+
+void dgn_tlm_set_cq(uint64_t base, int entries) {
+  cq_base = base;
+  cq_entries = entries;
+}
+
+/* ERROR RANGES */
+typedef struct {
+  uint64_t lo, hi;
+  int write;
+} range_t;
+
+static range_t err_ranges[MAX_RANGES];
+static int err_count;
+
+void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write) {
+  if (err_count < MAX_RANGES) {
+    err_ranges[err_count].lo = lo;
+    err_ranges[err_count].hi = hi;
+    err_ranges[err_count].write = write;
+    err_count++;
+  }
+}
+
+void dgn_tlm_error_clear(void) { err_count = 0; }
+
+/* Bursts move whole 32-byte beats, so a range hits an error if any of its beats does */
+static int range_hits_error(uint64_t addr, int len, int write) {
+  uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
+  for (int i = 0; i < err_count; i++)
+    if (err_ranges[i].write == write && lo < err_ranges[i].hi && err_ranges[i].lo < hi) return 1;
+  return 0;
+}
+
+/* JOBS */
+typedef struct {
+  int done, cid, index, opcode;
+  int status;       /* expected status without abort */
+  int abort_may, abort_must;
+  int writes;       /* the expected outcome writes the destination */
+  int first_ms;     /* decode that starts in min-sum (not built) */
+  uint64_t src, dst;
+  int src_len, dst_len;
+  int iterations, corrected, synd_weight, cap;
+  uint32_t crc;
+  uint8_t *expect;  /* destination contents for OK and CRC_MISMATCH */
+  uint8_t *before;  /* destination contents when submitted */
+} job_t;
+
+static job_t *jobs;
+static int job_count, job_cap;
+static int checked, errors;
+
+void dgn_tlm_reset(void) {
+  for (int i = 0; i < job_count; i++) {
+    free(jobs[i].expect);
+    free(jobs[i].before);
+  }
+  job_count = 0;
+  for (int i = 0; i < page_count; i++) free(pages[i]);
+  page_count = 0;
+  page_last = 0;
+  err_count = 0;
+  checked = 0;
+  errors = 0;
+}
+
+static uint32_t get32(const uint8_t *b) {
+  return (uint32_t)b[0] | (uint32_t)b[1] << 8 | (uint32_t)b[2] << 16 | (uint32_t)b[3] << 24;
+}
+
+static uint64_t get64(const uint8_t *b) { return (uint64_t)get32(b) | (uint64_t)get32(b + 4) << 32; }
+
+static int overlap(uint64_t a, int alen, uint64_t b, int blen) {
+  return a < b + (uint64_t)blen && b < a + (uint64_t)alen;
+}
+
+/* Descriptor checks in the order of the specification */
+static int descriptor_bad(const uint8_t *e, int *slot_out) {
+  uint32_t dw0 = get32(e), dw1 = get32(e + 4), dw2 = get32(e + 8);
+  int opcode = dw0 & 0xFF;
+  int slot = dw1 & 3, first = (dw1 >> 4) & 3, last = (dw1 >> 8) & 3, nimg = (dw1 >> 12) & 7;
+  int size = dw2 & 7, mq = (dw2 >> 4) & 0xF, pq = (dw2 >> 8) & 0x3F;
+  uint64_t img0 = get64(e + 16), list = get64(e + 24), dst = get64(e + 32);
+  int s = 512 * (size + 1), m = 8 * mq, p = 8 * pq;
+  *slot_out = slot;
+  if (opcode != 1 && opcode != 2) return 1;
+  if (mq > 8 || pq > 32) return 1;
+  if ((img0 & 31) || (dst & 31) || (img0 >> 40) || (dst >> 40)) return 1;
+  if (opcode == 2) {
+    int l = dgn_image_bytes(dgn_tlm_code(slot), s, m, p);
+    if (first == 3 || last == 3 || first > last) return 1;
+    if (nimg == 0 || nimg > 5) return 1;
+    if (last == 2 && nimg == 1) return 1;
+    if (nimg > 1 && ((list & 31) || (list >> 40))) return 1;
+    if (overlap(dst, s + m, img0, l)) return 1;
+  } else {
+    int l = dgn_image_bytes(dgn_tlm_code(slot), s, m, p);
+    if (overlap(dst, l, img0, s + m)) return 1;
+  }
+  return 0;
+}
+
+int dgn_tlm_submit(uint64_t addr, int index) {
+  uint8_t e[64];
+  job_t *j;
+  int slot, bad;
+  uint32_t dw1, dw2;
+  int size, mq, pq, s, m, p;
+  const dgn_code_t *code;
+
+  dgn_tlm_mem_read(addr, e, 64);
+  if (job_count == job_cap) {
+    job_cap = job_cap ? 2 * job_cap : 256;
+    jobs = (job_t *)realloc(jobs, sizeof(job_t) * (size_t)job_cap);
+  }
+  j = &jobs[job_count];
+  memset(j, 0, sizeof(*j));
+  j->cid = (int)(get32(e) >> 16);
+  j->index = index;
+  j->opcode = e[0];
+  bad = descriptor_bad(e, &slot);
+  dw1 = get32(e + 4);
+  dw2 = get32(e + 8);
+  size = dw2 & 7;
+  mq = (dw2 >> 4) & 0xF;
+  pq = (dw2 >> 8) & 0x3F;
+  s = 512 * (size + 1);
+  m = 8 * mq;
+  p = 8 * pq;
+  code = dgn_tlm_code(slot);
+  j->src = get64(e + 16);
+  j->dst = get64(e + 32);
+
+  if (bad) {
+    j->status = DGN_ST_BAD_DESC;
+  } else if (!slot_enabled[slot]) {
+    j->status = DGN_ST_BAD_SLOT;
+  } else if (j->opcode == 1) {
+    /* encode */
+    uint8_t *info = (uint8_t *)malloc((size_t)(s + m));
+    j->src_len = s + m;
+    j->dst_len = dgn_image_bytes(code, s, m, p);
+    j->expect = (uint8_t *)malloc((size_t)j->dst_len);
+    dgn_tlm_mem_read(j->src, info, s + m);
+    dgn_encode(code, s, m, p, info, j->expect);
+    j->crc = dgn_crc32(info, s + m);
+    j->status = DGN_ST_OK;
+    j->writes = 1;
+    free(info);
+    if (range_hits_error(j->src, j->src_len, 0)) {
+      j->status = DGN_ST_READ_ERROR;
+    } else if (range_hits_error(j->dst, j->dst_len, 1)) {
+      j->status = DGN_ST_WRITE_ERROR;
+    }
+  } else if (((dw1 >> 4) & 3) != 0) {
+    /* min-sum first: not built, completes uncorrectable with no data access */
+    j->status = DGN_ST_UNCORRECTABLE;
+    j->first_ms = 1;
+    j->dst_len = s + m;
+  } else {
+    /* bit-flipping decode */
+    uint8_t thr[8];
+    uint8_t *image;
+    dgn_bf_result_t res;
+    j->src_len = dgn_image_bytes(code, s, m, p);
+    j->dst_len = s + m;
+    image = (uint8_t *)malloc((size_t)j->src_len);
+    j->expect = (uint8_t *)malloc((size_t)j->dst_len);
+    dgn_tlm_mem_read(j->src, image, j->src_len);
+    dgn_sched_unpack(sched[(dw1 >> 16) & 3], thr);
+    dgn_bf_decode(code, s, m, p, image, thr, bf_cap, j->expect, &res);
+    free(image);
+    j->cap = bf_cap;
+    j->iterations = res.iterations;
+    j->corrected = res.corrected;
+    j->synd_weight = res.synd_weight;
+    j->crc = dgn_crc32(j->expect, j->dst_len);
+    if (!res.converged) {
+      j->status = DGN_ST_UNCORRECTABLE;
+    } else {
+      j->status = j->crc == get32(e + 12) ? DGN_ST_OK : DGN_ST_CRC_MISMATCH;
+      j->writes = 1;
+    }
+    if (range_hits_error(j->src, j->src_len, 0)) {
+      j->status = DGN_ST_READ_ERROR;
+      j->writes = 0;
+    } else if (j->writes && range_hits_error(j->dst, j->dst_len, 1)) {
+      j->status = DGN_ST_WRITE_ERROR;
+    }
+  }
+  if (j->dst_len) {
+    j->before = (uint8_t *)malloc((size_t)j->dst_len);
+    dgn_tlm_mem_read(j->dst, j->before, j->dst_len);
+  }
+  return job_count++;
+}
+
+void dgn_tlm_abort(int cid, int must) {
+  for (int i = 0; i < job_count; i++)
+    if (!jobs[i].done && jobs[i].cid == cid) {
+      jobs[i].abort_may = 1;
+      jobs[i].abort_must |= must;
+    }
+}
+
+void dgn_tlm_drop_unfinished(void) {
+  for (int i = 0; i < job_count; i++) jobs[i].done = 1;
+}
+
+int dgn_tlm_write_allowed(uint64_t addr) {
+  if (cq_entries && addr >= cq_base && addr < cq_base + 16ull * (uint64_t)cq_entries) return 1;
+  for (int i = 0; i < job_count; i++) {
+    job_t *j = &jobs[i];
+    if (j->done || !(j->writes || j->abort_may)) continue;
+    if (j->status == DGN_ST_BAD_DESC || j->status == DGN_ST_BAD_SLOT || j->first_ms) continue;
+    if (j->status == DGN_ST_READ_ERROR && j->opcode == 2) continue;
+    if (addr >= j->dst && addr < j->dst + (uint64_t)j->dst_len) return 1;
+  }
+  return 0;
+}
+
+static job_t *job_by_cid(int cid) {
+  for (int i = 0; i < job_count; i++)
+    if (!jobs[i].done && jobs[i].cid == cid) return &jobs[i];
+  return NULL;
+}
+
+int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len) {
+  job_t *j = job_by_cid(cid);
+  if (!j) return 0;
+  *addr = j->dst;
+  *len = j->dst_len;
+  return 1;
+}
+
+int dgn_tlm_expected_status(int cid) {
+  job_t *j = job_by_cid(cid);
+  return j ? j->status : -1;
+}
+
+#define FIELD(name, got, want)                                                          \
+  do {                                                                                  \
+    if ((long)(got) != (long)(want)) {                                                  \
+      printf("TLM: CID %d status %d: %s is %ld, expected %ld\n", cid, status, name, \
+             (long)(got), (long)(want));                                                \
+      fails++;                                                                          \
+    }                                                                                   \
+  } while (0)
+
+int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int sq_tail,
+                     int sq_entries) {
+  uint32_t dw0 = get32(cqe), dw1 = get32(cqe + 4), dw2 = get32(cqe + 8), dw3 = get32(cqe + 12);
+  int cid = dw0 & 0xFFFF, status = (dw0 >> 16) & 0xF;
+  int corrected = dw1 & 0xFFFF, synd = (dw1 >> 16) & 0x1FFF, iterations = (dw3 >> 16) & 0xFF;
+  int sq_head = dw3 & 0xFFF;
+  job_t *j = job_by_cid(cid);
+  int fails = 0;
+  int allowed;
+
+  checked++;
+  if (!j) {
+    printf("TLM: completion for CID %d that has no unfinished job (lost or duplicated)\n", cid);
+    errors++;
+    return 1;
+  }
+  j->done = 1;
+
+  /* status */
+  allowed = status == j->status;
+  if (j->abort_may && status == DGN_ST_ABORTED) allowed = 1;
+  if (j->abort_must && status != DGN_ST_ABORTED) allowed = 0;
+  if (j->status == DGN_ST_BAD_DESC || j->status == DGN_ST_BAD_SLOT) allowed = status == j->status;
+  if (!allowed) {
+    printf("TLM: CID %d completed with status %d, expected %d%s\n", cid, status, j->status,
+           j->abort_must ? " (must abort)" : j->abort_may ? " or ABORTED" : "");
+    fails++;
+  }
+
+  /* reserved fields, stage */
+  FIELD("stage", (dw0 >> 20) & 3, 0);
+  FIELD("dw0 reserved", (dw0 >> 24) & 0x7F, 0);
+  FIELD("dw1 reserved", dw1 >> 29, 0);
+  FIELD("dw3 reserved", (dw3 >> 12 & 0xF) | (dw3 >> 24) << 4, 0);
+
+  /* SQ head: past this entry and not past the tail */
+  if (sq_entries > 0) {
+    int ahead = (sq_head - (j->index + 1) + 2 * sq_entries) % sq_entries;
+    int room = (sq_tail - (j->index + 1) + 2 * sq_entries) % sq_entries;
+    if (sq_head >= sq_entries || ahead > room) {
+      printf("TLM: CID %d sq_head %d not in (%d, %d]\n", cid, sq_head, j->index, sq_tail);
+      fails++;
+    }
+  }
+
+  /* fields per status */
+  if (status == j->status || !allowed) {
+    switch (status) {
+      case DGN_ST_OK:
+        if (j->opcode == 2) {
+          FIELD("iterations", iterations, j->iterations);
+          FIELD("corrected", corrected, j->corrected);
+          FIELD("syndrome weight", synd, 0);
+        } else {
+          FIELD("iterations", iterations, 0);
+          FIELD("corrected", corrected, 0);
+          FIELD("syndrome weight", synd, 0);
+        }
+        FIELD("crc", dw2, j->crc);
+        break;
+      case DGN_ST_UNCORRECTABLE:
+        if (j->first_ms) {
+          if (iterations != 0 && iterations != bf_cap && iterations != ms_cap)
+            FIELD("iterations", iterations, ms_cap);
+        } else {
+          FIELD("iterations", iterations, j->cap);
+          FIELD("syndrome weight", synd, j->synd_weight);
+        }
+        FIELD("corrected", corrected, 0);
+        FIELD("crc", dw2, 0);
+        break;
+      case DGN_ST_CRC_MISMATCH:
+        FIELD("iterations", iterations, 0);
+        FIELD("corrected", corrected, 0);
+        FIELD("syndrome weight", synd, 0);
+        FIELD("crc", dw2, j->crc);
+        break;
+      default:
+        FIELD("iterations", iterations, 0);
+        FIELD("corrected", corrected, 0);
+        FIELD("syndrome weight", synd, 0);
+        FIELD("crc", dw2, 0);
+        break;
+    }
+  } else {
+    FIELD("iterations", iterations, 0);
+    FIELD("corrected", corrected, 0);
+    FIELD("syndrome weight", synd, 0);
+    FIELD("crc", dw2, 0);
+  }
+
+  /* destination bytes */
+  if (dst && dst_len >= j->dst_len && j->dst_len > 0) {
+    const uint8_t *want = NULL;
+    if ((status == DGN_ST_OK || status == DGN_ST_CRC_MISMATCH) && status == j->status)
+      want = j->expect;
+    else if (status == DGN_ST_UNCORRECTABLE || status == DGN_ST_BAD_DESC ||
+             status == DGN_ST_BAD_SLOT || (status == DGN_ST_READ_ERROR && j->opcode == 2))
+      want = j->before;
+    if (want) {
+      int bad = 0, first = -1;
+      for (int b = 0; b < j->dst_len; b++)
+        if (dst[b] != want[b]) {
+          if (first < 0) first = b;
+          bad++;
+        }
+      if (bad) {
+        printf("TLM: CID %d status %d: %d destination bytes differ, first at +%d (0x%02x, expected 0x%02x)\n",
+               cid, status, bad, first, dst[first], want[first]);
+        fails++;
+      }
+    }
+  }
+  errors += fails;
+  return fails;
+}
+
+int dgn_tlm_outstanding(void) {
+  int n = 0;
+  for (int i = 0; i < job_count; i++) n += !jobs[i].done;
+  return n;
+}
+
+int dgn_tlm_checked(void) { return checked; }
+int dgn_tlm_errors(void) { return errors; }

@@ -1,0 +1,76 @@
+#ifndef DGN_TLM_H
+#define DGN_TLM_H
+
+#include <stdint.h>
+
+#include "dgn_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Completion statuses */
+enum {
+  DGN_ST_OK = 0,
+  DGN_ST_UNCORRECTABLE = 1,
+  DGN_ST_CRC_MISMATCH = 2,
+  DGN_ST_ABORTED = 3,
+  DGN_ST_READ_ERROR = 4,
+  DGN_ST_WRITE_ERROR = 5,
+  DGN_ST_BAD_DESC = 6,
+  DGN_ST_BAD_SLOT = 7
+};
+
+/* Forget every job, error range and byte placed in memory */
+void dgn_tlm_reset(void);
+
+/* Register and code-table state that a job captures at fetch */
+dgn_code_t *dgn_tlm_code(int slot);
+void dgn_tlm_slot_enable(int slot, int enabled);
+void dgn_tlm_set_bf_cap(int cap);
+void dgn_tlm_set_ms_cap(int cap);
+void dgn_tlm_set_sched(int n, uint32_t value);
+void dgn_tlm_set_cq(uint64_t base, int entries);
+
+/* Bytes the testbench placed in buffer memory */
+void dgn_tlm_mem_write(uint64_t addr, const uint8_t *buf, int len);
+void dgn_tlm_mem_read(uint64_t addr, uint8_t *buf, int len);
+
+/* Error responses the memory returns for [lo, hi) */
+void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write);
+void dgn_tlm_error_clear(void);
+
+/* Submission entry at addr, ring index; returns the job number (0..) or -1 */
+int dgn_tlm_submit(uint64_t addr, int index);
+
+/* Abort of a CID: every unfinished job with that CID may (must=0) or must (must=1) abort */
+void dgn_tlm_abort(int cid, int must);
+
+/* Reset of the block: unfinished jobs are dropped */
+void dgn_tlm_drop_unfinished(void);
+
+/* A byte the block wrote: 1 when it lies in a range the block may write */
+int dgn_tlm_write_allowed(uint64_t addr);
+
+/* Destination of the oldest unfinished job with this CID */
+int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len);
+
+/* Check one completion entry and the destination bytes now in memory; returns errors found */
+int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int sq_tail,
+                     int sq_entries);
+
+/* Jobs submitted and not yet completed */
+int dgn_tlm_outstanding(void);
+
+/* Expected status of the oldest unfinished job with this CID, or -1 */
+int dgn_tlm_expected_status(int cid);
+
+/* Totals: completions checked, errors found */
+int dgn_tlm_checked(void);
+int dgn_tlm_errors(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
