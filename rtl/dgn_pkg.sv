@@ -340,6 +340,7 @@ package dgn_pkg;
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic plane;
+    logic [4:0] mb;
     dgn_geom_t geom;
     logic [AXI_ADDR_W-1:0] dst;
     logic [31:0] crc;

@@ -76,9 +76,12 @@ module dgn_result_writer
 
   typedef struct packed {
     logic       valid;
+    logic       parity;     // counted only, never written
     logic       first;
-    logic       last;
+    logic       last_info;
+    logic       last;       // final read of the job
     logic [2:0] qwords;
+    logic [5:0] punctured;  // bytes to mask at the top of this column
   } read_tag_t;
 
   function automatic logic [COL_W-1:0] info_columns(input logic [2:0] size, input logic [3:0] mq);
@@ -89,9 +92,12 @@ module dgn_result_writer
   logic             converged;
   logic             accept;
   logic             issuing_q;
+  logic             issue_parity_q;
   logic [COL_W-1:0] issue_col_q;
   logic [COL_W-1:0] issue_last_q;
+  logic [COL_W-1:0] issue_parity_last_q;
   logic [      1:0] issue_tail_q;
+  logic [      5:0] issue_pq_q;
   logic             track_in_ready;
   logic             out_job_in_ready;
 
@@ -100,36 +106,49 @@ module dgn_result_writer
   assign accept      = job_valid_i && job_ready_o;
 
   // COLUMN READS
-  // A read is issued only against a free buffer entry, counted from issue to
-  // pop, because the planes cannot stall their read data.
+  // An information column is read only against a free buffer entry, counted
+  // from issue to pop, because the planes cannot stall their read data. The
+  // parity columns follow for the corrected-bit count alone and need no entry.
   logic [CREDIT_W-1:0] credits_used_q;
   logic                buf_pop;
   logic                issue;
+  logic                issue_info;
 
-  assign issue          = issuing_q && (credits_used_q < CREDIT_W'(COL_BUF_DEPTH));
+  assign issue = issuing_q && (issue_parity_q || credits_used_q < CREDIT_W'(COL_BUF_DEPTH));
+  assign issue_info = issue && !issue_parity_q;
   assign col_rd_valid_o = issue;
-  assign col_rd_col_o   = issue_col_q;
+  assign col_rd_col_o = issue_col_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issuing_q      <= 1'b0;
-      issue_col_q    <= '0;
-      issue_last_q   <= '0;
-      issue_tail_q   <= '0;
-      credits_used_q <= '0;
+      issuing_q           <= 1'b0;
+      issue_parity_q      <= 1'b0;
+      issue_col_q         <= '0;
+      issue_last_q        <= '0;
+      issue_parity_last_q <= '0;
+      issue_tail_q        <= '0;
+      issue_pq_q          <= '0;
+      credits_used_q      <= '0;
     end else begin
       if (accept && converged) begin
-        issuing_q    <= 1'b1;
-        issue_col_q  <= '0;
-        issue_last_q <= info_columns(job_i.geom.size, job_i.geom.mq) - COL_W'(1);
-        issue_tail_q <= job_i.geom.mq[1:0];
+        issuing_q           <= 1'b1;
+        issue_parity_q      <= 1'b0;
+        issue_col_q         <= '0;
+        issue_last_q        <= info_columns(job_i.geom.size, job_i.geom.mq) - COL_W'(1);
+        issue_parity_last_q <= COL_W'(KB) + COL_W'(job_i.mb) - COL_W'(1);
+        issue_tail_q        <= job_i.geom.mq[1:0];
+        issue_pq_q          <= job_i.geom.pq;
       end else if (issue) begin
         issue_col_q <= issue_col_q + COL_W'(1);
-        if (issue_col_q == issue_last_q) begin
+        if (!issue_parity_q && issue_col_q == issue_last_q) begin
+          issue_parity_q <= 1'b1;
+          issue_col_q    <= COL_W'(KB);
+        end
+        if (issue_parity_q && issue_col_q == issue_parity_last_q) begin
           issuing_q <= 1'b0;
         end
       end
-      credits_used_q <= credits_used_q + CREDIT_W'(issue) - CREDIT_W'(buf_pop);
+      credits_used_q <= credits_used_q + CREDIT_W'(issue_info) - CREDIT_W'(buf_pop);
     end
   end
 
@@ -140,10 +159,13 @@ module dgn_result_writer
 
   always_comb begin
     issue_tag.valid = issue;
-    issue_tag.first = issue_col_q == '0;
-    issue_tag.last = issue_col_q == issue_last_q;
+    issue_tag.parity = issue_parity_q;
+    issue_tag.first = !issue_parity_q && issue_col_q == '0;
+    issue_tag.last_info = !issue_parity_q && issue_col_q == issue_last_q;
+    issue_tag.last = issue_parity_q && issue_col_q == issue_parity_last_q;
     issue_tag.qwords = (issue_col_q == issue_last_q && issue_tail_q != 2'd0)
                      ? {1'b0, issue_tail_q} : 3'(QWORDS);
+    issue_tag.punctured = issue_tag.last ? issue_pq_q : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,12 +192,12 @@ module dgn_result_writer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ret_col_q <= '0;
-    end else if (ret.valid) begin
-      ret_col_q <= ret.last ? '0 : ret_col_q + COL_W'(1);
+    end else if (ret.valid && !ret.parity) begin
+      ret_col_q <= ret.last_info ? '0 : ret_col_q + COL_W'(1);
     end
   end
 
-  assign buf_in = '{data: col_data_i, col: ret_col_q, last: ret.last};
+  assign buf_in = '{data: col_data_i, col: ret_col_q, last: ret.last_info};
 
   dgn_fifo #(
       .WIDTH($bits(buffered_col_t)),
@@ -184,7 +206,7 @@ module dgn_result_writer
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ret.valid),
+      .in_valid_i (ret.valid && !ret.parity),
       .in_ready_o (buf_in_ready),
       .in_data_i  (buf_in),
       .out_valid_o(buf_out_valid),
@@ -211,7 +233,7 @@ module dgn_result_writer
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .init_i  (ret.valid && ret.first),
-      .valid_i (ret.valid),
+      .valid_i (ret.valid && !ret.parity),
       .data_i  (col_data_i),
       .qwords_i(ret.qwords),
       .crc_o   (crc)
@@ -222,7 +244,8 @@ module dgn_result_writer
   logic [CORRECTED_W-1:0]                    corrected_q;
   logic [            1:0]                    count_valid_q;
   logic [            1:0]                    count_first_q;
-  logic [      CRC_LAT:0]                    ret_last_q;  // last column, delayed
+  logic [      CRC_LAT:0]                    ret_last_q;  // final read, delayed
+  logic [    CRC_LAT-1:0]                    ret_info_last_q;  // last information column, delayed
   logic [           31:0]                    crc_hold_q;
   logic [COL_COUNT_W-1:0]                    col_count;
   logic [  CORRECTED_W:0]                    corrected_sum;
@@ -240,8 +263,10 @@ module dgn_result_writer
       count_valid_q <= '0;
       count_first_q <= '0;
       ret_last_q    <= '0;
+      ret_info_last_q <= '0;
       corrected_q   <= '0;
     end else begin
+      ret_info_last_q <= {ret_info_last_q[CRC_LAT-2:0], ret.valid && ret.last_info};
       count_valid_q <= {count_valid_q[0], ret.valid};
       count_first_q <= {count_first_q[0], ret.valid && ret.first};
       ret_last_q    <= {ret_last_q[CRC_LAT-1:0], ret.valid && ret.last};
@@ -252,12 +277,17 @@ module dgn_result_writer
   end
 
   logic [CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_ones;
+  logic [     Z-1:0]                    stored_flips;
 
+  // Punctured bits sit at the top of the last parity column and are not stored.
   always_comb begin
+    for (int b = 0; b < Z; b++) begin
+      stored_flips[b] = col_flips_i[b] && (b < Z - 8 * int'(ret.punctured));
+    end
     for (int c = 0; c < CHUNKS; c++) begin
       chunk_ones[c] = '0;
       for (int b = 0; b < CHUNK_W; b++) begin
-        chunk_ones[c] = chunk_ones[c] + CHUNK_COUNT_W'(col_flips_i[c*CHUNK_W+b]);
+        chunk_ones[c] = chunk_ones[c] + CHUNK_COUNT_W'(stored_flips[c*CHUNK_W+b]);
       end
     end
   end
@@ -271,7 +301,7 @@ module dgn_result_writer
     if (count_valid_q[0]) begin
       col_count_q <= col_count;
     end
-    if (ret_last_q[CRC_LAT-1]) begin
+    if (ret_info_last_q[CRC_LAT-1]) begin
       crc_hold_q <= crc;
     end
   end
@@ -532,7 +562,7 @@ module dgn_result_writer
   `DGN_ASSERT_HANDSHAKE(WrBeatHandshake_A, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o)
   `DGN_ASSERT_HANDSHAKE(RspHandshake_A, rsp_valid_o, rsp_ready_i, rsp_o)
   `DGN_ASSERT(CreditsBound_A, credits_used_q <= CREDIT_W'(COL_BUF_DEPTH))
-  `DGN_ASSERT_NEVER(ColumnOverflow_A, ret.valid && !buf_in_ready)
+  `DGN_ASSERT_NEVER(ColumnOverflow_A, ret.valid && !ret.parity && !buf_in_ready)
   `DGN_ASSERT_NEVER(ResultOverflow_A, ret_last_q[CRC_LAT] && !result_in_ready)
   `DGN_ASSERT(
       BeatCount_A,

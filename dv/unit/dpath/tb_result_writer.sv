@@ -77,7 +77,7 @@ module tb_result_writer;
 
   job_rec_t             jobs [MAX_JOBS];
   byte unsigned         data [MAX_JOBS] [INFO_BYTES];
-  logic         [Z-1:0] flips[MAX_JOBS] [        KB];
+  logic         [Z-1:0] flips[MAX_JOBS] [    NB_MAX];
   int n_jobs, n_sent, n_rsp, errors;
   int wr_gap, rsp_gap, job_gap, b_latency;
   dgn_stats_t want_stats;
@@ -116,6 +116,7 @@ module tb_result_writer;
     jobs[j].job = '0;
     jobs[j].job.tag = TAG_W'(j);
     jobs[j].job.plane = 1'(j);
+    jobs[j].job.mb = 5'(12 + 4 * $urandom_range(2));
     jobs[j].job.geom = '{
         size: 3'(size),
         mq: 4'($urandom_range(MQ_MAX)),
@@ -131,12 +132,24 @@ module tb_result_writer;
     for (int i = 0; i < INFO_BYTES; i++)
       data[j][i] = (i < jobs[j].info_len) ? 8'($urandom()) : 8'h00;
     corrected = 0;
-    for (int c = 0; c < KB; c++) begin
+    for (int c = 0; c < NB_MAX; c++) begin
       flips[j][c] = '0;
       for (int b = 0; b < Z; b++) begin
         if (COL_BYTES * c + b / 8 < jobs[j].info_len && $urandom_range(999) < flip_rate) begin
           flips[j][c][b] = 1'b1;
           corrected++;
+        end
+      end
+    end
+
+    // Parity flips count too, but not those on the punctured top of the last column.
+    for (int c = KB; c < KB + int'(jobs[j].job.mb); c++) begin
+      for (int b = 0; b < Z; b++) begin
+        if ($urandom_range(999) < flip_rate) begin
+          flips[j][c][b] = 1'b1;
+          if (c < KB + int'(jobs[j].job.mb) - 1 || b < Z - 8 * int'(jobs[j].job.geom.pq)) begin
+            corrected++;
+          end
         end
       end
     end
@@ -188,6 +201,11 @@ module tb_result_writer;
     end
   end
 
+  // Information columns first, then the parity columns for the count
+  function automatic int read_column(int j, int n);
+    return (n < jobs[j].n_info) ? n : KB + n - jobs[j].n_info;
+  endfunction
+
   // DECODER MODEL: plane reads with fixed latency
   int   rd_job_pipe  [BF_RD_LAT+1];
   int   rd_col_pipe  [BF_RD_LAT+1];
@@ -203,13 +221,14 @@ module tb_result_writer;
           $error("column read %0d with no converged job", col_rd_col);
           errors++;
         end else begin
-          if (int'(col_rd_col) != reads_done) begin
-            $error("job %0d: read column %0d, want %0d", read_queue[0], col_rd_col, reads_done);
+          if (int'(col_rd_col) != read_column(read_queue[0], reads_done)) begin
+            $error("job %0d: read column %0d, want %0d", read_queue[0], col_rd_col,
+                   read_column(read_queue[0], reads_done));
             errors++;
           end
           rd_job_pipe[0] <= read_queue[0];
           rd_col_pipe[0] <= int'(col_rd_col);
-          if (reads_done == jobs[read_queue[0]].n_info - 1) begin
+          if (reads_done == jobs[read_queue[0]].n_info + int'(jobs[read_queue[0]].job.mb) - 1) begin
             void'(read_queue.pop_front());
             reads_done = 0;
           end else begin
@@ -228,7 +247,7 @@ module tb_result_writer;
   // Read data is valid BF_RD_LAT cycles after the request and X otherwise.
   always_comb begin
     if (rd_valid_pipe[BF_RD_LAT-1]) begin
-      col_data  = column(rd_job_pipe[BF_RD_LAT-1], rd_col_pipe[BF_RD_LAT-1]);
+      col_data  = (rd_col_pipe[BF_RD_LAT-1] < KB) ? column(rd_job_pipe[BF_RD_LAT-1], rd_col_pipe[BF_RD_LAT-1]) : 'x;
       col_flips = flips[rd_job_pipe[BF_RD_LAT-1]][rd_col_pipe[BF_RD_LAT-1]];
     end else begin
       col_data  = 'x;
@@ -240,7 +259,7 @@ module tb_result_writer;
   int last_return_cycle;
   always @(posedge clk) begin
     if (rst_n && rd_valid_pipe[BF_RD_LAT-1] &&
-        rd_col_pipe[BF_RD_LAT-1] == jobs[rd_job_pipe[BF_RD_LAT-1]].n_info - 1) begin
+        rd_col_pipe[BF_RD_LAT-1] == KB + int'(jobs[rd_job_pipe[BF_RD_LAT-1]].job.mb) - 1) begin
       last_return_cycle <= cycle;
     end
     if (rst_n && done) begin
@@ -398,7 +417,7 @@ module tb_result_writer;
     want_reads = 0;
     for (int j = 0; j < 8; j++) begin
       make_job(j, BF_CONVERGED, 7, 1'b0, 1'b0, 1);
-      want_reads += jobs[j].n_info;
+      want_reads += jobs[j].n_info + int'(jobs[j].job.mb);
     end
     first_read = -1;
     last_read = 0;
