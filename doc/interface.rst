@@ -634,8 +634,9 @@ Error responses:
   that job (``READ_ERROR`` or ``WRITE_ERROR``),
 * ``SLVERR`` or ``DECERR`` on a ring fetch or a completion write halts the engine, see
   `Concurrent requests`_,
-* each error response (a failing R beat or a failing B) is logged in the
-  ``ERR_*`` registers and counted in ``ERR_COUNT``.
+* each failing burst is logged once in the ``ERR_*`` registers and counted once in
+  ``ERR_COUNT``. A read burst counts once however many of its beats fail, and it carries
+  the response of its first failing beat. A write burst counts once, with its B response.
 
 A job that failed still drains the reads and writes it issued before it completes.
 
@@ -985,7 +986,7 @@ ERR_INFO
      - CID
      - CID of the completion for an error on a completion write, otherwise 0
 
-``ERR_ADDR_*`` and ``ERR_INFO`` describe the latest error response. They and
+``ERR_ADDR_*`` and ``ERR_INFO`` describe the latest failing burst. They and
 ``ERR_COUNT`` clear on ``CTRL.STAT_CLR``.
 
 SLOT_CTRL, SLOT_STATUS and SLOT_CFG

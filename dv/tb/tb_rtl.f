@@ -1,0 +1,2 @@
+-f rtl/dgn_top.f
+-f rtl/sim_macros.f
