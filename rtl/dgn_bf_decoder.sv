@@ -1,0 +1,406 @@
+// Bit-flipping fast path: loader, channel planes, syndrome sets, flip plane and flipping core.
+module dgn_bf_decoder
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Jobs
+    input  logic                    cmd_valid_i,
+    input  dgn_fp_cmd_t             cmd_i,
+    output logic                    cmd_ready_o,
+    input  logic                    abort_tag_valid_i,
+    input  logic        [TAG_W-1:0] abort_tag_i,
+
+    // Read client
+    output logic       rd_req_valid_o,
+    output dgn_xfer_t  rd_req_o,
+    input  logic       rd_req_ready_i,
+    input  logic       rd_beat_valid_i,
+    input  dgn_rbeat_t rd_beat_i,
+    output logic       rd_beat_ready_o,
+
+    // Code table
+    output logic           [          1:0] ct_bf_slot_o,
+    output logic           [BF_WORD_W-1:0] ct_bf_word_o,
+    input  dgn_col_circs_t [ BF_LANES-1:0] ct_bf_circs_i,
+    output logic           [          1:0] ct_ld_slot_o,
+    output logic           [    COL_W-1:0] ct_ld_col_o,
+    input  dgn_col_circs_t                 ct_ld_circs_i,
+
+    // Result writer
+    output logic                    wr_job_valid_o,
+    output dgn_wr_job_t             wr_job_o,
+    input  logic                    wr_job_ready_i,
+    input  logic                    col_rd_valid_i,
+    input  logic        [COL_W-1:0] col_rd_col_i,
+    output logic        [    Z-1:0] col_data_o,
+    output logic        [    Z-1:0] col_flips_o,
+    input  logic                    wr_done_i
+);
+
+  localparam int unsigned Planes = 2;
+
+  typedef enum logic [2:0] {
+    PLANE_FREE,
+    PLANE_LOADING,
+    PLANE_LOADED,
+    PLANE_DECODE,
+    PLANE_REPORT,
+    PLANE_HOLD
+  } plane_state_e;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]      tag;
+    logic [1:0]            slot;
+    dgn_slot_cfg_t         code;
+    dgn_geom_t             geom;
+    logic [AXI_ADDR_W-1:0] dst;
+    logic [31:0]           crc;
+    logic [BF_SCHED_W-1:0] thresholds;
+    logic [ITER_W-1:0]     cap;
+    logic                  read_err;
+    logic                  aborted;
+  } plane_job_t;
+
+  plane_state_e   [Planes-1:0] plane_state_q;
+  plane_job_t     [Planes-1:0] plane_job_q;
+
+  // LOADER
+  logic                        ld_plane;
+  logic                        ld_start;
+  logic                        ld_busy;
+  logic                        ld_done;
+  logic                        ld_done_err;
+  logic                        ch_we;
+  logic           [ COL_W-1:0] ch_waddr;
+  logic           [     Z-1:0] ch_wdata;
+  logic                        syn_clear;
+  logic                        syn_ld_valid;
+  dgn_col_circs_t              syn_ld_circs;
+  logic           [     Z-1:0] syn_ld_data;
+
+  dgn_bf_loader u_loader (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_i          (cmd_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .plane_free_i   (plane_state_q[ld_plane] == PLANE_FREE),
+      .plane_o        (ld_plane),
+      .start_o        (ld_start),
+      .busy_o         (ld_busy),
+      .done_o         (ld_done),
+      .done_err_o     (ld_done_err),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_o       (rd_req_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_beat_valid_i(rd_beat_valid_i),
+      .rd_beat_i      (rd_beat_i),
+      .rd_beat_ready_o(rd_beat_ready_o),
+      .ct_ld_slot_o   (ct_ld_slot_o),
+      .ct_ld_col_o    (ct_ld_col_o),
+      .ct_ld_circs_i  (ct_ld_circs_i),
+      .ch_we_o        (ch_we),
+      .ch_waddr_o     (ch_waddr),
+      .ch_wdata_o     (ch_wdata),
+      .syn_clear_o    (syn_clear),
+      .syn_valid_o    (syn_ld_valid),
+      .syn_circs_o    (syn_ld_circs),
+      .syn_data_o     (syn_ld_data)
+  );
+
+  // CHANNEL PLANES
+  logic                     rd_valid_q;
+  logic [ COL_W-1:0]        rd_col_q;
+  logic [Planes-1:0][Z-1:0] ch_rdata;
+
+  for (genvar p = 0; p < Planes; p++) begin : g_plane
+    dgn_ram_1r1w #(
+        .DEPTH  (NB_MAX),
+        .WIDTH  (Z),
+        .TAIL_RF(0)
+    ) u_channel (
+        .clk_i  (clk_i),
+        .we_i   (ch_we && ld_plane == 1'(p)),
+        .waddr_i(ch_waddr),
+        .wdata_i(ch_wdata),
+        .re_i   (col_rd_valid_i),
+        .raddr_i(col_rd_col_i),
+        .rdata_o(ch_rdata[p])
+    );
+  end
+
+  // SYNDROME SETS
+  logic                     core_syn_active;
+  logic                     core_syn_set;
+  logic                     core_syn_valid;
+  logic [MB_MAX-1:0][Z-1:0] core_syn_update;
+  logic [MB_MAX-1:0][Z-1:0] syndrome;
+  logic [MB_MAX-1:0]        row_nonzero;
+
+  dgn_bf_syndrome u_syndrome (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (syn_clear),
+      .ld_valid_i   (syn_ld_valid),
+      .ld_set_i     (ld_plane),
+      .ld_circs_i   (syn_ld_circs),
+      .ld_data_i    (syn_ld_data),
+      .core_active_i(core_syn_active),
+      .core_set_i   (core_syn_set),
+      .core_valid_i (core_syn_valid),
+      .core_update_i(core_syn_update),
+      .syndrome_o   (syndrome),
+      .row_nonzero_o(row_nonzero)
+  );
+
+  // DISPATCH
+  // Planes are loaded and decoded in turn, so the core always takes the older job.
+  logic               core_plane_q;
+  logic               core_busy;
+  logic               core_done;
+  logic               core_converged;
+  logic        [ 7:0] core_iterations;
+  logic        [12:0] core_synd_weight;
+  logic               flip_plane_held;
+  logic               next_loaded;
+  logic               next_skip;
+  logic               dispatch_skip;
+  logic               dispatch_decode;
+  logic               report_plane_q;
+  logic               report_converged_q;
+  logic               hold_plane_q;
+  logic               wr_job_valid_q;
+  dgn_wr_job_t        wr_job_q;
+  logic               wr_job_taken;
+
+  assign flip_plane_held = plane_state_q[0] == PLANE_HOLD || plane_state_q[1] == PLANE_HOLD;
+  assign next_loaded = plane_state_q[core_plane_q] == PLANE_LOADED && !core_busy && !wr_job_valid_q;
+  assign next_skip = plane_job_q[core_plane_q].read_err || plane_job_q[core_plane_q].aborted;
+  assign dispatch_skip = next_loaded && next_skip;
+  assign dispatch_decode = next_loaded && !next_skip && !flip_plane_held;
+  assign wr_job_taken = wr_job_valid_q && wr_job_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_plane_q <= 1'b0;
+    end else if (dispatch_skip || dispatch_decode) begin
+      core_plane_q <= !core_plane_q;
+    end
+  end
+
+  // FLIPPING CORE
+  logic                        fp_clear;
+  logic [BF_WORD_W-1:0]        fp_rd_word;
+  logic [ BF_LANES-1:0][Z-1:0] fp_rd_data;
+  logic                        fp_wr_valid;
+  logic [BF_WORD_W-1:0]        fp_wr_word;
+  logic [ BF_LANES-1:0][Z-1:0] fp_wr_flips;
+
+  dgn_bf_core u_core (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (dispatch_decode),
+      .set_i        (core_plane_q),
+      .slot_i       (plane_job_q[core_plane_q].slot),
+      .mb_i         (plane_job_q[core_plane_q].code.mb),
+      .geom_i       (plane_job_q[core_plane_q].geom),
+      .thresholds_i (plane_job_q[core_plane_q].thresholds),
+      .cap_i        (plane_job_q[core_plane_q].cap),
+      .busy_o       (core_busy),
+      .done_o       (core_done),
+      .converged_o  (core_converged),
+      .iterations_o (core_iterations),
+      .synd_weight_o(core_synd_weight),
+      .ct_bf_slot_o (ct_bf_slot_o),
+      .ct_bf_word_o (ct_bf_word_o),
+      .ct_bf_circs_i(ct_bf_circs_i),
+      .syn_active_o (core_syn_active),
+      .syn_set_o    (core_syn_set),
+      .syn_valid_o  (core_syn_valid),
+      .syn_update_o (core_syn_update),
+      .syndrome_i   (syndrome),
+      .row_nonzero_i(row_nonzero),
+      .fp_clear_o   (fp_clear),
+      .fp_rd_word_o (fp_rd_word),
+      .fp_rd_data_i (fp_rd_data),
+      .fp_wr_valid_o(fp_wr_valid),
+      .fp_wr_word_o (fp_wr_word),
+      .fp_wr_flips_o(fp_wr_flips)
+  );
+
+  // FLIP PLANE
+  logic [Z-1:0] flip_col;
+
+  dgn_bf_flip_plane u_flip_plane (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (fp_clear),
+      .rd_word_i  (fp_rd_word),
+      .rd_data_o  (fp_rd_data),
+      .wr_valid_i (fp_wr_valid),
+      .wr_word_i  (fp_wr_word),
+      .wr_flips_i (fp_wr_flips),
+      .col_i      (rd_col_q),
+      .col_flips_o(flip_col)
+  );
+
+  // RESULTS
+  logic        report_plane;
+  dgn_wr_job_t report;
+
+  assign report_plane = dispatch_skip ? core_plane_q : core_syn_set;
+
+  always_comb begin
+    report.tag         = plane_job_q[report_plane].tag;
+    report.plane       = report_plane;
+    report.geom        = plane_job_q[report_plane].geom;
+    report.mb          = plane_job_q[report_plane].code.mb;
+    report.dst         = plane_job_q[report_plane].dst;
+    report.crc         = plane_job_q[report_plane].crc;
+    report.result      = core_converged ? BF_CONVERGED : BF_FAILED;
+    report.iterations  = core_iterations;
+    report.synd_weight = core_synd_weight;
+    if (dispatch_skip) begin
+      report.result      = plane_job_q[report_plane].aborted ? BF_ABORTED : BF_READ_ERR;
+      report.iterations  = '0;
+      report.synd_weight = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_job_valid_q     <= 1'b0;
+      wr_job_q           <= '0;
+      report_plane_q     <= 1'b0;
+      report_converged_q <= 1'b0;
+    end else if (dispatch_skip || core_done) begin
+      wr_job_valid_q     <= 1'b1;
+      wr_job_q           <= report;
+      report_plane_q     <= report_plane;
+      report_converged_q <= !dispatch_skip && core_converged;
+    end else if (wr_job_taken) begin
+      wr_job_valid_q <= 1'b0;
+    end
+  end
+
+  assign wr_job_valid_o = wr_job_valid_q;
+  assign wr_job_o       = wr_job_q;
+
+  // PLANE STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plane_state_q <= {Planes{PLANE_FREE}};
+      plane_job_q   <= '0;
+      hold_plane_q  <= 1'b0;
+    end else begin
+      for (int p = 0; p < Planes; p++) begin
+        if (ld_start && ld_plane == 1'(p)) begin
+          plane_state_q[p]          <= PLANE_LOADING;
+          plane_job_q[p].tag        <= cmd_i.tag;
+          plane_job_q[p].slot       <= cmd_i.slot;
+          plane_job_q[p].code       <= cmd_i.code;
+          plane_job_q[p].geom       <= cmd_i.geom;
+          plane_job_q[p].dst        <= cmd_i.dst;
+          plane_job_q[p].crc        <= cmd_i.crc;
+          plane_job_q[p].thresholds <= cmd_i.thresholds;
+          plane_job_q[p].cap        <= cmd_i.cap;
+          plane_job_q[p].read_err   <= 1'b0;
+          plane_job_q[p].aborted    <= abort_tag_valid_i && abort_tag_i == cmd_i.tag;
+        end else begin
+          if (abort_tag_valid_i && plane_job_q[p].tag == abort_tag_i
+              && (plane_state_q[p] == PLANE_LOADING || plane_state_q[p] == PLANE_LOADED)) begin
+            plane_job_q[p].aborted <= 1'b1;
+          end
+          if (ld_done && ld_plane == 1'(p)) begin
+            plane_state_q[p]        <= PLANE_LOADED;
+            plane_job_q[p].read_err <= ld_done_err;
+          end
+          if ((dispatch_skip || dispatch_decode) && core_plane_q == 1'(p)) begin
+            plane_state_q[p] <= dispatch_skip ? PLANE_REPORT : PLANE_DECODE;
+          end
+          if (core_done && core_syn_set == 1'(p)) begin
+            plane_state_q[p] <= PLANE_REPORT;
+          end
+          if (wr_job_taken && report_plane_q == 1'(p)) begin
+            plane_state_q[p] <= report_converged_q ? PLANE_HOLD : PLANE_FREE;
+          end
+          if (wr_done_i && plane_state_q[p] == PLANE_HOLD) begin
+            plane_state_q[p] <= PLANE_FREE;
+          end
+        end
+      end
+      if (wr_job_taken && report_converged_q) begin
+        hold_plane_q <= report_plane_q;
+      end
+    end
+  end
+
+  // COLUMN READS
+  // The plane RAM answers in one cycle; flips are merged in the second, so BF_RD_LAT is 2.
+  logic [Z-1:0] col_data_q;
+  logic [Z-1:0] col_flips_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_col_q   <= '0;
+    end else begin
+      rd_valid_q <= col_rd_valid_i;
+      if (col_rd_valid_i) begin
+        rd_col_q <= col_rd_col_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      col_data_q  <= ch_rdata[hold_plane_q] ^ flip_col;
+      col_flips_q <= flip_col;
+    end
+  end
+
+  assign col_data_o  = col_data_q;
+  assign col_flips_o = col_flips_q;
+
+  // ASSERTIONS
+  `include "dgn_assert.svh"
+
+  `DGN_ASSERT_HANDSHAKE(a_wr_job_stable, wr_job_valid_o, wr_job_ready_i, wr_job_o)
+  `DGN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)
+  `DGN_ASSERT(a_load_into_loading_plane, ch_we |-> plane_state_q[ld_plane] == PLANE_LOADING)
+  `DGN_ASSERT(a_syndrome_into_loading_set,
+              syn_ld_valid |-> plane_state_q[ld_plane] == PLANE_LOADING)
+  `DGN_ASSERT(a_core_owns_decode_set,
+              core_syn_valid |-> plane_state_q[core_syn_set] == PLANE_DECODE)
+  `DGN_ASSERT_NEVER(a_core_not_on_loading_set,
+                    core_syn_active && ld_busy && core_syn_set == ld_plane)
+  `DGN_ASSERT_NEVER(
+      a_one_flip_plane_owner,
+      plane_state_q[0] inside {PLANE_DECODE, PLANE_HOLD} && plane_state_q[1] inside {PLANE_DECODE, PLANE_HOLD})
+  `DGN_ASSERT(a_wr_done_with_hold, wr_done_i |-> flip_plane_held)
+  `DGN_ASSERT(a_col_rd_with_hold,
+              col_rd_valid_i |-> flip_plane_held || (wr_job_taken && report_converged_q))
+  `DGN_ASSERT(a_col_rd_in_range, col_rd_valid_i |-> col_rd_col_i < COL_W'(NB_MAX))
+  `DGN_ASSERT(a_col_data_known, $past(rd_valid_q) |-> !$isunknown({col_data_o, col_flips_o}))
+  `DGN_ASSERT(a_hold_plane_match, flip_plane_held |-> plane_state_q[hold_plane_q] == PLANE_HOLD)
+  `DGN_ASSERT_NEVER(a_core_done_with_report_pending, core_done && wr_job_valid_q)
+  `DGN_ASSERT_KNOWN(a_wr_job_valid_known, wr_job_valid_o)
+  `DGN_ASSERT_KNOWN(a_cmd_ready_known, cmd_ready_o)
+  `DGN_ASSERT_KNOWN(a_rd_req_valid_known, rd_req_valid_o)
+  `DGN_ASSERT(a_wr_job_known, wr_job_valid_o |-> !$isunknown(wr_job_o))
+  `DGN_COVER(c_load_while_decoding, ld_busy && core_busy)
+  `DGN_COVER(c_load_while_holding, ld_busy && flip_plane_held)
+  `DGN_COVER(c_skip_read_error, dispatch_skip && plane_job_q[core_plane_q].read_err)
+  `DGN_COVER(c_skip_aborted, dispatch_skip && plane_job_q[core_plane_q].aborted)
+  `DGN_COVER(
+      c_abort_queued,
+      abort_tag_valid_i && ((plane_state_q[0] == PLANE_LOADED && plane_job_q[0].tag == abort_tag_i) || (plane_state_q[1] == PLANE_LOADED && plane_job_q[1].tag == abort_tag_i)))
+  `DGN_COVER(c_abort_while_loading,
+             abort_tag_valid_i && ld_busy && plane_job_q[ld_plane].tag == abort_tag_i)
+
+endmodule

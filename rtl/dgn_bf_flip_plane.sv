@@ -1,0 +1,80 @@
+// Flip plane of the fast path, one bit per codeword bit in words of eight block columns.
+module dgn_bf_flip_plane
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic clear_i,
+
+    // Flipping core word access
+    input  logic [BF_WORD_W-1:0]        rd_word_i,
+    output logic [ BF_LANES-1:0][Z-1:0] rd_data_o,
+    input  logic                        wr_valid_i,
+    input  logic [BF_WORD_W-1:0]        wr_word_i,
+    input  logic [ BF_LANES-1:0][Z-1:0] wr_flips_i,
+
+    // Result writer column access
+    input  logic [COL_W-1:0] col_i,
+    output logic [    Z-1:0] col_flips_o
+);
+
+  localparam int unsigned LaneW = $clog2(BF_LANES);
+
+  // STORAGE
+  // The plane is 19 x 2048 bits in flops. A 19-row array would fill under 60% of the
+  // shallowest register file macro, and every word needs its own XOR on write.
+  logic [BF_WORDS-1:0][BF_LANES-1:0][Z-1:0] plane_q;
+  logic [BF_WORDS-1:0]                      word_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= '0;
+    end else if (clear_i) begin
+      word_valid_q <= '0;
+    end else if (wr_valid_i) begin
+      word_valid_q[wr_word_i] <= 1'b1;
+    end
+  end
+
+  // A word with its valid bit clear reads as zero, so a write starts from zero.
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < BF_WORDS; w++) begin
+      if (wr_valid_i && !clear_i && wr_word_i == BF_WORD_W'(w)) begin
+        plane_q[w] <= (word_valid_q[w] ? plane_q[w] : '0) ^ wr_flips_i;
+      end
+    end
+  end
+
+  // READ PORTS
+  logic [BF_WORD_W-1:0] col_word;
+  logic [    LaneW-1:0] col_lane;
+
+  assign col_word = col_i[COL_W-1:LaneW];
+  assign col_lane = col_i[LaneW-1:0];
+
+  always_comb begin
+    rd_data_o   = '0;
+    col_flips_o = '0;
+    for (int w = 0; w < BF_WORDS; w++) begin
+      if (rd_word_i == BF_WORD_W'(w) && word_valid_q[w]) begin
+        rd_data_o = plane_q[w];
+      end
+      if (col_word == BF_WORD_W'(w) && word_valid_q[w]) begin
+        col_flips_o = plane_q[w][col_lane];
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `include "dgn_assert.svh"
+
+  `DGN_ASSERT(a_wr_word_in_range, wr_valid_i |-> wr_word_i < BF_WORD_W'(BF_WORDS))
+  `DGN_ASSERT_NEVER(a_clear_not_with_write, clear_i && wr_valid_i)
+  `DGN_ASSERT_KNOWN(a_wr_valid_known, wr_valid_i)
+  `DGN_COVER(c_write_after_clear, $past(clear_i) && wr_valid_i)
+
+endmodule

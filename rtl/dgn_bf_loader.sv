@@ -1,0 +1,204 @@
+// Fast-path loader: reads image 0, fills a channel plane and builds its syndrome on the fly.
+module dgn_bf_loader
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Jobs
+    input  logic        cmd_valid_i,
+    input  dgn_fp_cmd_t cmd_i,
+    output logic        cmd_ready_o,
+    input  logic        plane_free_i,
+    output logic        plane_o,
+    output logic        start_o,
+    output logic        busy_o,
+    output logic        done_o,
+    output logic        done_err_o,
+
+    // Read client
+    output logic       rd_req_valid_o,
+    output dgn_xfer_t  rd_req_o,
+    input  logic       rd_req_ready_i,
+    input  logic       rd_beat_valid_i,
+    input  dgn_rbeat_t rd_beat_i,
+    output logic       rd_beat_ready_o,
+
+    // Code table
+    output logic           [      1:0] ct_ld_slot_o,
+    output logic           [COL_W-1:0] ct_ld_col_o,
+    input  dgn_col_circs_t             ct_ld_circs_i,
+
+    // Channel plane write
+    output logic             ch_we_o,
+    output logic [COL_W-1:0] ch_waddr_o,
+    output logic [    Z-1:0] ch_wdata_o,
+
+    // Syndrome builder
+    output logic                   syn_clear_o,
+    output logic                   syn_valid_o,
+    output dgn_col_circs_t         syn_circs_o,
+    output logic           [Z-1:0] syn_data_o
+);
+
+  localparam int unsigned ImageW = 13;
+  localparam logic [COL_W-1:0] ColP0 = COL_W'(KB);
+
+  // JOB ACCEPT
+  logic busy_q;
+  logic plane_q;
+  logic accept;
+
+  assign cmd_ready_o = !busy_q && plane_free_i;
+  assign accept      = cmd_valid_i && cmd_ready_o;
+
+  logic [      ImageW-1:0] image_len;
+  logic [XFER_BEATS_W-1:0] image_beats;
+  logic [       COL_W-1:0] n_info;
+
+  assign image_len = image_bytes(cmd_i.geom, cmd_i.code.mb);
+  assign image_beats = XFER_BEATS_W'((image_len + ImageW'(COL_BYTES - 1)) >> 5);
+  assign n_info      = ((COL_W'(cmd_i.geom.size) + COL_W'(1)) << 4)
+                     + ((COL_W'(cmd_i.geom.mq) + COL_W'(3)) >> 2);
+
+  // READ REQUEST
+  logic      req_pending_q;
+  dgn_xfer_t req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_pending_q <= 1'b0;
+      req_q         <= '0;
+    end else if (accept) begin
+      req_pending_q <= 1'b1;
+      req_q.addr    <= cmd_i.img0;
+      req_q.beats   <= image_beats;
+    end else if (rd_req_ready_i) begin
+      req_pending_q <= 1'b0;
+    end
+  end
+
+  assign rd_req_valid_o = req_pending_q;
+  assign rd_req_o       = req_q;
+
+  // RATE MATCHING
+  logic     col_valid;
+  dgn_col_t col;
+  logic     col_ready;
+
+  dgn_rate_match_in u_rate_match (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (accept),
+      .geom_i      (cmd_i.geom),
+      .mb_i        (cmd_i.code.mb),
+      .parity_i    (1'b1),
+      .beat_valid_i(rd_beat_valid_i),
+      .beat_i      (rd_beat_i),
+      .beat_ready_o(rd_beat_ready_o),
+      .col_valid_o (col_valid),
+      .col_o       (col),
+      .col_ready_i (col_ready)
+  );
+
+  // COLUMN INTAKE
+  logic             take;
+  logic [      1:0] slot_q;
+  logic [COL_W-1:0] n_info_q;
+  logic [COL_W-1:0] col_idx_q;
+  logic             err_q;
+
+  assign col_ready = busy_q;
+  assign take      = col_valid && col_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q    <= '0;
+      n_info_q  <= '0;
+      col_idx_q <= '0;
+      err_q     <= 1'b0;
+    end else if (accept) begin
+      slot_q    <= cmd_i.slot;
+      n_info_q  <= n_info;
+      col_idx_q <= '0;
+      err_q     <= 1'b0;
+    end else if (take) begin
+      err_q <= err_q || col.err;
+      if (col_idx_q == n_info_q - COL_W'(1)) begin
+        col_idx_q <= ColP0;
+      end else begin
+        col_idx_q <= col_idx_q + COL_W'(1);
+      end
+    end
+  end
+
+  assign ch_we_o      = take;
+  assign ch_waddr_o   = col_idx_q;
+  assign ch_wdata_o   = col.data;
+  assign ct_ld_slot_o = slot_q;
+  assign ct_ld_col_o  = col_idx_q;
+
+  // SYNDROME STAGE
+  // The code table answers one cycle after the column, so the column waits a cycle here.
+  logic         stage_valid_q;
+  logic         stage_last_q;
+  logic [Z-1:0] stage_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_last_q  <= 1'b0;
+    end else begin
+      stage_valid_q <= take;
+      stage_last_q  <= take && col.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      stage_data_q <= col.data;
+    end
+  end
+
+  assign syn_clear_o = accept;
+  assign syn_valid_o = stage_valid_q;
+  assign syn_circs_o = ct_ld_circs_i;
+  assign syn_data_o  = stage_data_q;
+
+  // JOB STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      plane_q <= 1'b0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+    end else if (stage_last_q) begin
+      busy_q  <= 1'b0;
+      plane_q <= !plane_q;
+    end
+  end
+
+  assign plane_o    = plane_q;
+  assign start_o    = accept;
+  assign busy_o     = busy_q;
+  assign done_o     = stage_last_q;
+  assign done_err_o = err_q;
+
+  // ASSERTIONS
+  `include "dgn_assert.svh"
+
+  `DGN_ASSERT_HANDSHAKE(a_rd_req_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DGN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)
+  `DGN_ASSERT(a_col_order, take |-> col.col == col_idx_q)
+  `DGN_ASSERT(a_col_in_code, take |-> col_idx_q < ColP0 + COL_W'(MB_MAX))
+  `DGN_ASSERT(a_beats_legal, accept |-> image_beats != '0)
+  `DGN_ASSERT_NEVER(a_col_when_idle, col_valid && !busy_q)
+  `DGN_ASSERT_KNOWN(a_rd_req_valid_known, rd_req_valid_o)
+  `DGN_ASSERT_KNOWN(a_ch_we_known, ch_we_o)
+  `DGN_COVER(c_read_error_column, take && col.err)
+  `DGN_COVER(c_partial_tail, accept && cmd_i.geom.mq[1:0] != 2'd0)
+
+endmodule
