@@ -48,6 +48,7 @@ lint-tables:
 #   NAME_DUT    instance path of the design for a random start state in the simulator (optional)
 #   NAME_PASS   pattern (grep -E) of the line that a passing run prints (optional, default ^PASS)
 #   NAME_ARGS   plusargs for both simulators (optional)
+#   NAME_DEPS   files the run needs made first (optional)
 # A run passes when the simulator exits 0 and its log holds a line that matches NAME_PASS.
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -56,6 +57,66 @@ UNIT_TESTS += ram
 ram_FILES := dv/unit/ram/tb_ram.f
 ram_TOP := tb_ram
 ram_SEEDS := 1 2 3
+
+UNIT_TESTS += regs_ct
+regs_ct_FILES := dv/unit/regs_ct/tb_regs_ct.f
+regs_ct_TOP := tb_regs_ct
+regs_ct_PASS := ^1 passed, 0 failed
+regs_ct_DUT := dgn_regs
+
+UNIT_TESTS += job_engine
+job_engine_FILES := dv/unit/job_engine/tb_job_engine.f
+job_engine_TOP := tb_job_engine
+job_engine_SEEDS := 1 2 3
+job_engine_DUT := dgn_job_engine
+
+UNIT_TESTS += axi_mgr
+axi_mgr_FILES := dv/unit/axi_mgr/tb_axi_mgr.f
+axi_mgr_TOP := tb_axi_mgr
+axi_mgr_DUT := dgn_axi_mgr
+
+UNIT_TESTS += bf_decoder bf_decoder_reset
+bf_decoder_FILES := dv/unit/bf_decoder/tb_bf_decoder.f
+bf_decoder_TOP := tb_bf_decoder
+bf_decoder_C := dv/model/dgn_model.c dv/unit/bf_decoder/tb_bf_decoder_dpi.c
+bf_decoder_DUT := dgn_bf_decoder
+bf_decoder_SEEDS := 1 2 3
+bf_decoder_ARGS := +test=all +random=20
+bf_decoder_reset_FILES := $(bf_decoder_FILES)
+bf_decoder_reset_TOP := tb_bf_decoder
+bf_decoder_reset_C := $(bf_decoder_C)
+bf_decoder_reset_DUT := dgn_bf_decoder
+bf_decoder_reset_ARGS := +test=reset
+
+# The CRC vectors come from Python's zlib, never from the design.
+CRC_VECTORS := $(BUILD)/gen/crc_vectors.svh
+$(CRC_VECTORS): dv/unit/dpath/crc_vectors.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< $@
+	echo "+incdir+$(dir $@)" > $(BUILD)/gen/crc_vectors.f
+
+UNIT_TESTS += crc32
+crc32_FILES := dv/unit/dpath/tb_crc32.f $(BUILD)/gen/crc_vectors.f
+crc32_TOP := tb_crc32
+crc32_DEPS := $(CRC_VECTORS)
+crc32_PASS := ^1 passed, 0 failed
+
+UNIT_TESTS += rate_match
+rate_match_FILES := dv/unit/dpath/tb_rate_match.f
+rate_match_TOP := tb_rate_match
+rate_match_PASS := ^1 passed, 0 failed
+
+UNIT_TESTS += encoder
+encoder_FILES := dv/unit/dpath/tb_encoder.f
+encoder_TOP := tb_encoder
+encoder_PASS := ^1 passed, 0 failed
+encoder_DUT := dgn_encoder
+
+UNIT_TESTS += result_writer
+result_writer_FILES := dv/unit/dpath/tb_result_writer.f
+result_writer_TOP := tb_result_writer
+result_writer_PASS := ^1 passed, 0 failed
+result_writer_DUT := dgn_result_writer
 
 test: unit-tests top-tests
 
@@ -92,9 +153,9 @@ endef
 define test_rules
 .PHONY: test-$(1) sim-$(1) vl-$(1)
 test-$(1): sim-$(1) vl-$(1)
-sim-$(1):
+sim-$(1): $$($(1)_DEPS)
 	$$(call sim_run,$(1))
-vl-$(1):
+vl-$(1): $$($(1)_DEPS)
 	$$(call vl_run,$(1))
 endef
 

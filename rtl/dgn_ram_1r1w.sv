@@ -166,7 +166,7 @@ module dgn_ram_1r1w #(
 
       assign region_rdata[Blocks] = bank_rdata[bank_q][WIDTH-1:0];
     end else begin : g_flops
-      logic [WIDTH-1:0] mem_q[TailRows];
+      logic [TailRows-1:0][WIDTH-1:0] mem_q;  // packed, so synthesis keeps it as flops
       logic [WIDTH-1:0] tail_rdata_q;
 
       always_ff @(posedge clk_i) begin
