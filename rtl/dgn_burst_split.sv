@@ -32,52 +32,84 @@ module dgn_burst_split
   logic [ BEAT_ADDR_W-1:0] addr_d;
   logic [ BEAT_ADDR_W-1:0] addr_q;
   logic [XFER_BEATS_W-1:0] left_d;
-  logic [XFER_BEATS_W-1:0] left_q;
-  logic [      SPAN_W-1:0] to_boundary;
-  logic [      SPAN_W-1:0] burst_beats;
-  logic                    final_burst;
+  logic [XFER_BEATS_W-1:0] left_q;  // beats from the current burst on
+  logic [       LEN_W-1:0] len_d;
+  logic [       LEN_W-1:0] len_q;
+  logic                    final_d;
+  logic                    final_q;
   logic                    accept;
 
+  // First burst of a new request
+  logic [      SPAN_W-1:0] req_to_boundary;
+  logic                    req_final;
+  logic [      SPAN_W-1:0] req_beats;
+
+  // Burst after a cut, which always starts on a window
+  logic [ BEAT_ADDR_W-1:0] next_addr;
+  logic [XFER_BEATS_W-1:0] next_left;
+  logic                    next_final;
+  logic [      SPAN_W-1:0] next_beats;
+
   // BURST SIZE
-  assign to_boundary = SPAN_W'(AXI_MAX_BURST) - SPAN_W'(addr_q[WINDOW_BEATS_W-1:0]);
-  assign final_burst = (left_q <= XFER_BEATS_W'(to_boundary));
-  assign burst_beats = final_burst ? SPAN_W'(left_q) : to_boundary;
+  // The size of the next burst is worked out a cycle ahead from registers alone, so the
+  // take, which comes late out of the arbiter, only selects.
+  assign req_to_boundary = SPAN_W'(AXI_MAX_BURST) -
+      SPAN_W'(req_i.addr[BEAT_BYTES_W+:WINDOW_BEATS_W]);
+  assign req_final = (req_i.beats <= XFER_BEATS_W'(req_to_boundary));
+  assign req_beats = req_final ? SPAN_W'(req_i.beats) : req_to_boundary;
+
+  assign next_addr = {
+    addr_q[BEAT_ADDR_W-1:WINDOW_BEATS_W] + (BEAT_ADDR_W - WINDOW_BEATS_W)'(1), WINDOW_BEATS_W'(0)
+  };
+  assign next_left = left_q - XFER_BEATS_W'(len_q) - XFER_BEATS_W'(1);
+  assign next_final = (next_left <= XFER_BEATS_W'(AXI_MAX_BURST));
+  assign next_beats = next_final ? SPAN_W'(next_left) : SPAN_W'(AXI_MAX_BURST);
 
   assign burst_valid_o = busy_q;
   assign burst_addr_o = {addr_q, BEAT_BYTES_W'(0)};
-  assign burst_len_o = LEN_W'(burst_beats - SPAN_W'(1));
-  assign burst_last_o = final_burst;
+  assign burst_len_o = len_q;
+  assign burst_last_o = final_q;
 
   // REQUEST INTAKE
   assign req_ready_o = run_q && !busy_q;
   assign accept = req_valid_i && req_ready_o;
 
   always_comb begin
-    busy_d = busy_q;
-    addr_d = addr_q;
-    left_d = left_q;
+    busy_d  = busy_q;
+    addr_d  = addr_q;
+    left_d  = left_q;
+    len_d   = len_q;
+    final_d = final_q;
     if (accept) begin
-      busy_d = 1'b1;
-      addr_d = req_i.addr[AXI_ADDR_W-1:BEAT_BYTES_W];
-      left_d = req_i.beats;
+      busy_d  = 1'b1;
+      addr_d  = req_i.addr[AXI_ADDR_W-1:BEAT_BYTES_W];
+      left_d  = req_i.beats;
+      len_d   = LEN_W'(req_beats - SPAN_W'(1));
+      final_d = req_final;
     end else if (burst_take_i) begin
-      busy_d = !final_burst;
-      addr_d = addr_q + BEAT_ADDR_W'(burst_beats);
-      left_d = left_q - XFER_BEATS_W'(burst_beats);
+      busy_d  = !final_q;
+      addr_d  = next_addr;
+      left_d  = next_left;
+      len_d   = LEN_W'(next_beats - SPAN_W'(1));
+      final_d = next_final;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q  <= 1'b0;
-      busy_q <= 1'b0;
-      addr_q <= '0;
-      left_q <= '0;
+      run_q   <= 1'b0;
+      busy_q  <= 1'b0;
+      addr_q  <= '0;
+      left_q  <= '0;
+      len_q   <= '0;
+      final_q <= 1'b0;
     end else begin
-      run_q  <= 1'b1;
-      busy_q <= busy_d;
-      addr_q <= addr_d;
-      left_q <= left_d;
+      run_q   <= 1'b1;
+      busy_q  <= busy_d;
+      addr_q  <= addr_d;
+      left_q  <= left_d;
+      len_q   <= len_d;
+      final_q <= final_d;
     end
   end
 
@@ -88,9 +120,14 @@ module dgn_burst_split
   `DGN_ASSERT(ReqBeatsNonzero_A, req_valid_i |-> (req_i.beats != '0))
   `DGN_ASSERT(ReqAligned_A, req_valid_i |-> (req_i.addr[BEAT_BYTES_W-1:0] == '0))
   `DGN_ASSERT(TakeOnlyValid_A, burst_take_i |-> burst_valid_o)
+  `DGN_ASSERT(BurstInWindow_A,
+              burst_valid_o |-> (32'(addr_q[WINDOW_BEATS_W-1:0]) + 32'(len_q) < AXI_MAX_BURST))
   `DGN_ASSERT(
-      BurstInWindow_A,
-      burst_valid_o |-> (32'(addr_q[WINDOW_BEATS_W-1:0]) + 32'(burst_beats) <= AXI_MAX_BURST))
-  `DGN_COVER(WindowCut_C, burst_take_i && !final_burst && (to_boundary != SPAN_W'(AXI_MAX_BURST)))
+      CutAtWindowEnd_A,
+      burst_valid_o && !final_q |-> (32'(addr_q[WINDOW_BEATS_W-1:0]) + 32'(len_q) == AXI_MAX_BURST - 1))
+  `DGN_ASSERT(FinalTakesRest_A, burst_valid_o && final_q |-> (32'(len_q) + 1 == 32'(left_q)))
+  `DGN_ASSERT(MoreThanBurst_A, burst_valid_o && !final_q |-> (32'(len_q) + 1 < 32'(left_q)))
+  `DGN_COVER(WindowCut_C,
+             burst_take_i && !final_q && (addr_q[WINDOW_BEATS_W-1:0] != WINDOW_BEATS_W'(0)))
 
 endmodule

@@ -72,6 +72,12 @@ module dgn_job_table
   logic [TAGS-1:0][      1:0] slot_q;
   logic [TAG_W:0] busy_count_d, busy_count_q;
 
+  // FREE TAG
+  logic free_valid_d, free_valid_q;
+  logic [TAG_W-1:0] free_tag_d, free_tag_q;  // lowest tag that is not busy
+  logic [TAGS-1:0] kept_busy;
+  logic [TAGS-1:0] taken_busy;
+
   logic [TAGS-1:0] alloc_mask;
   logic [TAGS-1:0] commit_mask;
   logic [TAGS-1:0] retire_mask;
@@ -94,8 +100,8 @@ module dgn_job_table
   logic            pending_fire;
 
   // ALLOCATION
-  assign free_valid_o     = ~&busy_q;
-  assign free_tag_o       = lowest_tag(~busy_q);
+  assign free_valid_o     = free_valid_q;
+  assign free_tag_o       = free_tag_q;
   assign pending_hit_o    = pending_q && entry_cid_i == abort_cid_q;
   assign pending_fire     = alloc_valid_i && pending_hit_o;
 
@@ -183,6 +189,15 @@ module dgn_job_table
     broadcast_d = broadcast_d & ~committed_d;
   end
 
+  // NEXT FREE TAG
+  // The free tag is registered, as a 64-bit search after the allocation is too slow for the
+  // dispatch queues. Both outcomes of this cycle's allocation are searched, and the late
+  // allocation only selects.
+  assign kept_busy = busy_q & ~retire_mask;
+  assign taken_busy = kept_busy | (TAGS'(1) << free_tag_q);
+  assign free_valid_d = alloc_valid_i ? ~&taken_busy : ~&kept_busy;
+  assign free_tag_d = alloc_valid_i ? lowest_tag(~taken_busy) : lowest_tag(~kept_busy);
+
   assign busy_count_d = busy_count_q + (TAG_W + 1)'(alloc_valid_i) - (TAG_W + 1)'(retire_valid_i);
 
   // REGISTERS
@@ -194,6 +209,8 @@ module dgn_job_table
       holds_use_q      <= '0;
       broadcast_q      <= '0;
       busy_count_q     <= '0;
+      free_valid_q     <= 1'b1;
+      free_tag_q       <= '0;
       pending_q        <= 1'b0;
       found_q          <= 1'b0;
       not_found_q      <= 1'b0;
@@ -210,6 +227,8 @@ module dgn_job_table
       holds_use_q      <= holds_use_d;
       broadcast_q      <= broadcast_d;
       busy_count_q     <= busy_count_d;
+      free_valid_q     <= free_valid_d;
+      free_tag_q       <= free_tag_d;
       pending_q        <= pending_d;
       found_q          <= found_d;
       not_found_q      <= not_found_d;
@@ -250,6 +269,8 @@ module dgn_job_table
   `DGN_ASSERT(DispatchOpen, (dispatched_i & ~(busy_q & ~committed_q)) == '0)
   `DGN_ASSERT(AbortedOpen, (aborted_q & ~busy_q) == '0)
   `DGN_ASSERT(UseOnlyBusy, (holds_use_q & ~busy_q) == '0)
+  `DGN_ASSERT(FreeValidMatches, free_valid_q == ~&busy_q)
+  `DGN_ASSERT(FreeTagMatches, free_valid_q |-> free_tag_q == lowest_tag(~busy_q))
   `DGN_ASSERT(CountMatches, 32'(busy_count_q) == $countones(busy_q))
   `DGN_ASSERT(AbortWhilePending, abort_valid_i |-> !pending_q)
   `DGN_ASSERT(OneAbortResult, $onehot0({pending_q, found_q, not_found_q, late_q}))

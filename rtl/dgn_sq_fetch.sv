@@ -49,7 +49,10 @@ module dgn_sq_fetch
   localparam int unsigned IMAGES_MAX = 5;
   localparam int unsigned BEATS_PER_ENTRY = SQE_BYTES / AXI_STRB_W;
   localparam int unsigned COUNT_W = $clog2(MAX_ENTRIES + 1);
-  localparam int unsigned END_W = AXI_ADDR_W + 1;
+  localparam int unsigned GAP_W = AXI_ADDR_W + 1;  // signed distance of two addresses
+  localparam int unsigned GAP_LOW_W = 20;
+  localparam int unsigned GAP_HIGH_W = GAP_W - GAP_LOW_W;
+  localparam int unsigned LEN_W = 13;
 
   // RING POINTERS AND CREDITS
   logic [RING_IDX_W-1:0] req_idx_d, req_idx_q;  // next entry to request
@@ -81,7 +84,8 @@ module dgn_sq_fetch
   logic s1_ready, s2_ready, s3_ready;
   dgn_sqe_t s1_q, s2_q, s3_q;
   logic s2_fmt_bad_q;
-  logic [END_W-1:0] s2_src_end_q, s2_dst_end_q;
+  logic [LEN_W-1:0] s2_src_len_q, s2_dst_len_q;
+  logic [GAP_W-1:0] s2_dst_gap_q, s2_src_gap_q;
   logic                  s3_bad_q;
   logic                  entry_fire;
 
@@ -91,11 +95,31 @@ module dgn_sq_fetch
   logic                  s1_fmt_bad;
   logic                  s1_decode_bad;
   dgn_geom_t             s1_geom;
-  logic      [     12:0] s1_info_len;
-  logic      [     12:0] s1_image_len;
-  logic      [END_W-1:0] s1_src_end;
-  logic      [END_W-1:0] s1_dst_end;
+  logic      [LEN_W-1:0] s1_info_len;
+  logic      [LEN_W-1:0] s1_image_len;
+  logic      [GAP_W-1:0] s1_dst_gap;  // destination less source
+  logic      [GAP_W-1:0] s1_src_gap;  // source less destination
+  logic                  s2_dst_in_src;
+  logic                  s2_src_in_dst;
   logic                  s2_overlap;
+
+  // Signed distance of two ring addresses
+  // The upper half is formed for both borrows of the lower half and then selected, because
+  // synthesis lays a plain 41-bit difference out as one ripple chain that misses the clock.
+  function automatic logic [GAP_W-1:0] distance(input logic [AXI_ADDR_W-1:0] to,
+                                                input logic [AXI_ADDR_W-1:0] from);
+    logic [GAP_LOW_W:0] low;
+    logic [GAP_HIGH_W-1:0] high_to;
+    logic [GAP_HIGH_W-1:0] high_from;
+    logic [GAP_HIGH_W-1:0] high_same;
+    logic [GAP_HIGH_W-1:0] high_less;
+    low = {1'b0, to[GAP_LOW_W-1:0]} - {1'b0, from[GAP_LOW_W-1:0]};
+    high_to = GAP_HIGH_W'(to[AXI_ADDR_W-1:GAP_LOW_W]);
+    high_from = GAP_HIGH_W'(from[AXI_ADDR_W-1:GAP_LOW_W]);
+    high_same = high_to - high_from;
+    high_less = high_to + ~high_from;
+    return {low[GAP_LOW_W] ? high_less : high_same, low[GAP_LOW_W-1:0]};
+  endfunction
 
   // REQUEST
   assign tail_ahead = sq_tail_i > req_idx_q;
@@ -197,17 +221,18 @@ module dgn_sq_fetch
       s1_q.pq > 6'(PQ_MAX) || s1_q.img0[4:0] != '0 || s1_q.img0[63:AXI_ADDR_W] != '0 ||
       s1_q.dst[4:0] != '0 || s1_q.dst[63:AXI_ADDR_W] != '0 || (s1_decode && s1_decode_bad);
 
-  // Ranges for the overlap check
+  // Lengths and distances for the overlap check
+  // The ranges overlap when dst < img0 + src_len and img0 < dst + dst_len. Both are checked
+  // as distances against lengths, so no wide sum waits on the length logic.
   assign s1_info_len = info_bytes(s1_geom);
   assign s1_image_len = image_bytes(s1_geom, slot_cfg_i[s1_q.slot].mb);
-  assign s1_src_end   = {1'b0, s1_q.img0[AXI_ADDR_W-1:0]} +
-      END_W'(s1_encode ? s1_info_len : s1_image_len);
-  assign s1_dst_end   = {1'b0, s1_q.dst[AXI_ADDR_W-1:0]} +
-      END_W'(s1_encode ? s1_image_len : s1_info_len);
+  assign s1_dst_gap = distance(s1_q.dst[AXI_ADDR_W-1:0], s1_q.img0[AXI_ADDR_W-1:0]);
+  assign s1_src_gap = distance(s1_q.img0[AXI_ADDR_W-1:0], s1_q.dst[AXI_ADDR_W-1:0]);
 
   // STAGE 2 OVERLAP
-  assign s2_overlap = {1'b0, s2_q.dst[AXI_ADDR_W-1:0]} < s2_src_end_q &&
-      {1'b0, s2_q.img0[AXI_ADDR_W-1:0]} < s2_dst_end_q;
+  assign s2_dst_in_src = $signed(s2_dst_gap_q) < $signed(GAP_W'(s2_src_len_q));
+  assign s2_src_in_dst = $signed(s2_src_gap_q) < $signed(GAP_W'(s2_dst_len_q));
+  assign s2_overlap = s2_dst_in_src && s2_src_in_dst;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,8 +276,10 @@ module dgn_sq_fetch
     if (s2_ready && s1_valid_q) begin
       s2_q         <= s1_q;
       s2_fmt_bad_q <= s1_fmt_bad;
-      s2_src_end_q <= s1_src_end;
-      s2_dst_end_q <= s1_dst_end;
+      s2_src_len_q <= s1_encode ? s1_info_len : s1_image_len;
+      s2_dst_len_q <= s1_encode ? s1_image_len : s1_info_len;
+      s2_dst_gap_q <= s1_dst_gap;
+      s2_src_gap_q <= s1_src_gap;
     end
     if (s3_ready && s2_valid_q) begin
       s3_q     <= s2_q;

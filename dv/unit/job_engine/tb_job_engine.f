@@ -2,6 +2,7 @@
 rtl/dgn_pkg.sv
 rtl/dgn_fifo.sv
 rtl/dgn_ram_1r1w.sv
+-f rtl/sim_macros.f
 rtl/dgn_sq_fetch.sv
 rtl/dgn_job_table.sv
 rtl/dgn_job_dispatch.sv

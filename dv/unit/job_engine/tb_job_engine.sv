@@ -708,7 +708,7 @@ module tb_job_engine;
     if (rst_n) begin
       if (events.cpl) cpl_events++;
       if (events.data_err) data_err_events++;
-      if (events.abort) abort_events++;
+      if (events.abort_done) abort_events++;
       if (events.halt) begin
         halt_events++;
         if (!status.halted) fail("halt event without HALTED");
