@@ -49,6 +49,7 @@ lint-tables:
 #   NAME_PASS   pattern (grep -E) of the line that a passing run prints (optional, default ^PASS)
 #   NAME_ARGS   plusargs for both simulators (optional)
 #   NAME_DEPS   files the run needs made first (optional)
+#   NAME_VLKEY  tests with the same key share one Verilator build (optional)
 # A run passes when the simulator exits 0 and its log holds a line that matches NAME_PASS.
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -82,6 +83,8 @@ bf_decoder_C := dv/model/dgn_model.c dv/unit/bf_decoder/tb_bf_decoder_dpi.c
 bf_decoder_DUT := dgn_bf_decoder
 bf_decoder_SEEDS := 1 2 3
 bf_decoder_ARGS := +test=all +random=20
+bf_decoder_VLKEY := bf_decoder
+bf_decoder_reset_VLKEY := bf_decoder
 bf_decoder_reset_FILES := $(bf_decoder_FILES)
 bf_decoder_reset_TOP := tb_bf_decoder
 bf_decoder_reset_C := $(bf_decoder_C)
@@ -118,7 +121,43 @@ result_writer_TOP := tb_result_writer
 result_writer_PASS := ^1 passed, 0 failed
 result_writer_DUT := dgn_result_writer
 
-test: unit-tests top-tests
+test: model-tests unit-tests top-tests
+
+# MODEL AND HEADER CHECKS
+CC ?= cc
+MODEL_DIR := dv/model
+MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
+BP_TABLE_FRAMES ?= 2
+BP_AGREE_FRAMES ?= 40
+
+.PHONY: model-tests test-model test-bp test-reg-header bp-table
+
+model-tests: test-model test-bp test-reg-header
+
+# Encoder and decoder model self-test, then an independent check of its codewords and CRCs
+test-model:
+	@mkdir -p $(BUILD)/model
+	$(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/model_selftest $(MODEL_DIR)/model_selftest.c \
+	  $(MODEL_DIR)/dgn_model.c -lm
+	$(BUILD)/model/model_selftest --frames 40 --dump $(BUILD)/model/encoder_cases.jsonl
+	$(PYTHON) $(MODEL_DIR)/check_encoder.py $(BUILD)/model/encoder_cases.jsonl
+
+# The two floating-point BP decoders must agree before either is trusted.
+BP_SRC := $(MODEL_DIR)/bp_selftest.c $(MODEL_DIR)/dgn_bp.c $(MODEL_DIR)/dgn_channel.c $(MODEL_DIR)/dgn_model.c
+
+$(BUILD)/model/bp_selftest: $(BP_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(BP_SRC) -lm
+
+test-bp: $(BUILD)/model/bp_selftest
+	$< $(BP_TABLE_FRAMES) $(BP_AGREE_FRAMES)
+
+# Full frame-error table of the README, outside CI
+bp-table: $(BUILD)/model/bp_selftest
+	$< 40 150
+
+test-reg-header:
+	$(PYTHON) scripts/check_reg_header.py --build-dir $(BUILD)/reg_header
 
 unit-tests: $(addprefix test-,$(UNIT_TESTS))
 
@@ -132,17 +171,23 @@ test_pass = '$(if $($(1)_PASS),$($(1)_PASS),^PASS)'
 VL_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-fatal -j $(JOBS) \
   -CFLAGS -O1
 
-define vl_run
+# Tests that name the same VLKEY share one Verilator build.
+vl_key = $(if $($(1)_VLKEY),$($(1)_VLKEY),$(1))
+
+define vl_build
 	@test -n "$($(1)_FILES)" -a -n "$($(1)_TOP)" || \
 	  { echo "test $(1): NAME_FILES and NAME_TOP must be set"; exit 1; }
-	@rm -rf $(BUILD)/vl/$(1) && mkdir -p $(BUILD)/vl/$(1)
+	@rm -rf $(BUILD)/vl/$(2) && mkdir -p $(BUILD)/vl/$(2)
 	$(VERILATOR) $(VL_TB_FLAGS) $(addprefix -f ,$($(1)_FILES)) $($(1)_C) \
-	  --top-module $($(1)_TOP) -Mdir $(BUILD)/vl/$(1) -o V$(1) > $(BUILD)/vl/$(1)/build.log 2>&1 || \
-	  { tail -40 $(BUILD)/vl/$(1)/build.log; echo "FAIL $(1): Verilator build"; exit 1; }
+	  --top-module $($(1)_TOP) -Mdir $(BUILD)/vl/$(2) -o V$(2) > $(BUILD)/vl/$(2)/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/vl/$(2)/build.log; echo "FAIL $(1): Verilator build"; exit 1; }
+endef
+
+define vl_run
 	@for seed in $(call test_seeds,$(1)); do \
-	  log=$(BUILD)/vl/$(1)/seed$$seed.log; \
-	  $(BUILD)/vl/$(1)/V$(1) +verilator+seed+$$seed +verilator+rand+reset+2 $($(1)_ARGS) \
-	    > $$log 2>&1; rc=$$?; \
+	  log=$(BUILD)/vl/$(call vl_key,$(1))/$(1).seed$$seed.log; \
+	  $(BUILD)/vl/$(call vl_key,$(1))/V$(call vl_key,$(1)) +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $($(1)_ARGS) > $$log 2>&1; rc=$$?; \
 	  if [ $$rc -ne 0 ] || ! grep -Eq $(call test_pass,$(1)) $$log; then \
 	    tail -40 $$log; echo "FAIL $(1) Verilator seed $$seed (exit $$rc)"; exit 1; \
 	  fi; \
@@ -151,17 +196,36 @@ define vl_run
 endef
 
 define test_rules
-.PHONY: test-$(1) sim-$(1) vl-$(1)
+.PHONY: test-$(1) sim-$(1) vl-$(1) vlbuild-$(call vl_key,$(1))
 test-$(1): sim-$(1) vl-$(1)
 sim-$(1): $$($(1)_DEPS)
 	$$(call sim_run,$(1))
-vl-$(1): $$($(1)_DEPS)
+vl-$(1): vlbuild-$(call vl_key,$(1))
 	$$(call vl_run,$(1))
+endef
+
+define vl_build_rules
+vlbuild-$(call vl_key,$(1)): $$($(1)_DEPS)
+	$$(call vl_build,$(1),$(call vl_key,$(1)))
 endef
 
 include tools/tools.mk
 
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call test_rules,$(t))))
 
+# One build rule per key, made from the first test that names it
+$(foreach k,$(sort $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(call vl_key,$(t)))),\
+  $(eval $(call vl_build_rules,$(firstword $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),\
+    $(if $(filter $(k),$(call vl_key,$(t))),$(t)))))))
+
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
+MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder
+MUTANT_FLAGS ?=
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --work $(BUILD)/mutants --units $(MUTANT_UNITS) $(MUTANT_FLAGS)

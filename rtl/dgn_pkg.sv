@@ -132,8 +132,8 @@ package dgn_pkg;
   localparam int unsigned IRQ_CAUSES = 5;
 
   localparam int unsigned CQ_TAIL_PHASE_BIT = 16;
-  localparam int unsigned SQ_BASE_LSB = 6;  // 64-byte entries
-  localparam int unsigned CQ_BASE_LSB = 4;  // 16-byte entries
+  localparam int unsigned SQ_BASE_LO_LSB = 6;  // 64-byte entries
+  localparam int unsigned CQ_BASE_LO_LSB = 4;  // 16-byte entries
 
   localparam int unsigned ABORT_PENDING_BIT = 0;
   localparam int unsigned ABORT_FOUND_BIT = 1;

@@ -78,14 +78,14 @@ module dgn_regs
   logic resume_q;
   logic stat_clr_d;
   logic stat_clr_q;
-  logic [AXI_ADDR_W-1:SQ_BASE_LSB] sq_base_d;
-  logic [AXI_ADDR_W-1:SQ_BASE_LSB] sq_base_q;
+  logic [AXI_ADDR_W-1:SQ_BASE_LO_LSB] sq_base_d;
+  logic [AXI_ADDR_W-1:SQ_BASE_LO_LSB] sq_base_q;
   logic [RING_IDX_W-1:0] sq_size_d;
   logic [RING_IDX_W-1:0] sq_size_q;
   logic [RING_IDX_W-1:0] sq_tail_d;
   logic [RING_IDX_W-1:0] sq_tail_q;
-  logic [AXI_ADDR_W-1:CQ_BASE_LSB] cq_base_d;
-  logic [AXI_ADDR_W-1:CQ_BASE_LSB] cq_base_q;
+  logic [AXI_ADDR_W-1:CQ_BASE_LO_LSB] cq_base_d;
+  logic [AXI_ADDR_W-1:CQ_BASE_LO_LSB] cq_base_q;
   logic [RING_IDX_W-1:0] cq_size_d;
   logic [RING_IDX_W-1:0] cq_size_q;
   logic [RING_IDX_W-1:0] cq_head_d;
@@ -221,7 +221,7 @@ module dgn_regs
         REG_IRQ_CLEAR: begin
         end
         REG_SQ_BASE_LO: begin
-          read_data[31:SQ_BASE_LSB] = sq_base_q[31:SQ_BASE_LSB];
+          read_data[31:SQ_BASE_LO_LSB] = sq_base_q[31:SQ_BASE_LO_LSB];
           field_err = ctrl_en_q;
         end
         REG_SQ_BASE_HI: begin
@@ -241,7 +241,7 @@ module dgn_regs
           read_data[RING_IDX_W-1:0] = eng_status_i.sq_head;
         end
         REG_CQ_BASE_LO: begin
-          read_data[31:CQ_BASE_LSB] = cq_base_q[31:CQ_BASE_LSB];
+          read_data[31:CQ_BASE_LO_LSB] = cq_base_q[31:CQ_BASE_LO_LSB];
           field_err = ctrl_en_q;
         end
         REG_CQ_BASE_HI: begin
@@ -409,11 +409,11 @@ module dgn_regs
           end
         end
         REG_IRQ_ENABLE: irq_enable_d = pwdata_i[IRQ_CAUSES-1:0];
-        REG_SQ_BASE_LO: sq_base_d[31:SQ_BASE_LSB] = pwdata_i[31:SQ_BASE_LSB];
+        REG_SQ_BASE_LO: sq_base_d[31:SQ_BASE_LO_LSB] = pwdata_i[31:SQ_BASE_LO_LSB];
         REG_SQ_BASE_HI: sq_base_d[AXI_ADDR_W-1:32] = pwdata_i[AXI_ADDR_W-33:0];
         REG_SQ_SIZE: sq_size_d = pwdata_i[RING_IDX_W-1:0];
         REG_SQ_TAIL: sq_tail_d = pwdata_i[RING_IDX_W-1:0];
-        REG_CQ_BASE_LO: cq_base_d[31:CQ_BASE_LSB] = pwdata_i[31:CQ_BASE_LSB];
+        REG_CQ_BASE_LO: cq_base_d[31:CQ_BASE_LO_LSB] = pwdata_i[31:CQ_BASE_LO_LSB];
         REG_CQ_BASE_HI: cq_base_d[AXI_ADDR_W-1:32] = pwdata_i[AXI_ADDR_W-33:0];
         REG_CQ_SIZE: cq_size_d = pwdata_i[RING_IDX_W-1:0];
         REG_CQ_HEAD: cq_head_d = pwdata_i[RING_IDX_W-1:0];
@@ -584,10 +584,10 @@ module dgn_regs
     cfg_o           = '0;
     cfg_o.en        = ctrl_en_q;
     cfg_o.en_rise   = en_rise_q;
-    cfg_o.sq_base   = {sq_base_q, SQ_BASE_LSB'(0)};
+    cfg_o.sq_base   = {sq_base_q, SQ_BASE_LO_LSB'(0)};
     cfg_o.sq_size   = sq_size_q;
     cfg_o.sq_tail   = sq_tail_q;
-    cfg_o.cq_base   = {cq_base_q, CQ_BASE_LSB'(0)};
+    cfg_o.cq_base   = {cq_base_q, CQ_BASE_LO_LSB'(0)};
     cfg_o.cq_size   = cq_size_q;
     cfg_o.cq_head   = cq_head_q;
     cfg_o.bf_cap    = bf_cap_q;

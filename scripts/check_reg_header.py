@@ -272,15 +272,14 @@ def main():
         "ERR_INFO_RESP": width_of("dgn_axi_err_t", "resp"),
         "ERR_INFO_CLIENT": width_of("dgn_axi_err_t", "client"),
         "ERR_INFO_CID": params["CID_W"],
+        "SQ_BASE_LO": 32 - params["SQ_BASE_LO_LSB"],
+        "CQ_BASE_LO": 32 - params["CQ_BASE_LO_LSB"],
     }
     # Fields that the package describes by widths and types only: (shift or None, width).
     header_only = {
-        "DGN_SQ_BASE_LO": ((params["SQE_BYTES"] - 1).bit_length(), 32 - (params["SQE_BYTES"] - 1).bit_length()),
-        "DGN_CQ_BASE_LO": ((params["CQE_BYTES"] - 1).bit_length(), 32 - (params["CQE_BYTES"] - 1).bit_length()),
         "DGN_BASE_HI": (0, params["AXI_ADDR_W"] - 32),
         "DGN_ERR_ADDR_HI": (0, params["AXI_ADDR_W"] - 32),
         "DGN_RING_IDX": (0, params["RING_IDX_W"]),
-        "DGN_CQ_TAIL_PHASE": (None, 1),
         "DGN_ABORT_REQ_CID": (0, params["CID_W"]),
         "DGN_ITER_CAP": (0, params["ITER_W"]),
         "DGN_MS_OFFSET": (0, width_of("dgn_cfg_t", "ms_offset")),

@@ -590,6 +590,10 @@ def build_check(tree, test, log, extra=None):
     top = make_value(tree, f"{test}_TOP", build, extra)
     if not files or not top:
         return False, f"test {test} is not defined in the Makefile"
+    deps = make_value(tree, f"{test}_DEPS", build, extra).split()
+    if deps:
+        subprocess.run(["make", "-s", "-C", str(tree), *make_files(extra), f"BUILD={build}", *deps],
+                       capture_output=True)
     for name in files.split():
         if not (tree / name).exists():
             subprocess.run(["make", "-s", "-C", str(tree), *make_files(extra), f"BUILD={build}", name],
@@ -725,14 +729,14 @@ def cmd_run(args):
 
         with ThreadPoolExecutor(parallel) as pool:
             for test, verdict, seconds in pool.map(base, sorted({r["test"] for r in rows})):
-                baseline[test] = verdict == "survived"
-                print(f"baseline {test}: {'pass' if baseline[test] else verdict} ({seconds:.0f} s)",
+                baseline[test] = verdict
+                print(f"baseline {test}: {'pass' if verdict == 'survived' else verdict} ({seconds:.0f} s)",
                       flush=True)
 
     def one(row):
         ident = row["id"]
-        if baseline and not baseline.get(row["test"]):
-            return ident, "no baseline", f"{row['test']} fails unmutated", 0
+        if baseline and baseline.get(row["test"]) != "survived":
+            return ident, "no baseline", f"{row['test']} unmutated: {baseline.get(row['test'])}", 0
         tree = work / ident / "tree"
         copy_tree(tree)
         if apply(tree, row) is None:

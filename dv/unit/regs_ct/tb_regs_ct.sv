@@ -537,6 +537,12 @@ module tb_regs_ct;
     for (int n = 0; n < BF_SCHEDS; n++) begin
       wr(APB_ADDR_W'(REG_BF_SCHED0 + 4 * n), 32'h11_1111 * (n + 1), 1'b0);
     end
+    // Held values stay put on every clock, not only on the cycles a read samples
+    for (int c = 0; c < 8; c++) begin
+      @(negedge clk);
+      check(cfg.bf_cap == 6'd7 && cfg.ms_cap == 6'd63 && cfg.ms_offset == 4'd9,
+            $sformatf("cfg caps and offset held, clock %0d", c));
+    end
     check(cfg.sq_base == 40'hAB_1234_5640, $sformatf("cfg sq_base %h", cfg.sq_base));
     check(cfg.cq_base == 40'hCD_8765_4320, $sformatf("cfg cq_base %h", cfg.cq_base));
     check(cfg.sq_size == 12'd63 && cfg.cq_size == 12'd4095, "cfg ring sizes");
@@ -781,6 +787,11 @@ module tb_regs_ct;
     rd_check(REG_ERR_ADDR_HI, 32'h12);
     rd_check(REG_ERR_INFO, 32'h0000_0100 | (WR_FAST << 3) | 32'h4 | 32'h2);
     rd_check(REG_ERR_COUNT, 32'h1);
+
+    // The log holds between errors: read again one clock later
+    idle_cycles(1);
+    rd_check(REG_ERR_ADDR_LO, 32'h3456_7880);
+    rd_check(REG_ERR_ADDR_HI, 32'h12);
 
     // A completion write error logs the halt CID, which the engine shows a cycle later
     @(negedge clk);
