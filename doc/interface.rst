@@ -1086,8 +1086,8 @@ enabled, or left disabled with REJECTED = 1 and one of these codes in ERR:
 
 When several reasons apply the lowest code is reported. Weight 4 with one circulant per
 group holds by construction of the format. Either way the check raises the ``SLOT``
-interrupt cause. A write of 0 to ``SLOT_CTRL.EN`` during the check lets the check run to
-its end and report, but the slot stays disabled.
+interrupt cause. A write of 0 to ``SLOT_CTRL.EN`` during the check cancels it. The slot
+stays disabled, ``CHECKING`` and ``REJECTED`` read 0, and no ``SLOT`` interrupt is raised.
 
 Write protection
 ----------------
