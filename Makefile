@@ -91,6 +91,23 @@ bf_decoder_reset_C := $(bf_decoder_C)
 bf_decoder_reset_DUT := dgn_bf_decoder
 bf_decoder_reset_ARGS := +test=reset
 
+# Top-level tests share one testbench and one Verilator build.
+TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob \
+  crc_mismatch reset bad_desc throughput random
+
+define top_test
+TOP_TESTS += top_$(1)
+top_$(1)_FILES := dv/tb/tb_top.f
+top_$(1)_TOP := tb_top
+top_$(1)_C := dv/model/dgn_model.c dv/model/dgn_tlm.c dv/model/dgn_dpi.c
+top_$(1)_SEEDS := 1 2
+top_$(1)_DUT := dgn_top
+top_$(1)_ARGS := +TEST=test_$(1)
+top_$(1)_PASS := ^PASS test_$(1)$$$$
+top_$(1)_VLKEY := tb_top
+endef
+$(foreach t,$(TOP_TEST_NAMES),$(eval $(call top_test,$(t))))
+
 # The CRC vectors come from Python's zlib, never from the design.
 CRC_VECTORS := $(BUILD)/gen/crc_vectors.svh
 $(CRC_VECTORS): dv/unit/dpath/crc_vectors.py

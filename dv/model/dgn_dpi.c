@@ -181,6 +181,14 @@ int dgn_dpi_tlm_job_dst(int cid, long long *addr, int *len) {
   return found;
 }
 
+int dgn_dpi_tlm_job_src(int cid, long long *addr, int *len) {
+  uint64_t a = 0;
+  int found = dgn_tlm_job_src(cid, &a, len);
+  *addr = (long long)a;
+  if (!found) *len = 0;
+  return found;
+}
+
 int dgn_dpi_tlm_complete(const svOpenArrayHandle cqe, const svOpenArrayHandle dst, int dst_len,
                          int sq_tail, int sq_entries) {
   static uint8_t entry[16], bytes[DGN_IMAGE_BYTES_MAX];
@@ -191,6 +199,14 @@ int dgn_dpi_tlm_complete(const svOpenArrayHandle cqe, const svOpenArrayHandle ds
 }
 
 int dgn_dpi_tlm_outstanding(void) { return dgn_tlm_outstanding(); }
+void dgn_dpi_tlm_stats_clear(void) { dgn_tlm_stats_clear(); }
+
+void dgn_dpi_tlm_stat_bounds(int which, int *lo, int *hi) {
+  uint32_t a, b;
+  dgn_tlm_stats_bounds(which, &a, &b);
+  *lo = (int)a;
+  *hi = (int)b;
+}
 int dgn_dpi_tlm_expected_status(int cid) { return dgn_tlm_expected_status(cid); }
 int dgn_dpi_tlm_checked(void) { return dgn_tlm_checked(); }
 int dgn_dpi_tlm_errors(void) { return dgn_tlm_errors(); }

@@ -117,6 +117,7 @@ typedef struct {
   uint64_t src, dst;
   int src_len, dst_len;
   int iterations, corrected, synd_weight, cap;
+  int corrected_info; /* flips on data and metadata bits alone */
   uint32_t crc;
   uint8_t *expect;  /* destination contents for OK and CRC_MISMATCH */
   uint8_t *before;  /* destination contents when submitted */
@@ -126,12 +127,46 @@ static job_t *jobs;
 static int job_count, job_cap;
 static int checked, errors;
 
+/* STATISTICS BOUNDS */
+static uint32_t stat_lo[DGN_STATS], stat_hi[DGN_STATS];
+
+void dgn_tlm_stats_clear(void) {
+  memset(stat_lo, 0, sizeof(stat_lo));
+  memset(stat_hi, 0, sizeof(stat_hi));
+}
+
+void dgn_tlm_stats_bounds(int which, uint32_t *lo, uint32_t *hi) {
+  *lo = stat_lo[which];
+  *hi = stat_hi[which];
+}
+
+/* A fast-path result the writer hands back is counted once; an ABORTED completion may hide one */
+static void stats_count(const job_t *j, int certain) {
+  uint32_t add[DGN_STATS];
+  memset(add, 0, sizeof(add));
+  add[DGN_STAT_DECODES] = 1;
+  if (j->status == DGN_ST_OK) add[DGN_STAT_CORRECTED] = 1;
+  if (j->status == DGN_ST_UNCORRECTABLE) add[DGN_STAT_UNCORR] = 1;
+  if (j->status == DGN_ST_CRC_MISMATCH) add[DGN_STAT_CRC_FAIL] = 1;
+  if (j->status == DGN_ST_OK || j->status == DGN_ST_CRC_MISMATCH) {
+    add[DGN_STAT_BITS] = (uint32_t)j->corrected;
+    add[DGN_STAT_ITERS] = (uint32_t)j->iterations;
+  } else if (j->status == DGN_ST_UNCORRECTABLE) {
+    add[DGN_STAT_ITERS] = (uint32_t)j->cap;
+  }
+  for (int k = 0; k < DGN_STATS; k++) {
+    if (certain) stat_lo[k] += add[k];
+    stat_hi[k] += add[k];
+  }
+}
+
 void dgn_tlm_reset(void) {
   for (int i = 0; i < job_count; i++) {
     free(jobs[i].expect);
     free(jobs[i].before);
   }
   job_count = 0;
+  dgn_tlm_stats_clear();
   for (int i = 0; i < page_count; i++) free(pages[i]);
   page_count = 0;
   page_last = 0;
@@ -245,12 +280,14 @@ int dgn_tlm_submit(uint64_t addr, int index) {
     dgn_tlm_mem_read(j->src, image, j->src_len);
     dgn_sched_unpack(sched[(dw1 >> 16) & 3], thr);
     dgn_bf_decode(code, s, m, p, image, thr, bf_cap, j->expect, &res);
-    free(image);
     j->cap = bf_cap;
     j->iterations = res.iterations;
     j->corrected = res.corrected;
     j->synd_weight = res.synd_weight;
     j->crc = dgn_crc32(j->expect, j->dst_len);
+    for (int b = 0; b < j->dst_len; b++)
+      for (uint8_t v = (uint8_t)(j->expect[b] ^ image[b]); v; v &= (uint8_t)(v - 1)) j->corrected_info++;
+    free(image);
     if (!res.converged) {
       j->status = DGN_ST_UNCORRECTABLE;
     } else {
@@ -309,6 +346,14 @@ int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len) {
   return 1;
 }
 
+int dgn_tlm_job_src(int cid, uint64_t *addr, int *len) {
+  job_t *j = job_by_cid(cid);
+  if (!j) return 0;
+  *addr = j->src;
+  *len = j->src_len;
+  return 1;
+}
+
 int dgn_tlm_expected_status(int cid) {
   job_t *j = job_by_cid(cid);
   return j ? j->status : -1;
@@ -345,16 +390,24 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
   allowed = status == j->status;
   if (j->abort_may && status == DGN_ST_ABORTED) allowed = 1;
   if (j->abort_must && status != DGN_ST_ABORTED) allowed = 0;
-  if (j->status == DGN_ST_BAD_DESC || j->status == DGN_ST_BAD_SLOT) allowed = status == j->status;
   if (!allowed) {
     printf("TLM: CID %d completed with status %d, expected %d%s\n", cid, status, j->status,
            j->abort_must ? " (must abort)" : j->abort_may ? " or ABORTED" : "");
     fails++;
   }
 
+  /* statistics: fast-path results, never the jobs that complete at fetch */
+  if (j->opcode == 2 && !j->first_ms && j->status != DGN_ST_BAD_DESC &&
+      j->status != DGN_ST_BAD_SLOT) {
+    if (status != DGN_ST_ABORTED)
+      stats_count(j, 1);
+    else
+      stats_count(j, 0);
+  }
+
   /* reserved fields, stage */
   FIELD("stage", (dw0 >> 20) & 3, 0);
-  FIELD("dw0 reserved", (dw0 >> 24) & 0x7F, 0);
+  FIELD("dw0 reserved", (dw0 >> 22) & 0x1FF, 0);
   FIELD("dw1 reserved", dw1 >> 29, 0);
   FIELD("dw3 reserved", (dw3 >> 12 & 0xF) | (dw3 >> 24) << 4, 0);
 
@@ -376,6 +429,9 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
           FIELD("iterations", iterations, j->iterations);
           FIELD("corrected", corrected, j->corrected);
           FIELD("syndrome weight", synd, 0);
+          if (corrected != j->corrected)
+            printf("TLM: CID %d: the model flipped %d data and metadata bits and %d parity bits\n",
+                   cid, j->corrected_info, j->corrected - j->corrected_info);
         } else {
           FIELD("iterations", iterations, 0);
           FIELD("corrected", corrected, 0);
@@ -385,8 +441,8 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
         break;
       case DGN_ST_UNCORRECTABLE:
         if (j->first_ms) {
-          if (iterations != 0 && iterations != bf_cap && iterations != ms_cap)
-            FIELD("iterations", iterations, ms_cap);
+          FIELD("iterations", iterations, 0);
+          FIELD("syndrome weight", synd, 0);
         } else {
           FIELD("iterations", iterations, j->cap);
           FIELD("syndrome weight", synd, j->synd_weight);
@@ -395,9 +451,12 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
         FIELD("crc", dw2, 0);
         break;
       case DGN_ST_CRC_MISMATCH:
-        FIELD("iterations", iterations, 0);
-        FIELD("corrected", corrected, 0);
+        FIELD("iterations", iterations, j->iterations);
+        FIELD("corrected", corrected, j->corrected);
         FIELD("syndrome weight", synd, 0);
+        if (corrected != j->corrected)
+          printf("TLM: CID %d: the model flipped %d data and metadata bits and %d parity bits\n",
+                 cid, j->corrected_info, j->corrected - j->corrected_info);
         FIELD("crc", dw2, j->crc);
         break;
       default:

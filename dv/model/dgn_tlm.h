@@ -55,6 +55,9 @@ int dgn_tlm_write_allowed(uint64_t addr);
 /* Destination of the oldest unfinished job with this CID */
 int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len);
 
+/* Source (image 0 or encode input) of the oldest unfinished job with this CID */
+int dgn_tlm_job_src(int cid, uint64_t *addr, int *len);
+
 /* Check one completion entry and the destination bytes now in memory; returns errors found */
 int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int sq_tail,
                      int sq_entries);
@@ -64,6 +67,19 @@ int dgn_tlm_outstanding(void);
 
 /* Expected status of the oldest unfinished job with this CID, or -1 */
 int dgn_tlm_expected_status(int cid);
+
+/* Statistics registers in address order, as bounds: an ABORTED completion may or may not be counted */
+enum {
+  DGN_STAT_DECODES = 0,
+  DGN_STAT_CORRECTED,
+  DGN_STAT_UNCORR,
+  DGN_STAT_CRC_FAIL,
+  DGN_STAT_BITS,
+  DGN_STAT_ITERS,
+  DGN_STATS
+};
+void dgn_tlm_stats_clear(void);
+void dgn_tlm_stats_bounds(int which, uint32_t *lo, uint32_t *hi);
 
 /* Totals: completions checked, errors found */
 int dgn_tlm_checked(void);

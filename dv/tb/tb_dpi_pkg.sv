@@ -1,0 +1,137 @@
+package tb_dpi_pkg;
+
+  // C MODEL
+  import "DPI-C" function void dgn_dpi_code_reset(input int slot);
+  import "DPI-C" function void dgn_dpi_code_cfg(
+    input int slot,
+    input int mb,
+    input int m,
+    input int x
+  );
+  import "DPI-C" function void dgn_dpi_code_circ(
+    input int slot,
+    input int col,
+    input int group,
+    input int row_idx,
+    input int shift
+  );
+  import "DPI-C" function int dgn_dpi_code_get_cfg(input int slot);
+  import "DPI-C" function int dgn_dpi_code_get_circ(
+    input int slot,
+    input int col,
+    input int group
+  );
+  import "DPI-C" function int dgn_dpi_code_check(input int slot);
+  import "DPI-C" function int dgn_dpi_image_bytes(
+    input int slot,
+    input int s,
+    input int m,
+    input int p
+  );
+  import "DPI-C" function int dgn_dpi_crc32(
+    input byte unsigned buffer[],
+    input int len
+  );
+  import "DPI-C" function void dgn_dpi_encode(
+    input int slot,
+    input int s,
+    input int m,
+    input int p,
+    input byte unsigned info[],
+    output byte unsigned image[]
+  );
+  import "DPI-C" function void dgn_dpi_bf_decode(
+    input int slot,
+    input int s,
+    input int m,
+    input int p,
+    input byte unsigned image[],
+    input int sched,
+    input int cap,
+    output byte unsigned out[],
+    output int converged,
+    output int iterations,
+    output int corrected,
+    output int synd_weight
+  );
+  import "DPI-C" function int dgn_dpi_syndrome_weight(
+    input int slot,
+    input int s,
+    input int m,
+    input int p,
+    input byte unsigned image[]
+  );
+  import "DPI-C" function void dgn_dpi_channel_seed(input int seed);
+  import "DPI-C" function int dgn_dpi_channel_hard(
+    inout byte unsigned image[],
+    input int len,
+    input int ber_ppb
+  );
+
+  // TRANSACTION-LEVEL MODEL
+  import "DPI-C" function void dgn_dpi_tlm_reset();
+  import "DPI-C" function void dgn_dpi_tlm_slot_enable(
+    input int slot,
+    input int enabled
+  );
+  import "DPI-C" function void dgn_dpi_tlm_set_bf_cap(input int cap);
+  import "DPI-C" function void dgn_dpi_tlm_set_sched(
+    input int n,
+    input int value
+  );
+  import "DPI-C" function void dgn_dpi_tlm_set_cq(
+    input longint base,
+    input int entries
+  );
+  import "DPI-C" function void dgn_dpi_tlm_mem_write(
+    input longint addr,
+    input byte unsigned buffer[],
+    input int len
+  );
+  import "DPI-C" function void dgn_dpi_tlm_error_range(
+    input longint lo,
+    input longint hi,
+    input int write
+  );
+  import "DPI-C" function void dgn_dpi_tlm_error_clear();
+  import "DPI-C" function int dgn_dpi_tlm_submit(
+    input longint addr,
+    input int index
+  );
+  import "DPI-C" function void dgn_dpi_tlm_abort(
+    input int cid,
+    input int must
+  );
+  import "DPI-C" function void dgn_dpi_tlm_drop_unfinished();
+  import "DPI-C" function int dgn_dpi_tlm_write_allowed(input longint addr);
+  import "DPI-C" function int dgn_dpi_tlm_job_dst(
+    input int cid,
+    output longint addr,
+    output int len
+  );
+  import "DPI-C" function int dgn_dpi_tlm_job_src(
+    input int cid,
+    output longint addr,
+    output int len
+  );
+  import "DPI-C" function int dgn_dpi_tlm_complete(
+    input byte unsigned cqe[],
+    input byte unsigned dst[],
+    input int dst_len,
+    input int sq_tail,
+    input int sq_entries
+  );
+  import "DPI-C" function int dgn_dpi_tlm_outstanding();
+  import "DPI-C" function void dgn_dpi_tlm_stats_clear();
+  import "DPI-C" function void dgn_dpi_tlm_stat_bounds(
+    input int which,
+    output int lo,
+    output int hi
+  );
+  import "DPI-C" function int dgn_dpi_tlm_expected_status(input int cid);
+  import "DPI-C" function int dgn_dpi_tlm_checked();
+  import "DPI-C" function int dgn_dpi_tlm_errors();
+
+  localparam int unsigned IMAGE_MAX = 4800;
+
+endpackage

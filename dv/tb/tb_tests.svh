@@ -1,0 +1,848 @@
+localparam int BER_1E3 = 1000000;  // raw BER 1e-3 in errors per 10^9 bits
+localparam logic [31:0] ALT_SCHED = 32'h008E_38E4;  // thresholds 4 4 3 4 3 4 3 4
+
+// SMOKE
+task automatic test_smoke();
+  standard_setup();
+  submit(make_encode(1, 7, 8, 0));
+  submit(make_decode(1, 7, 8, 0, 0, IMG_CHANNEL));
+  submit(make_decode(0, 0, 0, 0, BER_1E3));
+  wait_all(200000);
+  reg_expect_unmapped(16'h0118);
+  finish_checks();
+endtask
+
+// ENCODER
+task automatic test_encode();
+  standard_setup();
+  memory_profile(80, 60, 70);
+  for (int slot = 0; slot < 3; slot++) begin
+    submit(make_encode(slot, 7, 8, 0));
+    submit(make_encode(slot, 0, 0, 32));
+    for (int n = 0; n < 6; n++)
+      submit(make_encode(slot, $urandom_range(7), $urandom_range(8), $urandom_range(32)));
+  end
+  finish_checks();
+endtask
+
+// DECODER
+task automatic test_decode();
+  standard_setup();
+  memory_profile(80, 60, 70);
+  for (int slot = 0; slot < 3; slot++) begin
+    for (int n = 0; n < 6; n++) submit(make_decode(slot, 7, 8, 0, BER_1E3));
+    for (int n = 0; n < 4; n++)
+      submit(make_decode(slot, $urandom_range(7), $urandom_range(8), $urandom_range(32),
+                         $urandom_range(2 * BER_1E3), IMG_CHANNEL, $urandom_range(3)));
+  end
+  finish_checks();
+endtask
+
+// GEOMETRY
+// Every sector and metadata size, once without and once with puncturing, on a rotating slot
+task automatic test_geometry();
+  int slot = 0;
+  standard_setup();
+  memory_profile(20, 80, 80);
+  for (int size = 0; size < 8; size++) begin
+    for (int mq = 0; mq <= 8; mq++) begin
+      int pq = (size + mq) % 4 == 0 ? 32 : $urandom_range(1, 32);
+      submit(make_decode(slot, size, mq, 0, BER_1E3));
+      submit(make_decode((slot + 1) % 3, size, mq, pq, BER_1E3));
+      submit(make_encode((slot + 2) % 3, size, mq, (size + mq) % 2 == 0 ? 0 : pq));
+      slot = (slot + 1) % 3;
+    end
+    wait_all();
+  end
+
+  // maximum shortening with puncturing at every rate
+  for (int s = 0; s < 3; s++) begin
+    submit(make_decode(s, 0, 0, 32, BER_1E3));
+    submit(make_decode(s, 0, 0, 32, 2 * BER_1E3));
+    submit(make_decode(s, 0, 0, 32, 0, IMG_CLEAN));
+    submit(make_encode(s, 0, 0, 32));
+  end
+  finish_checks();
+endtask
+
+// ERASED SECTORS
+// An erased sector fails bit flipping. Each one runs alone so its release can be timed: the
+// bound allows the fetch, the load at one beat a cycle, 64 cycles an iteration up to the cap
+// and a fixed margin.
+task automatic erased_alone(int slot, int size, int mq, int pq, int cap);
+  longint unsigned t0;
+  int bound;
+  int beats = (dgn_dpi_image_bytes(slot, 512 * (size + 1), 8 * mq, 8 * pq) + 31) / 32;
+  wait_tags_free();
+  t0 = cycle;
+  submit(make_decode(slot, size, mq, pq, 0, IMG_ERASED));
+  wait_all();
+  bound = 2 * int'(u_mem.read_latency) + 2 * beats + 64 * cap + 600;
+  if (last_cpl_cycle - t0 > longint'(bound))
+    fail($sformatf("erased sector on slot %0d with cap %0d completed after %0d cycles, bound %0d",
+                   slot, cap, last_cpl_cycle - t0, bound));
+endtask
+
+task automatic test_erased();
+  standard_setup();
+  for (int slot = 0; slot < 3; slot++) begin
+    erased_alone(slot, 7, 8, 0, 20);
+    erased_alone(slot, 0, 0, 32, 20);
+    erased_alone(slot, $urandom_range(7), $urandom_range(8), $urandom_range(32), 20);
+  end
+
+  // the cap at both ends of its range
+  reg_write(REG_BF_ITER_CAP, 32'd63);
+  dgn_dpi_tlm_set_bf_cap(63);
+  erased_alone(1, 7, 8, 0, 63);
+  reg_write(REG_BF_ITER_CAP, 32'd1);
+  dgn_dpi_tlm_set_bf_cap(1);
+  erased_alone(2, 7, 8, 0, 1);
+  reg_write(REG_BF_ITER_CAP, 32'd20);
+  dgn_dpi_tlm_set_bf_cap(20);
+
+  // erased sectors among ordinary ones
+  memory_profile(80, 70, 80);
+  for (int n = 0; n < 12; n++) begin
+    if (n % 3 == 0) submit(make_decode(n % 3, 7, 8, 0, 0, IMG_ERASED));
+    else submit(make_decode($urandom_range(2), 7, 8, 0, BER_1E3));
+  end
+  finish_checks();
+  if (status_count[ST_UNCORRECTABLE] < 15)
+    fail($sformatf("only %0d erased sectors failed", status_count[ST_UNCORRECTABLE]));
+endtask
+
+// ABORT
+task automatic abort_write(int cid, int expect_err = 0);
+  reg_write(REG_ABORT_CID, 32'(cid), expect_err);
+endtask
+
+task automatic abort_wait_decided(output logic [31:0] status);
+  int unsigned n = 0;
+  do begin
+    reg_read(REG_ABORT_STATUS, status);
+    n++;
+  end while (status[ABORT_PENDING_BIT] && n < 5000);
+  if (status[ABORT_PENDING_BIT]) fail("abort stays pending");
+endtask
+
+// The abort result must agree with the completion of the job it names
+task automatic abort_check(int cid, logic [31:0] status, bit must_find, string what);
+  if (status[31:16] != 16'(cid))
+    fail($sformatf("%s: ABORT_STATUS %h names another CID than %0d", what, status, cid));
+  if (!cpl_status.exists(cid)) begin
+    fail($sformatf("%s: CID %0d has no completion", what, cid));
+  end else if (status[ABORT_FOUND_BIT] != (cpl_status[cid] == int'(ST_ABORTED))) begin
+    fail($sformatf("%s: ABORT_STATUS %h but the completion has status %0d", what, status,
+                   cpl_status[cid]));
+  end
+  if (must_find && !status[ABORT_FOUND_BIT])
+    fail($sformatf("%s: ABORT_STATUS %h, expected FOUND", what, status));
+endtask
+
+task automatic wait_tags_free();
+  reg_poll(REG_STATUS, 32'h7F << STATUS_BUSY_TAGS_LSB, 32'h0, 5000, "tags free");
+endtask
+
+// Abort one job at a phase that the AXI traffic shows, and insist that it is found.
+// A count of 0 waits for every read burst of the image.
+task automatic abort_at_phase(axi_event_e kind, int client, int unsigned count, int delay,
+                              string what);
+  logic [31:0] status;
+  sqe_t e = make_decode(1, 7, 8, 0, BER_1E3);
+  if (count == 0) begin
+    longint unsigned last = e.img0 + 64'(dgn_dpi_image_bytes(1, 4096, 64, 0)) - 1;
+    count = int'((last >> 9) - (e.img0 >> 9)) + 1;
+  end
+  submit(e);
+  wait_axi(kind, client, count);
+  repeat (delay) @(posedge clk_i);
+  dgn_dpi_tlm_abort(e.cid, 1);
+  abort_write(e.cid);
+  abort_wait_decided(status);
+  wait_all();
+  abort_check(e.cid, status, 1'b1, what);
+endtask
+
+task automatic test_abort();
+  logic [31:0] status;
+  sqe_t e;
+  int cid;
+  longint unsigned t0;
+  int t_done;
+  int t_load_done;
+  int t_write_first;
+  int t_write_last;
+  int step = 1;
+  int unsigned loads;
+  void'($value$plusargs("ABORT_STEP=%d", step));
+  standard_setup();
+  memory_profile(80, 70, 80);
+
+  // queued in the fast path behind six jobs
+  for (int n = 0; n < 6; n++) submit(make_decode(1, 7, 8, 0, BER_1E3));
+  e = make_decode(1, 7, 8, 0, BER_1E3);
+  submit(e);
+  reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entries fetched");
+  dgn_dpi_tlm_abort(e.cid, 1);
+  abort_write(e.cid);
+  abort_wait_decided(status);
+  wait_all();
+  abort_check(e.cid, status, 1'b1, "abort of a queued job");
+
+  // loading, decoding and writing, each job alone
+  wait_tags_free();
+  abort_at_phase(EV_AR, RD_LOAD, 1, 8, "abort while loading");
+  wait_tags_free();
+  abort_at_phase(EV_RLAST, RD_LOAD, 0, 2, "abort while decoding");
+  wait_tags_free();
+  abort_at_phase(EV_AW, WR_FAST, 1, 0, "abort while writing");
+
+  // after completion: no tag matches and the head is at the tail
+  wait_tags_free();
+  abort_write(e.cid);
+  abort_wait_decided(status);
+  if (!status[ABORT_NOT_FOUND_BIT]) fail($sformatf("abort after completion: status %h", status));
+
+  // Convergence cycle. One job is timed alone with a fixed memory timing, then the same job
+  // is run again with its abort placed at every cycle from the end of its load to its
+  // completion. Found aborts must come first, and every abort before the last data write
+  // must be found.
+  memory_profile(80, 100, 100);
+  e = make_decode(1, 7, 8, 0, BER_1E3);
+  wait_tags_free();
+  begin
+    sqe_t again;
+    int unsigned ev_load;
+    int unsigned ev_aw;
+    int unsigned ev_w;
+    bit late_seen = 1'b0;
+    int found = 0;
+    again = e;
+    t0 = cycle;
+    t_load_done = -1;
+    t_write_first = -1;
+    t_write_last = -1;
+    ev_load = axi_events[EV_RLAST][RD_LOAD];
+    ev_aw = axi_events[EV_AW][WR_FAST];
+    ev_w = axi_events[EV_WLAST][WR_FAST];
+    submit(e);
+    fork
+      wait_all();
+      while (dgn_dpi_tlm_outstanding() != 0) begin
+        @(posedge clk_i);
+        if (axi_events[EV_RLAST][RD_LOAD] != ev_load) t_load_done = int'(cycle - t0);
+        ev_load = axi_events[EV_RLAST][RD_LOAD];
+        if (axi_events[EV_AW][WR_FAST] != ev_aw && t_write_first < 0)
+          t_write_first = int'(cycle - t0);
+        if (axi_events[EV_WLAST][WR_FAST] != ev_w) t_write_last = int'(cycle - t0);
+        ev_w = axi_events[EV_WLAST][WR_FAST];
+      end
+    join
+    t_done = int'(last_cpl_cycle - t0);
+    $display("tb: abort sweep job: load done %0d, first write %0d, last write %0d, completion %0d cycles after submission",
+             t_load_done, t_write_first, t_write_last, t_done);
+    if (t_load_done < 0 || t_write_first < 0 || t_write_last < 0)
+      fail("abort sweep: the timed job showed no load or no result write");
+    wait_tags_free();
+    for (int d = t_load_done - 8; d <= t_done + 8; d += step) begin
+      again.cid = new_cid();
+      t0 = cycle;
+      void'(queue_entry(again));
+      dgn_dpi_tlm_abort(again.cid, 0);
+      fork
+        ring_doorbell();
+        begin
+          while (cycle < t0 + longint'(d)) @(posedge clk_i);
+          abort_write(again.cid);
+        end
+      join
+      abort_wait_decided(status);
+      wait_all();
+      wait_tags_free();
+      abort_check(again.cid, status, d <= t_write_last - 4, $sformatf("abort %0d cycles after submission", d));
+      if (status[ABORT_FOUND_BIT]) begin
+        found++;
+        if (late_seen) fail($sformatf("abort %0d cycles after submission found the job after an earlier abort was late", d));
+      end else begin
+        late_seen = 1'b1;
+      end
+    end
+    $display("tb: abort sweep: %0d of the aborts found the job", found);
+  end
+
+  // all 64 tags busy: an entry not yet fetched must complete ABORTED
+  memory_profile(400, 30, 30);
+  for (int n = 0; n < 70; n++) void'(queue_entry(make_decode(1, 7, 8, 0, BER_1E3)));
+  e = make_decode(2, 0, 0, 0, 0);
+  cid = queue_entry(e);
+  ring_doorbell();
+  reg_poll(REG_STATUS, 32'h7F << STATUS_BUSY_TAGS_LSB, 32'd64 << STATUS_BUSY_TAGS_LSB, 5000,
+           "all tags busy");
+  dgn_dpi_tlm_abort(cid, 1);
+  abort_write(cid);
+  reg_expect(REG_ABORT_STATUS, 32'h1, 32'h1, "abort of an unfetched job is pending");
+  abort_write(cid, 1);  // a second abort while one is pending fails
+  reg_expect(REG_ABORT_STATUS, 32'hFFFF_0001, {16'(cid), 16'h1}, "abort after a refused second abort");
+  abort_wait_decided(status);
+  wait_all();
+  abort_check(cid, status, 1'b1, "abort of an unfetched job with every tag busy");
+
+  // fetch in flight: doorbell and abort back to back with a slow ring read
+  memory_profile(200, 100, 100);
+  e = make_decode(0, 3, 0, 0, 0);
+  cid = queue_entry(e);
+  ring_doorbell();
+  dgn_dpi_tlm_abort(cid, 1);
+  abort_write(cid);
+  abort_wait_decided(status);
+  wait_all();
+  abort_check(cid, status, 1'b1, "abort during the fetch");
+
+  // a pending abort wins over the descriptor checks
+  e = make_decode(0, 3, 0, 0, 0);
+  e.opcode = 0;
+  cid = queue_entry(e);
+  ring_doorbell();
+  dgn_dpi_tlm_abort(cid, 1);
+  abort_write(cid);
+  abort_wait_decided(status);
+  wait_all();
+  abort_check(cid, status, 1'b1, "abort of a bad entry during its fetch");
+
+  // the ring pointers restart while an abort is pending
+  memory_profile(80, 70, 80);
+  engine_drain();
+  reg_write(REG_SQ_TAIL, 32'((sq_tail + 1) % sq_entries));
+  abort_write(16'hBEEF);
+  reg_expect(REG_ABORT_STATUS, 32'h7, 32'h1, "abort pending with the engine stopped");
+  engine_enable();
+  reg_expect(REG_ABORT_STATUS, 32'hFFFF_0007, 32'hBEEF_0004, "pending abort after EN is set");
+  submit(make_decode(1, 7, 8, 0, BER_1E3));
+  finish_checks();
+endtask
+
+// CODE-TABLE SLOTS
+task automatic slot_program(int slot, int mb, int m, int x, int shift_xor, int row_force);
+  dgn_dpi_code_reset(slot);
+  reg_write(REG_SLOT_CFG0 + 16'(4 * slot), 32'(mb | m << 8 | x << 16));
+  dgn_dpi_code_cfg(slot, mb, m, x);
+  for (int c = 0; c < KB; c++) begin
+    for (int g = 0; g < 4; g++) begin
+      int word = dgn_dpi_code_get_circ(0, c, g);
+      int row = row_force >= 0 ? row_force : (word >> 8) & 7;
+      int shift = (word & 32'hFF) ^ shift_xor;
+      reg_write(REG_CT_WINDOW + 16'(CT_SLOT_STRIDE * slot) + 16'(4 * (4 * c + g)),
+                32'(row << 8 | shift));
+      dgn_dpi_code_circ(slot, c, g, row, shift);
+    end
+  end
+endtask
+
+task automatic test_slot();
+  logic [31:0] old_word;
+  standard_setup();
+  memory_profile(80, 70, 80);
+
+  // rejected matrices in slot 3, one per error code
+  slot_program(3, 13, 5, 1, 0, -1);
+  slot_enable(3, 1'b0);
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h14, "MB rejected");
+  reg_write(REG_SLOT_CFG0 + 16'hC, 32'(12 | 3 << 8 | 1 << 16));
+  slot_enable(3, 1'b0);
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h24, "m rejected");
+  reg_write(REG_SLOT_CFG0 + 16'hC, 32'(12 | 5 << 8 | 1 << 16));
+  reg_write(REG_CT_WINDOW + 16'h3000 + 16'(4 * (4 * 7 + 1)), 32'h0300);
+  slot_enable(3, 1'b0);
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h34, "row rejected");
+  slot_program(3, 12, 5, 1, 0, 0);
+  slot_enable(3, 1'b0);
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h44, "weight rejected");
+
+  // several reasons: the lowest code wins
+  reg_write(REG_SLOT_CFG0 + 16'hC, 32'(13 | 3 << 8 | 1 << 16));
+  slot_enable(3, 1'b0);
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h14, "MB and m rejected");
+
+  // slot 3 rewritten while slot 1 decodes
+  for (int n = 0; n < 8; n++) submit(make_decode(1, 7, 8, 0, BER_1E3));
+  slot_program(3, 12, 5, 77, 32'h5A, -1);
+  if (dgn_dpi_code_check(3) != 0) fail("the rewritten slot 3 matrix is not valid in the model");
+  begin
+    logic [31:0] use1;
+    reg_read(REG_SLOT_STATUS0 + 16'h4, use1);
+    if (use1[14:8] == 0) fail("slot 1 has no job left while slot 3 is rewritten");
+  end
+  reg_expect(REG_SLOT_CFG0 + 16'hC, 32'h00FF_1F1F, 32'(12 | 5 << 8 | 77 << 16), "slot 3 config");
+  for (int c = 0; c < KB; c += 43) begin
+    reg_expect(REG_CT_WINDOW + 16'h3000 + 16'(16 * c + 4 * (c % 4)), 32'h7FF,
+               32'(dgn_dpi_code_get_circ(3, c, c % 4)), "slot 3 window read back");
+  end
+  // a disable during the check cancels it without an interrupt
+  reg_write(REG_IRQ_CLEAR, 32'h10);
+  reg_write(REG_SLOT_CTRL0 + 16'hC, 32'h1);
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h7, 32'h2, "slot 3 checking");
+  reg_write(REG_SLOT_CTRL0 + 16'hC, 32'h0);
+  repeat (300) @(posedge clk_i);
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h77, 32'h00, "slot 3 check cancelled");
+  reg_expect(REG_IRQ_STATUS, 32'h10, 32'h00, "no IRQ SLOT after a cancelled check");
+
+  slot_enable(3);
+  reg_expect(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ SLOT after an enable check");
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h77, 32'h01, "slot 3 enabled");
+  for (int n = 0; n < 4; n++) submit(make_decode(3, $urandom_range(7), $urandom_range(8), 0, BER_1E3 / 2));
+  submit(make_encode(3, 7, 8, 0));
+
+  // writes to a slot in use fail and change nothing
+  submit(make_decode(1, 7, 8, 0, BER_1E3));
+  reg_read(REG_CT_WINDOW + 16'h1000 + 16'd8, old_word);
+  reg_write(REG_CT_WINDOW + 16'h1000 + 16'd8, old_word ^ 32'h1, 1);
+  reg_expect(REG_CT_WINDOW + 16'h1000 + 16'd8, '1, old_word, "window of an enabled slot");
+  reg_write(REG_SLOT_CFG0 + 16'd4, 32'(16 | 9 << 8), 1);
+  reg_write(REG_SLOT_CTRL0 + 16'd4, 32'h1, 1);
+  reg_write(REG_CT_WINDOW + 16'h1000 + 16'(4 * 4 * KB), 32'h0, 1);
+  wait_all();
+
+  // disabled slot: jobs complete BAD_SLOT, a job in flight finishes normally, and the slot
+  // stays protected until its last job has completed
+  submit(make_decode(2, 7, 8, 0, BER_1E3));
+  reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entry fetched");
+  slot_disable(2);
+  reg_expect(REG_SLOT_STATUS0 + 16'h8, 32'h7F03, 32'h0100, "slot 2 disabled with one user");
+  reg_read(REG_CT_WINDOW + 16'h2000 + 16'd20, old_word);
+  reg_write(REG_CT_WINDOW + 16'h2000 + 16'd20, old_word ^ 32'h3, 1);
+  reg_write(REG_SLOT_CFG0 + 16'h8, 32'(20 | 9 << 8), 1);
+  submit(make_decode(2, 7, 8, 0, BER_1E3));
+  wait_all();
+  wait_tags_free();
+  reg_expect(REG_SLOT_STATUS0 + 16'h8, 32'h7F03, 32'h0000, "slot 2 free");
+  reg_expect(REG_CT_WINDOW + 16'h2000 + 16'd20, '1, old_word, "window of a slot in use");
+  reg_write(REG_CT_WINDOW + 16'h2000 + 16'd20, old_word ^ 32'h3);
+  reg_expect(REG_CT_WINDOW + 16'h2000 + 16'd20, '1, old_word ^ 32'h3, "window of a free slot");
+  reg_write(REG_CT_WINDOW + 16'h2000 + 16'd20, old_word);
+
+  // window reads past column 129 fail
+  reg_expect_unmapped(REG_CT_WINDOW + 16'h1000 + 16'(16 * KB));
+  finish_checks();
+endtask
+
+// AXI ERROR RESPONSES
+task automatic halt_recover(int client, bit write, int cid, logic [1:0] resp,
+                            longint unsigned addr);
+  logic [31:0] info;
+  logic [31:0] head;
+  reg_poll(REG_STATUS, 32'h2, 32'h2, 5000, "engine halts");
+  repeat (4) @(posedge clk_i);
+  if (!irq) fail("irq_o low while halted with IRQ HALT enabled");
+  reg_expect(REG_IRQ_STATUS, 32'h2, 32'h2, "IRQ HALT");
+  reg_read(REG_ERR_INFO, info);
+  if (info[ERR_INFO_VALID_BIT] != 1'b1 || info[4:3] != 2'(client) || info[2] != write ||
+      info[1:0] != resp || info[31:16] != (write ? 16'(cid) : 16'h0))
+    fail($sformatf("ERR_INFO %h after a %s error of client %0d", info, write ? "write" : "read",
+                   client));
+  reg_expect(REG_ERR_ADDR_LO, '1, addr[31:0], "ERR_ADDR_LO of the ring access");
+  reg_expect(REG_ERR_ADDR_HI, '1, 32'(addr[39:32]), "ERR_ADDR_HI of the ring access");
+
+  // nothing moves while halted
+  reg_read(REG_SQ_HEAD, head);
+  repeat (400) @(posedge clk_i);
+  reg_expect(REG_SQ_HEAD, 32'hFFF, head, "submission head while halted");
+  reg_expect(REG_STATUS, 32'h2, 32'h2, "still halted");
+  err_log_check();
+
+  u_mem.clear_errors();
+  dgn_dpi_tlm_error_clear();
+  reg_write(REG_IRQ_CLEAR, 32'h1F);
+  reg_write(REG_CTRL, 32'h3);  // EN stays set, RESUME
+  reg_poll(REG_STATUS, 32'h2, 32'h0, 5000, "engine resumes");
+endtask
+
+task automatic test_axi_err();
+  sqe_t e;
+  longint unsigned addr;
+  int errors_before;
+  standard_setup();
+  memory_profile(40, 70, 80);
+  reg_write(REG_IRQ_ENABLE, 32'h1E);
+
+  // ring fetch: the engine halts, retries the same entry and goes on
+  addr = sq_base + 64 * sq_tail;
+  u_mem.add_error(addr, addr + 64, 1'b0, AXI_RESP_SLVERR);
+  submit(make_decode(0, 1, 0, 0, BER_1E3));
+  submit(make_decode(1, 1, 0, 0, BER_1E3));
+  halt_recover(RD_RING, 1'b0, 0, AXI_RESP_SLVERR, addr);
+  wait_all();
+
+  // image load and encoder read
+  e = make_decode(1, 7, 8, 0, BER_1E3);
+  u_mem.add_error(e.img0 + 1024, e.img0 + 1056, 1'b0, AXI_RESP_DECERR);
+  u_mem.add_error(e.img0 + 1056, e.img0 + 1088, 1'b0, AXI_RESP_SLVERR);
+  dgn_dpi_tlm_error_range(e.img0 + 1024, e.img0 + 1088, 0);
+  submit(e);
+  e = make_encode(2, 7, 8, 0);
+  u_mem.add_error(e.img0 + 4096, e.img0 + 4128, 1'b0, AXI_RESP_SLVERR);
+  dgn_dpi_tlm_error_range(e.img0 + 4096, e.img0 + 4128, 0);
+  submit(e);
+  // the parity part of an image
+  e = make_decode(0, 3, 4, 16, BER_1E3);
+  begin
+    longint unsigned parity = e.img0 + 2048 + 32 + 64;
+    u_mem.add_error(parity, parity + 32, 1'b0, AXI_RESP_SLVERR);
+    dgn_dpi_tlm_error_range(parity, parity + 32, 0);
+  end
+  submit(e);
+  wait_all();
+  reg_expect(REG_IRQ_STATUS, 32'h4, 32'h4, "IRQ DATA_ERR");
+  err_log_check();
+  repeat (4) @(posedge clk_i);
+  if (!irq) fail("irq_o low with IRQ DATA_ERR set and enabled");
+  reg_write(REG_IRQ_CLEAR, 32'h4);
+  reg_expect(REG_IRQ_STATUS, 32'h4, 32'h0, "IRQ DATA_ERR cleared");
+
+  // result write and encoder write
+  e = make_decode(1, 7, 8, 0, 0, IMG_CLEAN);
+  u_mem.add_error(e.dst, e.dst + 32, 1'b1, AXI_RESP_SLVERR);
+  dgn_dpi_tlm_error_range(e.dst, e.dst + 32, 1);
+  submit(e);
+  e = make_decode(2, 5, 3, 0, BER_1E3);
+  u_mem.add_error(e.dst + 3000, e.dst + 3032, 1'b1, AXI_RESP_DECERR);
+  dgn_dpi_tlm_error_range(e.dst + 3000, e.dst + 3032, 1);
+  submit(e);
+  e = make_encode(0, 3, 2, 4);
+  u_mem.add_error(e.dst + 2048, e.dst + 2080, 1'b1, AXI_RESP_DECERR);
+  dgn_dpi_tlm_error_range(e.dst + 2048, e.dst + 2080, 1);
+  submit(e);
+  wait_all();
+  u_mem.clear_errors();
+  dgn_dpi_tlm_error_clear();
+  err_log_check();
+
+  // EXOKAY is OKAY: reads and writes complete normally and are not logged
+  errors_before = int'(u_mem.err_responses);
+  e = make_decode(1, 7, 8, 0, BER_1E3);
+  u_mem.add_error(e.img0, e.img0 + 4800, 1'b0, AXI_RESP_EXOKAY);
+  u_mem.add_error(e.dst, e.dst + 4200, 1'b1, AXI_RESP_EXOKAY);
+  submit(e);
+  e = make_encode(2, 7, 8, 0);
+  u_mem.add_error(e.img0, e.img0 + 4200, 1'b0, AXI_RESP_EXOKAY);
+  u_mem.add_error(e.dst, e.dst + 4800, 1'b1, AXI_RESP_EXOKAY);
+  submit(e);
+  wait_all();
+  u_mem.clear_errors();
+  if (int'(u_mem.err_responses) != errors_before) fail("EXOKAY counted as an error by the memory");
+  err_log_check();
+
+  // completion write: halts with the CID logged, the retry delivers it
+  addr = cq_base + 16 * cq_head;
+  u_mem.add_error(addr, addr + 16, 1'b1, AXI_RESP_SLVERR);
+  e = make_decode(2, 0, 0, 0, 0);
+  submit(e);
+  halt_recover(WR_CPL, 1'b1, e.cid, AXI_RESP_SLVERR, addr & ~64'd31);
+  finish_checks();
+
+  // statistics clear also clears the error log
+  stat_clear();
+  err_log_check();
+  stats_check();
+endtask
+
+// COMPLETION RING FULL
+task automatic test_cq_full();
+  logic [31:0] tail;
+  logic [31:0] status;
+  int cids[$];
+  int waiting = -1;
+  standard_setup();
+  engine_drain();
+  rings_setup(64, 4);
+  engine_enable();
+  consumer_pause = 1'b1;
+  for (int n = 0; n < 10; n++) cids.push_back(queue_entry(make_decode($urandom_range(2), n % 4, 0, 0, 0)));
+  ring_doorbell();
+  repeat (3000) @(posedge clk_i);
+  reg_read(REG_CQ_TAIL, tail);
+  if (tail[11:0] != 12'd3) fail($sformatf("CQ_TAIL %0d with a full ring of 4", tail[11:0]));
+  reg_expect(REG_SQ_HEAD, 32'hFFF, 32'd10, "fetch goes on while the completion ring is full");
+  reg_expect(REG_STATUS, 32'h7F01, 32'h0700, "finished jobs hold their tags");
+  if (completed != 0) fail("consumer ran while paused");
+
+  // a finished job waiting for room is committed, so its abort is late
+  foreach (cids[i]) begin
+    bit written = 1'b0;
+    for (int k = 0; k < 3; k++)
+      if ({u_mem.read_byte(cq_base + 16 * k + 1), u_mem.read_byte(cq_base + 16 * k)} == 16'(cids[i]))
+        written = 1'b1;
+    if (!written && waiting < 0) waiting = cids[i];
+  end
+  abort_write(waiting);
+  abort_wait_decided(status);
+  if (!status[ABORT_LATE_BIT]) fail($sformatf("abort of a job waiting for the ring: status %h", status));
+  consumer_pause = 1'b0;
+  finish_checks();
+  abort_check(waiting, status, 1'b0, "abort of a job waiting for the ring");
+endtask
+
+// REGISTER WRITES DURING A JOB
+task automatic test_reg_midjob();
+  standard_setup();
+  memory_profile(80, 70, 80);
+  for (int n = 0; n < 8; n++) submit(make_decode(1, 7, 8, 0, 2 * BER_1E3, IMG_CHANNEL, n % 2));
+  reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entries fetched");
+  reg_write(REG_BF_ITER_CAP, 32'd3);
+  reg_write(REG_BF_SCHED0, ALT_SCHED);
+  reg_write(REG_BF_SCHED0 + 16'd4, 32'h0);
+  reg_write(REG_BF_ITER_CAP, 32'd0, 1);
+  reg_write(REG_MS_ITER_CAP, 32'd0, 1);
+  reg_write(REG_MS_OFFSET, 32'hF);
+  reg_expect(REG_MS_OFFSET, '1, 32'hF, "MS_OFFSET");
+  reg_expect(REG_BF_ITER_CAP, '1, 32'd3, "BF_ITER_CAP after a refused write of 0");
+  reg_expect(REG_BF_SCHED0 + 16'd4, '1, 32'h0, "BF_SCHED1 stores 0");
+  wait_all();
+  engine_drain();
+  stats_check();
+  stat_clear();
+  stats_check();
+  engine_enable();
+
+  // later jobs take the new values; threshold 0 is used as 1
+  dgn_dpi_tlm_set_bf_cap(3);
+  dgn_dpi_tlm_set_sched(0, ALT_SCHED);
+  dgn_dpi_tlm_set_sched(1, 0);
+  for (int n = 0; n < 8; n++) submit(make_decode(1, 7, 8, 0, 2 * BER_1E3, IMG_CHANNEL, n % 2));
+  finish_checks();
+endtask
+
+// CRC MISMATCH AFTER A ZERO SYNDROME
+task automatic test_crc_mismatch();
+  sqe_t e;
+  standard_setup();
+  for (int slot = 0; slot < 3; slot++) begin
+    e = make_decode(slot, 7, 8, 0, 0, IMG_CLEAN);
+    e.crc = ~e.crc;
+    submit(e);
+    e = make_decode(slot, $urandom_range(7), $urandom_range(8), $urandom_range(32), 200000);
+    e.crc = e.crc ^ 32'h8000_0000;
+    submit(e);
+  end
+  finish_checks();
+  reg_expect(REG_STAT_CRC_FAIL, '1, 32'(status_count[2]), "CRC failure statistics");
+endtask
+
+// RESET
+// Control state right after a reset
+task automatic reset_values_check(string what);
+  reg_expect(REG_CTRL, '1, 32'h0, what);
+  reg_expect(REG_STATUS, '1, 32'h1, what);
+  reg_expect(REG_IRQ_STATUS, '1, 32'h0, what);
+  reg_expect(REG_IRQ_ENABLE, '1, 32'h0, what);
+  reg_expect(REG_SQ_SIZE, '1, 32'h0, what);
+  reg_expect(REG_SQ_HEAD, '1, 32'h0, what);
+  reg_expect(REG_SQ_TAIL, '1, 32'h0, what);
+  reg_expect(REG_CQ_HEAD, '1, 32'h0, what);
+  reg_expect(REG_CQ_TAIL, '1, 32'h1 << CQ_TAIL_PHASE_BIT, what);
+  reg_expect(REG_ABORT_STATUS, '1, 32'h0, what);
+  reg_expect(REG_BF_ITER_CAP, '1, 32'(BF_ITER_CAP_RESET), what);
+  reg_expect(REG_MS_ITER_CAP, '1, 32'(MS_ITER_CAP_RESET), what);
+  reg_expect(REG_MS_OFFSET, '1, 32'(MS_OFFSET_RESET), what);
+  reg_expect(REG_BF_SCHED0, '1, 32'h006D_B6E4, what);
+  reg_expect(REG_BF_SCHED0 + 16'hC, '1, 32'h006D_B924, what);
+  for (int s = 0; s < SLOTS; s++) begin
+    reg_expect(REG_SLOT_STATUS0 + 16'(4 * s), '1, 32'h0, what);
+    reg_expect(REG_SLOT_CFG0 + 16'(4 * s), '1, 32'(dgn_dpi_code_get_cfg(s)), what);
+  end
+  for (int k = 0; k < 6; k++) reg_expect(REG_STAT_DECODES + 16'(4 * k), '1, 32'h0, what);
+  reg_expect(REG_ERR_INFO, '1, 32'h0, what);
+  reg_expect(REG_ERR_COUNT, '1, 32'h0, what);
+endtask
+
+task automatic test_reset();
+  logic [31:0] rdata_first;
+  bit err;
+  standard_setup();
+  memory_profile(80, 70, 80);
+
+  // mid-traffic, memory model reset with the block
+  for (int n = 0; n < 12; n++) submit(make_decode($urandom_range(2), 7, 8, 0, BER_1E3));
+  repeat (1500) @(posedge clk_i);
+  dgn_dpi_tlm_drop_unfinished();
+  submitted = completed;
+  u_mem.check_writes = 1'b0;
+  do_reset(5);
+  u_mem.check_writes = 1'b1;
+  reset_values_check("reset in mid-traffic");
+  for (int s = 0; s < 3; s++) slot_enable(s);
+  rings_setup(256, 256);
+  engine_enable();
+  for (int n = 0; n < 4; n++) submit(make_decode($urandom_range(2), 7, 8, 0, BER_1E3));
+  wait_all();
+
+  // stop and drain, then reset the block alone with an access in the first cycle after it
+  for (int n = 0; n < 4; n++) submit(make_encode($urandom_range(2), 7, 8, 0));
+  engine_drain();
+  wait_all();
+  mem_follows_reset = 1'b0;
+  mem_rst_ni <= 1'b1;
+  dgn_dpi_tlm_stats_clear();
+  u_mem.clear_error_log();
+  rst_ni <= 1'b0;
+  repeat (4) @(posedge clk_i);
+  rst_ni <= 1'b1;
+  apb_access(1'b0, REG_VERSION, '0, 4'h0, rdata_first, err, 1'b1);
+  if (err || rdata_first != VERSION_VALUE) fail("APB read in the first cycle after reset");
+  mem_follows_reset = 1'b1;
+  reset_values_check("reset after a drain");
+  for (int s = 0; s < 3; s++) slot_enable(s);
+  rings_setup(256, 256);
+  engine_enable();
+
+  // doorbell in the first cycle after reset
+  reg_write(REG_CTRL, 32'h0);
+  reg_poll(REG_STATUS, 32'h1, 32'h1, 1000, "idle");
+  dgn_dpi_tlm_stats_clear();
+  u_mem.clear_error_log();
+  rst_ni <= 1'b0;
+  repeat (3) @(posedge clk_i);
+  sq_tail = 0;
+  cq_head = 0;
+  cq_phase = 1'b1;
+  rst_ni <= 1'b1;
+  apb_access(1'b1, REG_SQ_TAIL, 32'd0, 4'hF, rdata_first, err, 1'b1);
+  if (err) fail("doorbell in the first cycle after reset failed");
+  reg_expect(REG_SQ_TAIL, 32'hFFF, 32'd0, "doorbell in the first cycle after reset");
+
+  // A doorbell past the reset ring size (one entry) fails even in the first cycle
+  rst_ni <= 1'b0;
+  repeat (3) @(posedge clk_i);
+  rst_ni <= 1'b1;
+  apb_access(1'b1, REG_CQ_HEAD, 32'd1, 4'hF, rdata_first, err, 1'b1);
+  if (!err) fail("CQ_HEAD doorbell of 1 with the reset ring size was accepted after reset");
+  reg_expect(REG_CQ_HEAD, 32'hFFF, 32'd0, "refused doorbell in the first cycle after reset");
+  for (int s = 0; s < 3; s++) slot_enable(s);
+  rings_setup(256, 256);
+  engine_enable();
+  submit(make_decode(1, 7, 8, 0, BER_1E3));
+  finish_checks();
+endtask
+
+// BAD DESCRIPTORS
+task automatic test_bad_desc();
+  sqe_t e;
+  sqe_t good;
+  int unsigned data_events;
+  standard_setup();
+  good = make_decode(1, 3, 2, 8, 0, IMG_CLEAN);
+
+  // none of these may read or write data
+  data_events = axi_events[EV_AR][RD_LOAD] + axi_events[EV_AR][RD_ENC] +
+                             axi_events[EV_AW][WR_FAST] + axi_events[EV_AW][WR_ENC];
+
+  e = good; e.opcode = 0; e.cid = new_cid(); submit(e);
+  e = good; e.opcode = 3; e.cid = new_cid(); submit(e);
+  e = good; e.opcode = 32'hFF; e.cid = new_cid(); submit(e);
+  e = good; e.mq = 9; e.cid = new_cid(); submit(e);
+  e = good; e.pq = 33; e.cid = new_cid(); submit(e);
+  e = good; e.img0 = good.img0 + 8; e.cid = new_cid(); submit(e);
+  e = good; e.dst = good.dst + 16; e.cid = new_cid(); submit(e);
+  e = good; e.img0 = good.img0 | 64'h100_0000_0000; e.cid = new_cid(); submit(e);
+  e = good; e.dst = good.dst | 64'h8000_0000_0000_0000; e.cid = new_cid(); submit(e);
+  e = good; e.first = 3; e.last = 3; e.cid = new_cid(); submit(e);
+  e = good; e.last = 3; e.cid = new_cid(); submit(e);
+  e = good; e.first = 1; e.last = 0; e.cid = new_cid(); submit(e);
+  e = good; e.nimg = 0; e.cid = new_cid(); submit(e);
+  e = good; e.nimg = 6; e.cid = new_cid(); submit(e);
+  e = good; e.last = 2; e.nimg = 1; e.cid = new_cid(); submit(e);
+  e = good; e.nimg = 2; e.imglist = good.imglist + 4; e.cid = new_cid(); submit(e);
+  e = good; e.nimg = 3; e.imglist = good.imglist | 64'h10_0000_0000_0000; e.cid = new_cid(); submit(e);
+  e = good; e.dst = good.img0 + 64; e.cid = new_cid(); submit(e);
+  e = good; e.last = 2; e.nimg = 1; e.dst = good.img0 + 32; e.cid = new_cid(); submit(e);
+  e = make_encode(0, 1, 0, 0); e.dst = e.img0 + 512; e.cid = new_cid(); submit(e);
+
+  // disabled slot, and a bad entry naming a disabled slot
+  e = good; e.slot = 3; e.cid = new_cid(); submit(e);
+  e = good; e.slot = 3; e.mq = 15; e.cid = new_cid(); submit(e);
+
+  // a min-sum first stage completes uncorrectable with no data access
+  e = good; e.first = 1; e.last = 2; e.nimg = 3; e.cid = new_cid(); submit(e);
+  wait_all();
+  if (axi_events[EV_AR][RD_LOAD] + axi_events[EV_AR][RD_ENC] + axi_events[EV_AW][WR_FAST] +
+      axi_events[EV_AW][WR_ENC] != data_events)
+    fail("a job rejected at fetch read or wrote data");
+
+  // fields a decode of one image does not use: an unaligned list, any LLR table
+  // (one at a time, because they share a destination)
+  e = good; e.imglist = good.imglist + 8; e.llr = $urandom; e.cid = new_cid(); submit(e);
+  wait_all();
+  e = good; e.last = 1; e.cid = new_cid(); submit(e);
+  wait_all();
+  submit(good);
+  finish_checks();
+endtask
+
+// THROUGHPUT
+task automatic test_throughput();
+  int jobs = 128;
+  longint unsigned start;
+  longint unsigned cycles;
+  real gbps;
+  void'($value$plusargs("JOBS=%d", jobs));
+  standard_setup();
+  memory_profile(80, 70, 70);
+  for (int n = 0; n < jobs && n < sq_entries - 1; n++)
+    void'(queue_entry(make_decode(1, 7, 8, 0, BER_1E3)));
+  start = cycle;
+  ring_doorbell();
+  wait_all();
+  cycles = last_cpl_cycle - start;
+  gbps = 4096.0 * real'(completed) / (real'(cycles) * 2.5);
+  $display("tb: %0d sectors in %0d cycles", completed, cycles);
+  $display("fast-path throughput: %0.2f GB/s", gbps);
+  if (gbps < 3.0) fail($sformatf("throughput %0.2f GB/s below 3.0", gbps));
+  finish_checks();
+endtask
+
+// RANDOM TRAFFIC
+task automatic test_random();
+  int jobs = 150;
+  void'($value$plusargs("JOBS=%d", jobs));
+  standard_setup();
+  memory_profile($urandom_range(1, 120), $urandom_range(30, 100), $urandom_range(30, 100));
+  u_mem.interleave = 1'b1;
+  for (int n = 0; n < jobs; n++) begin
+    int kind = $urandom_range(9);
+    sqe_t e;
+    if (kind < 3) e = make_encode($urandom_range(2), $urandom_range(7), $urandom_range(8), $urandom_range(32));
+    else if (kind == 3) e = make_decode($urandom_range(2), $urandom_range(7), $urandom_range(8), 0, 0, IMG_ERASED);
+    else e = make_decode($urandom_range(2), $urandom_range(7), $urandom_range(8), $urandom_range(32),
+                         $urandom_range(2 * BER_1E3), IMG_CHANNEL, $urandom_range(3));
+    while (submitted - completed > 200) @(posedge clk_i);
+    submit(e);
+    if ($urandom_range(19) == 0) begin
+      repeat ($urandom_range(300)) @(posedge clk_i);
+      dgn_dpi_tlm_abort(e.cid, 0);
+      abort_write(e.cid, 2);
+    end
+    if ($urandom_range(9) == 0) memory_profile($urandom_range(1, 120), $urandom_range(30, 100), $urandom_range(30, 100));
+  end
+  finish_checks();
+endtask
+
+// ONE JOB
+// Reproduces a single job: +OP=1 encode or 2 decode, +SLOT, +SIZE, +MQ, +PQ, +BER (per 10^9 bits)
+task automatic test_one();
+  int op = 2;
+  int slot = 1;
+  int size = 7;
+  int mq = 8;
+  int pq = 0;
+  int ber = BER_1E3;
+  void'($value$plusargs("OP=%d", op));
+  void'($value$plusargs("SLOT=%d", slot));
+  void'($value$plusargs("SIZE=%d", size));
+  void'($value$plusargs("MQ=%d", mq));
+  void'($value$plusargs("PQ=%d", pq));
+  void'($value$plusargs("BER=%d", ber));
+  standard_setup();
+  if (op == 1) submit(make_encode(slot, size, mq, pq));
+  else submit(make_decode(slot, size, mq, pq, ber));
+  finish_checks();
+endtask

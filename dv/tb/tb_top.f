@@ -1,0 +1,2 @@
+-f dv/tb/tb_rtl.f
+-f dv/tb/tb_files.f
