@@ -59,19 +59,107 @@ agrees with the RTL package.
 
 ## Measured results
 
-| Figure | Target | Result |
-|---|---|---|
-| Fast-path throughput, 4 KiB at rate 0.890, raw BER 1e-3 | 3.0 GB/s | not measured yet |
-| Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured yet |
-| Storage, bits per codeword bit of the rate-0.867 code | at most 20 | not measured yet |
-| Clock at the ASAP7 slow corner | 400 MHz | not measured yet |
-| Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not measured yet |
+Each figure names the make target that measured it. Synthesis figures are before placement.
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.33 to 5.40 GB/s (seeds 1 to 6) | `make test-top_throughput` |
+| Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +252.9 ps, total negative slack 0 | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 204,110 bits (117,966 flops, 8 macros of 128 x 64, 14 of 32 x 46), 5.3 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 121,437 um2, macros included | `make synth` |
+| Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
+| Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
+| Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
+| Mutants killed | 30, at most two waived | 29 killed, 1 waived (M30) | `make mutants` |
+
+The storage and area figures cover the block as built, without the min-sum engine, whose
+stores dominate the budget in `doc/architecture.rst`.
+
+### Bit-flipping convergence
+
+The model's self-test (`make test-model`, 40 frames a line in CI; the figures below are
+from 100 frames) decodes 4 KiB + 64 B sectors with random hard errors at raw BER 1e-3
+under schedule 0 (thresholds 4, 4, then 3):
+
+| Code | Puncturing | Converged | Mean iterations |
+|---|---|---|---|
+| rate 0.915 (slot 0) | none | 100 of 100 | 3.25 |
+| rate 0.890 (slot 1) | none | 100 of 100 | 3.07 |
+| rate 0.867 (slot 2) | none | 99 of 100 | 3.04 |
+| rate 0.890 (slot 1) | 256 bits | 78 of 100 | 3.51 |
+
+### Default code family
+
+`scripts/gen_base_matrices.py` searched the three default matrices with a fixed seed, and
+`make lint` checks the committed table against its report:
+
+| Rate | M_b | m | x | Girth | 6-cycles in the base graph | Row weight |
+|---|---|---|---|---|---|---|
+| 0.915 | 12 | 6 | 217 | 6 | 135 | 45 to 46 |
+| 0.890 | 16 | 9 | 72 | 8 or more | 0 | 34 to 35 |
+| 0.867 | 20 | 10 | 149 | 8 or more | 0 | 28 to 29 |
+
+### Floating-point BP reference
+
+The C model carries a floating-point belief-propagation decoder in two domains as the
+reference for the soft path. Both run a flooding schedule over the full parity-check
+matrix, stop on a zero syndrome or at the iteration cap, treat shortened bits as known
+zeros and start punctured bits as erasures. The LLR decoder updates checks with the phi
+function. The soft-bit decoder multiplies soft bits tanh(LLR/2) at the checks, as in
+"Soft-Bit Decoding of Regular Low-Density Parity-Check Codes", section II. Both clip
+variable-to-check messages at an LLR magnitude of 25, so they differ only in rounding.
+
+The channel places a cell storing 0 at +1 and a cell storing 1 at -1, with Gaussian noise
+of standard deviation sigma. Five reads at 0, -d, +d, -2d and +2d (d = sigma/2) give the
+hard images, and the region of a bit is the number of reads that returned 1. The LLR of
+each region is computed exactly from the Gaussian model.
+
+`make bp-table` (outside CI, about six minutes) gave, for the rate-0.890 code with
+S = 4096 B, M = 64 B, P = 0, five reads and at most 30 iterations:
+
+| sigma | Eb/N0 (dB) | raw BER | frames | FER, LLR | FER, soft-bit | mean iterations | frames that differ |
+|---|---|---|---|---|---|---|---|
+| 0.4750 | 3.960 | 1.77e-2 | 40 | 0.000 | 0.000 | 9.8 | 0 |
+| 0.4800 | 3.869 | 1.87e-2 | 40 | 0.000 | 0.000 | 12.4 | 0 |
+| 0.4850 | 3.779 | 1.98e-2 | 150 | 0.033 | 0.033 | 15.6 | 0 |
+| 0.4875 | 3.734 | 2.03e-2 | 40 | 0.075 | 0.075 | 19.8 | 0 |
+| 0.4900 | 3.690 | 2.06e-2 | 150 | 0.260 | 0.260 | 22.1 | 0 |
+| 0.4950 | 3.602 | 2.18e-2 | 40 | 0.675 | 0.675 | 27.6 | 0 |
+
+The two decoders gave the same hard decisions and iteration counts on every frame. The
+agreement check (`make test-bp`, in CI with fewer frames) allows up to 1% of frames to
+differ and frame-error counts to differ by at most 2. The curve is coarse at 40 to 150
+frames a point. The 3,000 frames a point of the soft-path target belong to the
+fixed-point comparison, which comes with the min-sum engine.
 
 ## Known issues
 
-- Min-sum engine, hard and soft, is not built. Decode jobs whose first stage is min-sum
-  complete as uncorrectable at once, with no data access.
-- Soft combiner is not built, so images 1 to 4 and the LLR table are not used yet.
+Features not built yet:
+
+- The min-sum engine, hard and soft, is not built. Decode jobs whose first stage is
+  min-sum complete as uncorrectable at once, with no data access and ITERATIONS 0.
 - Escalation is not built. Decode jobs that fail bit flipping complete as uncorrectable
   whatever their last stage.
-- Coverage, formal, mutant and layout targets are not in CI yet.
+- The soft combiner is not built, so images 1 to 4 and the LLR table are not used yet.
+- The soft-path target (within 0.25 dB of floating-point BP) and the precision sweep wait
+  for the min-sum engine and its bit-exact model.
+- Tests owed by the min-sum engine: the review rows marked owed in
+  `doc/design_review.rst`, the fast-path throughput with a soft job running beside it,
+  and a column shared by the last block of one layer and the first of the next.
+
+Weaknesses and open checks:
+
+- With 256 punctured bits, bit flipping at raw BER 1e-3 converges on 78 of 100 frames of
+  the rate-0.890 code (`make test-model`). The uncorrected frames are meant for min-sum,
+  which is not built.
+- The rate-0.915 default matrix keeps 135 six-cycles in its base graph; the other two
+  have none.
+- The code table keeps its four slots in flops behind three full read multiplexers,
+  which dominate its area (about 123,000 cells in a trial synthesis of the unit).
+- Mutant M30 (the reset value of the core's word register) is waived on an argument, not
+  on an equivalence proof.
+- The layout flow (`make pnr`), equivalence of the netlist, gate-level simulation and the
+  coverage and formal targets are not in CI. The timing and storage figures come from
+  synthesis before placement, with the reset path set false until placement.
+- The Verilator build of the top-level testbench takes about 90 s on 8 cores.
