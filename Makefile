@@ -145,6 +145,7 @@ CC ?= cc
 MODEL_DIR := dv/model
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
 BP_TABLE_FRAMES ?= 2
+MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
 .PHONY: model-tests test-model test-bp test-reg-header bp-table
@@ -156,7 +157,7 @@ test-model:
 	@mkdir -p $(BUILD)/model
 	$(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/model_selftest $(MODEL_DIR)/model_selftest.c \
 	  $(MODEL_DIR)/dgn_model.c -lm
-	$(BUILD)/model/model_selftest --frames 40 --dump $(BUILD)/model/encoder_cases.jsonl
+	$(BUILD)/model/model_selftest --frames $(MODEL_FRAMES) --dump $(BUILD)/model/encoder_cases.jsonl
 	$(PYTHON) $(MODEL_DIR)/check_encoder.py $(BUILD)/model/encoder_cases.jsonl
 
 # The two floating-point BP decoders must agree before either is trusted.

@@ -98,8 +98,10 @@ the word it selects the row within the group, rotates the syndrome row left by t
 shift, counts the unsatisfied checks per bit over the groups, adds the current flip bit,
 compares with the weight-adjusted threshold and flips. The flips are rotated back and
 XORed into the rows, where up to eight lanes can land on one row in the same cycle.
-Parity columns p1 to p(MB-1) have shift 0 and take a path without rotators. p0 uses the
-shift x at rows 0 and MB-1.
+Parity columns go through the same lanes as information columns. The code table gives
+p1 to p(MB-1) shift 0 and p0 the shift x at rows 0 and MB-1, so the lanes need no
+separate parity path. A shift-free path for the parity words would save little, because
+every lane also serves information columns.
 
 The exact decision rule, including the one-word lag, the weight-adjusted threshold and
 the treatment of shortened and punctured bits, is given once in *Dungun-LDPC interface
@@ -167,8 +169,8 @@ The parity then follows from the dual-diagonal structure:
 * p1 = lambda_0 XOR ``rotr(p0, x)``,
 * p(j+1) = lambda_j XOR pj, XOR p0 as well when j = m, for j = 1 to MB - 2.
 
-Row MB - 1 then holds by construction. The p0 reduction is a pipelined XOR tree and
-the chain is one column a cycle, so the parity is out well within 40 cycles of the last
+Row MB - 1 then holds by construction. The p0 reduction XORs the row accumulators in one
+cycle of its own state, and the chain is one column a cycle, so the parity is out well within 40 cycles of the last
 input beat. The information columns go to the output rate matcher as they arrive, the
 parity columns follow, and the CRC is taken over the input data and metadata.
 
@@ -178,11 +180,12 @@ so an encode job never stalls a decode load.
 Job engine
 ==========
 
-* Fetch. The ring client reads one 64-byte entry at a time while a tag is free and the
-  engine is neither halted nor disabled. The head advances when the entry has been
-  checked.
-* Job table. 64 tags, each holding the CID, the slot, the captured parameters, an
-  aborted mark and the committed result.
+* Fetch. The ring client reads up to four 64-byte entries in one transfer, never past
+  the tail, the end of the ring or the number of free tags, while the engine is neither
+  halted nor disabled. The head advances when an entry has been checked.
+* Job table. 64 tags, each holding the CID, the slot and the busy, aborted, committed
+  and use-count marks in flops. The captured parameters sit in a descriptor store and
+  the results in the completion store, both in ``dgn_ram_1r1w``.
 * Dispatch. Encode and fast-path decode jobs go to their units through FIFOs in fetch
   order. Jobs rejected at fetch, jobs caught by a pending abort and min-sum-first jobs are
   committed at fetch.
@@ -229,7 +232,10 @@ circulants per row.
 Storage wrappers
 ================
 
-All arrays sit behind three wrappers, which map them to the ASAP7 macros.
+Addressed arrays sit behind three wrappers, which map them to the ASAP7 macros. Stores
+that every cycle reads in parallel are plain flops in their units: the flip plane, the
+syndrome sets, the code table, the job table's per-tag fields and the encoder's row
+accumulators. ``dgn_ram_1rw`` is ready for the min-sum edge signs and is not used yet.
 
 .. list-table::
    :header-rows: 1
@@ -251,8 +257,9 @@ All arrays sit behind three wrappers, which map them to the ASAP7 macros.
 * arrays of at most 4,096 bits, or fewer than 64 rows, stay in flops,
 * otherwise floor(DEPTH/128) blocks of 128 rows go to ``fakeregfile_128x64`` macros,
   with the width split into 64-bit slices,
-* the remaining rows go to ``fakeregfile_32x46`` macros when ``TAIL_RF`` = 1 (the APP
-  memory), or to flops otherwise.
+* the remaining rows go to ``fakeregfile_32x46`` macros when ``TAIL_RF`` = 1, or to flops
+  otherwise. The descriptor and completion stores of the job engine use ``TAIL_RF`` = 1,
+  and so will the APP memory.
 
 Simulation uses behavioural models of the macros written for this project.
 
@@ -303,9 +310,11 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 
      - 747
 
-These are planning figures. The synthesis target (``make synth``) recounts the bits from
-the synthesized netlist, and this table is updated from that count. Macro waste and
-pipeline growth must fit in the remaining 21 kbit.
+These are planning figures for the whole block. The synthesis target (``make synth``)
+counts the bits of the synthesized netlist, flops plus macro capacity. Without the
+min-sum engine it counts 204,110 bits (117,966 flops, 8 macros of 128 x 64 and 14 of
+32 x 46). Macro waste and pipeline growth must fit in the remaining 21 kbit of the plan,
+and the table is recounted when the min-sum engine lands.
 
 Timing paths to watch
 =====================
@@ -317,7 +326,7 @@ stages:
   the one-word lag comes from,
 * the syndrome zero test over up to 5,120 bits at the iteration drain,
 * the 256-bit CRC (two cycles of latency),
-* the encoder's p0 reduction over up to 20 rows,
+* the encoder's p0 reduction over up to 20 rows, which fits in one cycle,
 * the 64-way CID compare of an abort,
 * the min-sum pass (add, rotate, subtract, compare), once it is built.
 

@@ -325,7 +325,8 @@ at once as ``BAD_DESC``, with no data access and no use count. The checks are:
 * IMG0 or DST is not 32-byte aligned, or has a bit set in 63:40,
 * the destination range overlaps the source range (for a decode
   ``[DST, DST + S + M)`` against ``[IMG0, IMG0 + L)``, for an encode
-  ``[DST, DST + L)`` against ``[IMG0, IMG0 + S + M)``).
+  ``[DST, DST + L)`` against ``[IMG0, IMG0 + S + M)``). L is computed with the MB in
+  the named slot's ``SLOT_CFG`` at fetch, whether or not the slot is enabled.
 
 A decode is also a bad descriptor when:
 
@@ -339,8 +340,9 @@ fetch completes at once as ``BAD_SLOT``, with no data access and no use count.
 ``BAD_DESC`` is reported in preference to ``BAD_SLOT``.
 
 Otherwise the engine takes a use count on the slot and captures with the job the slot
-values MB, m and x, ``BF_ITER_CAP``, ``MS_ITER_CAP``, ``MS_OFFSET`` and the schedule
-selected by SCHED. Later register writes never change a job already fetched.
+values MB, m and x, ``BF_ITER_CAP`` and the schedule selected by SCHED. Later register
+writes never change a job already fetched. ``MS_ITER_CAP`` and ``MS_OFFSET`` will be
+captured the same way by the min-sum engine, which is not built.
 
 Completion ring
 ---------------
@@ -479,7 +481,7 @@ In this version only stage 0 is built:
 * FIRST = 0 runs bit flipping. A failure completes as ``UNCORRECTABLE`` even when LAST
   is 1 or 2, because escalation is not built.
 * FIRST = 1 or 2 completes at once as ``UNCORRECTABLE`` with STAGE, ITERATIONS, counts
-  and CRC all 0 and no data access. The job still takes and returns its slot use count.
+  and CRC all 0, no data access and no slot use count.
 
 Bit-flipping decoder
 --------------------
@@ -914,7 +916,9 @@ ABORT_STATUS
      - CID
      - CID of the latest accepted abort
 
-A write to ``ABORT_CID`` fails with PSLVERR and changes nothing while PENDING = 1.
+A write to ``ABORT_CID`` fails with PSLVERR and changes nothing while PENDING = 1, and
+also while the previous abort is still being decided, which lasts a few cycles after its
+write until ``ABORT_STATUS`` shows PENDING or a result. Software retries such a write.
 Otherwise it clears FOUND, NOT_FOUND and LATE, stores the CID and starts the abort
 described in `Concurrent requests`_.
 
@@ -954,8 +958,9 @@ Statistics
 
 The ``STAT_*`` counters are 32 bits, saturate at ``0xFFFF_FFFF`` and clear on
 ``CTRL.STAT_CLR``. They count the results of the fast path as the result writer hands
-them to the engine. ``STAT_DECODES`` counts every such result, including one whose
-completion the engine then turns into ``ABORTED`` because the abort arrived first.
+them to the engine, except a result that the fast path itself returns as ``ABORTED``
+(the abort reached the decoder before it decoded). A job whose completion the engine
+turns into ``ABORTED`` because the abort came before the commit is still counted.
 ``STAT_CORRECTED``, ``STAT_UNCORR`` and ``STAT_CRC_FAIL`` count the results with status
 ``OK``, ``UNCORRECTABLE`` and ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up
 their CORRECTED and ITERATIONS fields. Jobs that complete at fetch are not counted.
@@ -984,7 +989,8 @@ ERR_INFO
      - An error has been logged since reset or ``CTRL.STAT_CLR``
    * - 31:16
      - CID
-     - CID of the completion for an error on a completion write, otherwise 0
+     - CID of the completion whose failed write halted the engine, for an error on a
+       completion write, otherwise 0
 
 ``ERR_ADDR_*`` and ``ERR_INFO`` describe the latest failing burst. They and
 ``ERR_COUNT`` clear on ``CTRL.STAT_CLR``.

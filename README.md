@@ -63,7 +63,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.33 to 5.40 GB/s (seeds 1 to 6) | `make test-top_throughput` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.35 GB/s (seeds 1 and 2, simulator), 5.33 GB/s (Verilator) | `make test-top_throughput` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +252.9 ps, total negative slack 0 | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 204,110 bits (117,966 flops, 8 macros of 128 x 64, 14 of 32 x 46), 5.3 bits per codeword bit | `make synth` |
@@ -79,7 +79,7 @@ stores dominate the budget in `doc/architecture.rst`.
 ### Bit-flipping convergence
 
 The model's self-test (`make test-model`, 40 frames a line in CI; the figures below are
-from 100 frames) decodes 4 KiB + 64 B sectors with random hard errors at raw BER 1e-3
+from `make test-model MODEL_FRAMES=100`) decodes 4 KiB + 64 B sectors with random hard errors at raw BER 1e-3
 under schedule 0 (thresholds 4, 4, then 3):
 
 | Code | Puncturing | Converged | Mean iterations |
@@ -155,11 +155,12 @@ Weaknesses and open checks:
   which is not built.
 - The rate-0.915 default matrix keeps 135 six-cycles in its base graph; the other two
   have none.
-- The code table keeps its four slots in flops behind three full read multiplexers,
-  which dominate its area (about 123,000 cells in a trial synthesis of the unit).
+- The code table keeps its four slots in flops behind four full read ports (window and
+  enable check, core word, loader column, encoder column), whose multiplexers dominate
+  its area.
 - Mutant M30 (the reset value of the core's word register) is waived on an argument, not
   on an equivalence proof.
-- The layout flow (`make pnr`), equivalence of the netlist, gate-level simulation and the
-  coverage and formal targets are not in CI. The timing and storage figures come from
-  synthesis before placement, with the reset path set false until placement.
+- The layout flow, equivalence of the netlist and gate-level simulation are not written
+  yet, and neither is a coverage or formal target in CI. The timing and storage figures
+  come from synthesis before placement, with the reset path set false until placement.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
