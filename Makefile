@@ -15,9 +15,10 @@ PYTHON ?= python3
 export TMPDIR := /tmp
 SHELL := /bin/bash
 
-.PHONY: help lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
+.PHONY: help ci lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
 
 help:
+	@echo "make ci         everything CI runs: lint, test and elab, then the mutants"
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make test       every unit and top-level test, in the simulator and in Verilator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
@@ -25,6 +26,14 @@ help:
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top tests:  $(TOP_TESTS)"
+
+# CI
+# Lint, tests and synthesis lint run side by side, then the mutants, which run their own copies.
+CI_JOBS ?= 4
+
+ci:
+	$(MAKE) -j$(CI_JOBS) lint test elab
+	$(MAKE) mutants MUTANT_FLAGS="--no-baseline --jobs $(CI_JOBS)"
 
 # LINT
 lint: lint-verilator lint-slang lint-tables

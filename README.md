@@ -50,8 +50,11 @@ tests that cover them. Software uses `sw/dgn_regs.h`.
 ## Running
 
 ```
-make lint test elab
+make ci
 ```
+
+`make ci` runs `make lint test elab` (four jobs at a time) and then `make mutants`. Each
+target also runs alone.
 
 CI runs `.ci/run`. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
