@@ -15,11 +15,12 @@ PYTHON ?= python3
 export TMPDIR := /tmp
 SHELL := /bin/bash
 
-.PHONY: help ci lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
+.PHONY: help ci coverage lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
 
 help:
 	@echo "make ci         everything CI runs: lint, test and elab, then the mutants"
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
+	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
 	@echo "make test       every unit and top-level test, in the simulator and in Verilator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -247,6 +248,68 @@ $(foreach k,$(sort $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(call vl_key,$(t)))),
 
 clean:
 	rm -rf $(BUILD)
+
+# COVERAGE
+# Line and branch coverage of rtl/ in Verilator, over every unit and top-level test and seed
+# that the test target runs. A test that fails fails the target.
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_DIR := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-user
+COV_MIN ?= 90
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+COV_DATS := $(foreach t,$(COV_TESTS),$(foreach s,$(call test_seeds,$(t)),$(COV_DIR)/dat/$(t).seed$(s).dat))
+
+.PHONY: coverage-runs
+
+coverage: coverage-runs
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATS)
+	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  > $(COV_DIR)/annotate.log
+	$(PYTHON) scripts/coverage_report.py --dat $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --min $(COV_MIN) --holes 20 --json $(COV_DIR)/coverage.json | tee $(COV_DIR)/report.txt; \
+	  exit $${PIPESTATUS[0]}
+
+coverage-runs: $(addprefix cov-,$(COV_TESTS))
+
+define cov_build
+	@rm -rf $(COV_DIR)/vl/$(2) && mkdir -p $(COV_DIR)/vl/$(2)
+	$(VERILATOR) $(VL_TB_FLAGS) $(COV_FLAGS) $(addprefix -f ,$($(1)_FILES)) $($(1)_C) \
+	  --top-module $($(1)_TOP) -Mdir $(COV_DIR)/vl/$(2) -o V$(2) > $(COV_DIR)/vl/$(2)/build.log 2>&1 || \
+	  { tail -40 $(COV_DIR)/vl/$(2)/build.log; echo "FAIL $(1): Verilator coverage build"; exit 1; }
+endef
+
+define cov_run
+	@mkdir -p $(COV_DIR)/dat
+	@for seed in $(call test_seeds,$(1)); do \
+	  log=$(COV_DIR)/vl/$(call vl_key,$(1))/$(1).seed$$seed.log; \
+	  dat=$(COV_DIR)/dat/$(1).seed$$seed.dat; rm -f $$dat; \
+	  $(COV_DIR)/vl/$(call vl_key,$(1))/V$(call vl_key,$(1)) +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$$dat $($(1)_ARGS) > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -Eq $(call test_pass,$(1)) $$log || [ ! -s $$dat ]; then \
+	    tail -40 $$log; echo "FAIL $(1) Verilator coverage seed $$seed (exit $$rc)"; exit 1; \
+	  fi; \
+	  echo "pass $(1) Verilator coverage seed $$seed"; \
+	done
+endef
+
+define cov_rules
+.PHONY: cov-$(1)
+cov-$(1): covbuild-$(call vl_key,$(1))
+	$$(call cov_run,$(1))
+endef
+
+define cov_build_rules
+.PHONY: covbuild-$(call vl_key,$(1))
+covbuild-$(call vl_key,$(1)): $$($(1)_DEPS)
+	$$(call cov_build,$(1),$(call vl_key,$(1)))
+endef
+
+$(foreach t,$(COV_TESTS),$(eval $(call cov_rules,$(t))))
+
+$(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
+  $(eval $(call cov_build_rules,$(firstword $(foreach t,$(COV_TESTS),\
+    $(if $(filter $(k),$(call vl_key,$(t))),$(t)))))))
 
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
