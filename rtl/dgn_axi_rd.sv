@@ -41,7 +41,6 @@ module dgn_axi_rd
 
   localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
-  localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST);
   localparam int unsigned CLIENT_W = $clog2(RD_CLIENTS);
   localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
   localparam int unsigned INFO_W = BEAT_ADDR_W + 1;  // burst address, final burst flag
@@ -49,61 +48,42 @@ module dgn_axi_rd
   localparam int unsigned R_SLICE_DEPTH = 2;
   localparam int unsigned SLICE_COUNT_W = $clog2(R_SLICE_DEPTH + 1);
   localparam int unsigned PRIORITY[RD_CLIENTS] = '{RD_LOAD, RD_RING, RD_ENC, RD_MS};
+  // The min-sum reader is capped by the depth of its record queue.
+  localparam int unsigned INFO_DEPTH[RD_CLIENTS] = '{
+      RD_MS: MS_RD_MAX_OUTSTANDING,
+      default: AXI_MAX_OUTSTANDING
+  };
 
-  logic                                             run_q;
+  logic                                  run_q;
 
-  // Burst splitters
-  logic         [   RD_CLIENTS-1:0]                 split_valid;
-  logic         [   RD_CLIENTS-1:0][AXI_ADDR_W-1:0] split_addr;
-  logic         [   RD_CLIENTS-1:0][     LEN_W-1:0] split_len;
-  logic         [   RD_CLIENTS-1:0]                 split_last;
-
-  // Outstanding burst records
-  logic         [   RD_CLIENTS-1:0]                 info_ready;
-  logic         [   RD_CLIENTS-1:0]                 info_valid;
-  logic         [   RD_CLIENTS-1:0][    INFO_W-1:0] info_data;
-  logic         [   RD_CLIENTS-1:0]                 info_pop;
-
-  // Arbitration and AR register
-  logic         [   RD_CLIENTS-1:0]                 eligible;
-  logic         [   RD_CLIENTS-1:0]                 winner;
-  logic         [   RD_CLIENTS-1:0]                 grant;
-  logic                                             issue_ok;
-  logic                                             grant_any;
-  logic                                             ar_free;
-  logic         [     CLIENT_W-1:0]                 grant_client;
-  logic         [   AXI_ADDR_W-1:0]                 grant_addr;
-  logic         [        LEN_W-1:0]                 grant_len;
-  logic                                             ar_valid_q;
-  logic         [     CLIENT_W-1:0]                 ar_client_q;
-  logic         [   AXI_ADDR_W-1:0]                 ar_addr_q;
-  logic         [        LEN_W-1:0]                 ar_len_q;
-  logic         [      COUNT_W-1:0]                 count_d;
-  logic         [      COUNT_W-1:0]                 count_q;
+  // Burst issue
+  logic         [   RD_CLIENTS-1:0]      info_valid;
+  logic         [     CLIENT_W-1:0]      ar_client;
+  logic                                  issue_idle;
 
   // R slice
-  logic                                             slice_ready;
-  logic         [SLICE_COUNT_W-1:0]                 slice_count;
-  logic                                             slice_valid;
-  logic         [    R_SLICE_W-1:0]                 slice_data;
-  logic         [     AXI_ID_W-1:0]                 head_id;
-  logic         [   AXI_DATA_W-1:0]                 head_data;
-  logic         [              1:0]                 head_resp;
-  logic                                             head_last;
-  logic         [     CLIENT_W-1:0]                 head_client;
-  logic         [       INFO_W-1:0]                 head_info;
-  logic                                             beat_offer;
-  logic                                             beat_pop;
-  logic                                             beat_err;
-  logic                                             burst_done;
+  logic                                  slice_ready;
+  logic         [SLICE_COUNT_W-1:0]      slice_count;
+  logic                                  slice_valid;
+  logic         [    R_SLICE_W-1:0]      slice_data;
+  logic         [     AXI_ID_W-1:0]      head_id;
+  logic         [   AXI_DATA_W-1:0]      head_data;
+  logic         [              1:0]      head_resp;
+  logic                                  head_last;
+  logic         [     CLIENT_W-1:0]      head_client;
+  logic         [       INFO_W-1:0]      head_info;
+  logic                                  beat_offer;
+  logic                                  beat_pop;
+  logic                                  beat_err;
+  logic                                  burst_done;
 
   // Error tracking
-  logic         [   RD_CLIENTS-1:0]                 seen_d;
-  logic         [   RD_CLIENTS-1:0]                 seen_q;
-  logic         [   RD_CLIENTS-1:0][           1:0] seen_resp_d;
-  logic         [   RD_CLIENTS-1:0][           1:0] seen_resp_q;
-  dgn_axi_err_t                                     err_d;
-  dgn_axi_err_t                                     err_q;
+  logic         [   RD_CLIENTS-1:0]      seen_d;
+  logic         [   RD_CLIENTS-1:0]      seen_q;
+  logic         [   RD_CLIENTS-1:0][1:0] seen_resp_d;
+  logic         [   RD_CLIENTS-1:0][1:0] seen_resp_q;
+  dgn_axi_err_t                          err_d;
+  dgn_axi_err_t                          err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,116 +93,35 @@ module dgn_axi_rd
     end
   end
 
-  // PER-CLIENT SPLIT AND RECORDS
-  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_client
-    // The min-sum reader is capped by the depth of its record queue.
-    localparam int unsigned DEPTH = (c == RD_MS) ? MS_RD_MAX_OUTSTANDING : AXI_MAX_OUTSTANDING;
-
-    logic [$clog2(DEPTH+1)-1:0] info_count;
-
-    dgn_burst_split u_split (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_valid_i  (rd_req_valid_i[c]),
-        .req_i        (rd_req_i[c]),
-        .req_ready_o  (rd_req_ready_o[c]),
-        .burst_valid_o(split_valid[c]),
-        .burst_addr_o (split_addr[c]),
-        .burst_len_o  (split_len[c]),
-        .burst_last_o (split_last[c]),
-        .burst_take_i (grant[c])
-    );
-
-    dgn_fifo #(
-        .WIDTH(INFO_W),
-        .DEPTH(DEPTH)
-    ) u_info (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (grant[c]),
-        .in_ready_o (info_ready[c]),
-        .in_data_i  ({split_addr[c][AXI_ADDR_W-1:BEAT_BYTES_W], split_last[c]}),
-        .out_valid_o(info_valid[c]),
-        .out_ready_i(info_pop[c]),
-        .out_data_o (info_data[c]),
-        .count_o    (info_count)
-    );
-
-    `DGN_ASSERT(InfoCountBound_A, 32'(info_count) <= DEPTH)
-  end
-
-  // ARBITRATION
-  assign eligible = split_valid & info_ready;
-  assign ar_free  = !ar_valid_q || ar_ready_i;
-
-  always_comb begin
-    winner = '0;
-    for (int unsigned i = 0; i < RD_CLIENTS; i++) begin
-      if (eligible[PRIORITY[i]] && (winner == '0)) begin
-        winner[PRIORITY[i]] = 1'b1;
-      end
-    end
-  end
-
-  assign issue_ok = ar_free && (count_q < COUNT_W'(AXI_MAX_OUTSTANDING));
-  assign grant = issue_ok ? winner : '0;
-  assign grant_any = |grant;
-
-  always_comb begin
-    grant_client = '0;
-    grant_addr   = '0;
-    grant_len    = '0;
-    for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
-      grant_client |= {CLIENT_W{grant[c]}} & CLIENT_W'(c);
-      grant_addr |= {AXI_ADDR_W{grant[c]}} & split_addr[c];
-      grant_len |= {LEN_W{grant[c]}} & split_len[c];
-    end
-  end
-
-  // AR REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_free) begin
-      ar_valid_q <= grant_any;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_client_q <= '0;
-      ar_addr_q   <= '0;
-      ar_len_q    <= '0;
-    end else if (grant_any) begin
-      ar_client_q <= grant_client;
-      ar_addr_q   <= grant_addr;
-      ar_len_q    <= grant_len;
-    end
-  end
-
-  assign ar_valid_o = ar_valid_q;
-  assign ar_id_o = {ar_client_q, (AXI_ID_W - CLIENT_W)'(0)};
-  assign ar_addr_o = ar_addr_q;
-  assign ar_len_o = 8'(ar_len_q);
-
-  // OUTSTANDING COUNT
-  always_comb begin
-    count_d = count_q;
-    if (grant_any && !burst_done) begin
-      count_d = count_q + COUNT_W'(1);
-    end else if (!grant_any && burst_done) begin
-      count_d = count_q - COUNT_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_d;
-    end
-  end
+  // BURST ISSUE
+  dgn_axi_issue #(
+      .CLIENTS   (RD_CLIENTS),
+      .PRIORITY  (PRIORITY),
+      .INFO_DEPTH(INFO_DEPTH)
+  ) u_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (rd_req_valid_i),
+      .req_i        (rd_req_i),
+      .req_ready_o  (rd_req_ready_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .split_len_o  (),
+      .grant_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .burst_ready_i('1),
+      .issue_en_i   (1'b1),
+      .a_id_o       (ar_id_o),
+      .a_addr_o     (ar_addr_o),
+      .a_len_o      (ar_len_o),
+      .a_valid_o    (ar_valid_o),
+      .a_ready_i    (ar_ready_i),
+      .a_client_o   (ar_client),
+      .burst_done_i (burst_done),
+      .head_client_i(head_client),
+      .head_info_o  (head_info),
+      .info_valid_o (info_valid),
+      .idle_o       (issue_idle)
+  );
 
   // R SLICE
   dgn_fifo #(
@@ -244,7 +143,6 @@ module dgn_axi_rd
   assign r_ready_o = slice_ready && run_q;
   assign {head_id, head_data, head_resp, head_last} = slice_data;
   assign head_client = head_id[AXI_ID_W-1-:CLIENT_W];
-  assign head_info = info_data[head_client];
 
   // BEAT ROUTING
   // A full error slot holds the beats back, so no error event is ever dropped.
@@ -256,8 +154,6 @@ module dgn_axi_rd
   always_comb begin
     rd_beat_valid_o = '0;
     rd_beat_valid_o[head_client] = beat_offer;
-    info_pop = '0;
-    info_pop[head_client] = burst_done;
   end
 
   assign rd_beat_o.data = head_data;
@@ -302,17 +198,12 @@ module dgn_axi_rd
   end
 
   assign err_o  = err_q;
-  assign idle_o = (count_q == '0) && (split_valid == '0) && !err_q.valid;
+  assign idle_o = issue_idle && !err_q.valid;
 
   // ASSERTIONS
-  `DGN_ASSERT_KNOWN(ArValidKnown_A, ar_valid_o)
   `DGN_ASSERT_KNOWN(RReadyKnown_A, r_ready_o)
   `DGN_ASSERT_KNOWN(BeatValidKnown_A, rd_beat_valid_o)
-  `DGN_ASSERT_HANDSHAKE(ArHandshake_A, ar_valid_o, ar_ready_i, {ar_id_o, ar_addr_o, ar_len_o})
   `DGN_ASSERT_HANDSHAKE(RHandshake_A, r_valid_i, r_ready_o, {r_id_i, r_data_i, r_resp_i, r_last_i})
-  `DGN_ASSERT(CountBound_A, count_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
-  `DGN_ASSERT(ArInWindow_A,
-              ar_valid_o |-> (32'(ar_addr_o[BEAT_BYTES_W+:LEN_W]) + 32'(ar_len_o) < AXI_MAX_BURST))
   `DGN_ASSERT(BeatValidOneHot_A, $onehot0(rd_beat_valid_o))
   `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
@@ -323,8 +214,6 @@ module dgn_axi_rd
     `DGN_ASSERT_HANDSHAKE(BeatHandshake_A, rd_beat_valid_o[c], rd_beat_ready_i[c], rd_beat_o)
   end
 
-  `DGN_COVER(AllOutstanding_C, count_q == COUNT_W'(AXI_MAX_OUTSTANDING))
-  `DGN_COVER(MsCapReached_C, split_valid[RD_MS] && !info_ready[RD_MS])
   `DGN_COVER(ErrorEvent_C, err_q.valid)
 
 `ifndef SYNTHESIS
@@ -340,7 +229,7 @@ module dgn_axi_rd
     end else begin
       for (int unsigned c = 0; c < RD_CLIENTS; c++) begin
         open_q[c] <= open_q[c]
-                     + COUNT_W'(ar_valid_o && ar_ready_i && (ar_client_q == CLIENT_W'(c)))
+                     + COUNT_W'(ar_valid_o && ar_ready_i && (ar_client == CLIENT_W'(c)))
                      - COUNT_W'(r_valid_i && r_ready_o && r_last_i && (r_client == CLIENT_W'(c)));
       end
     end

@@ -66,11 +66,15 @@ module dgn_axi_wr
 
   logic run_q;
 
-  // Burst splitters and buffers
-  logic [WR_CLIENTS-1:0] split_valid;
-  logic [WR_CLIENTS-1:0][AXI_ADDR_W-1:0] split_addr;
+  // Burst issue and buffers
   logic [WR_CLIENTS-1:0][LEN_W-1:0] split_len;
-  logic [WR_CLIENTS-1:0] split_last;
+  logic [WR_CLIENTS-1:0] grant;
+  logic [WR_CLIENTS-1:0] burst_ready;
+  logic order_room;
+  logic [CLIENT_W-1:0] aw_client;
+  logic aw_fire;
+  logic [WR_CLIENTS-1:0] info_valid;
+  logic issue_idle;
   logic [WR_CLIENTS-1:0] buffer_ready;
   logic [WR_CLIENTS-1:0] buffer_valid;
   logic [WR_CLIENTS-1:0][BEAT_W-1:0] buffer_data;
@@ -78,31 +82,6 @@ module dgn_axi_wr
   logic [WR_CLIENTS-1:0] buffer_push;
   logic [WR_CLIENTS-1:0][SPAN_W-1:0] free_beats_d;
   logic [WR_CLIENTS-1:0][SPAN_W-1:0] free_beats_q;  // buffered, not yet granted
-
-  // Outstanding burst records
-  logic [WR_CLIENTS-1:0] info_ready;
-  logic [WR_CLIENTS-1:0] info_valid;
-  logic [WR_CLIENTS-1:0][INFO_W-1:0] info_data;
-  logic [WR_CLIENTS-1:0] info_pop;
-
-  // Arbitration and AW register
-  logic [WR_CLIENTS-1:0] eligible;
-  logic [WR_CLIENTS-1:0] winner;
-  logic [WR_CLIENTS-1:0] grant;
-  logic issue_ok;
-  logic grant_any;
-  logic aw_free;
-  logic order_room;
-  logic [CLIENT_W-1:0] grant_client;
-  logic [AXI_ADDR_W-1:0] grant_addr;
-  logic [LEN_W-1:0] grant_len;
-  logic aw_valid_q;
-  logic [CLIENT_W-1:0] aw_client_q;
-  logic [AXI_ADDR_W-1:0] aw_addr_q;
-  logic [LEN_W-1:0] aw_len_q;
-  logic aw_fire;
-  logic [COUNT_W-1:0] count_d;
-  logic [COUNT_W-1:0] count_q;
 
   // W order queue and W register
   logic order_ready;
@@ -151,23 +130,9 @@ module dgn_axi_wr
     end
   end
 
-  // PER-CLIENT SPLIT, BUFFER AND RECORDS
+  // PER-CLIENT BUFFER
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client
-    logic [       $clog2(BUFFER_DEPTH+1)-1:0] buffer_count;
-    logic [$clog2(AXI_MAX_OUTSTANDING+1)-1:0] info_count;
-
-    dgn_burst_split u_split (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_valid_i  (wr_req_valid_i[c]),
-        .req_i        (wr_req_i[c]),
-        .req_ready_o  (wr_req_ready_o[c]),
-        .burst_valid_o(split_valid[c]),
-        .burst_addr_o (split_addr[c]),
-        .burst_len_o  (split_len[c]),
-        .burst_last_o (split_last[c]),
-        .burst_take_i (grant[c])
-    );
+    logic [$clog2(BUFFER_DEPTH+1)-1:0] buffer_count;
 
     dgn_fifo #(
         .WIDTH(BEAT_W),
@@ -188,24 +153,7 @@ module dgn_axi_wr
     assign wr_beat_ready_o[c] = buffer_ready[c] && run_q;
     assign buffer_push[c] = wr_beat_valid_i[c] && wr_beat_ready_o[c];
 
-    dgn_fifo #(
-        .WIDTH(INFO_W),
-        .DEPTH(AXI_MAX_OUTSTANDING)
-    ) u_info (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (grant[c]),
-        .in_ready_o (info_ready[c]),
-        .in_data_i  ({split_addr[c][AXI_ADDR_W-1:BEAT_BYTES_W], split_last[c]}),
-        .out_valid_o(info_valid[c]),
-        .out_ready_i(info_pop[c]),
-        .out_data_o (info_data[c]),
-        .count_o    (info_count)
-    );
-
     `DGN_ASSERT(FreeBeatsBound_A, free_beats_q[c] <= SPAN_W'(buffer_count))
-    `DGN_ASSERT(InfoCountBound_A, 32'(info_count) <= AXI_MAX_OUTSTANDING)
     `DGN_ASSERT_HANDSHAKE(BeatHandshake_A, wr_beat_valid_i[c], wr_beat_ready_o[c], wr_beat_i[c])
     `DGN_ASSERT_HANDSHAKE(RspHandshake_A, wr_rsp_valid_o[c], wr_rsp_ready_i[c], wr_rsp_err_o[c])
   end
@@ -226,85 +174,43 @@ module dgn_axi_wr
     end
   end
 
-  // ARBITRATION
+  // BURST ISSUE
   // A burst competes only once its whole data sits in the buffer.
   always_comb begin
     for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
-      eligible[c] = split_valid[c] && info_ready[c] && (free_beats_q[c] > SPAN_W'(split_len[c]));
+      burst_ready[c] = free_beats_q[c] > SPAN_W'(split_len[c]);
     end
   end
 
-  assign aw_free = !aw_valid_q || aw_ready_i;
-  assign order_room = (32'(order_count) + 32'(aw_valid_q)) < ORDER_DEPTH;
+  assign order_room = (32'(order_count) + 32'(aw_valid_o)) < ORDER_DEPTH;
 
-  always_comb begin
-    winner = '0;
-    for (int unsigned i = 0; i < WR_CLIENTS; i++) begin
-      if (eligible[PRIORITY[i]] && (winner == '0)) begin
-        winner[PRIORITY[i]] = 1'b1;
-      end
-    end
-  end
+  dgn_axi_issue #(
+      .CLIENTS (WR_CLIENTS),
+      .PRIORITY(PRIORITY)
+  ) u_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (wr_req_valid_i),
+      .req_i        (wr_req_i),
+      .req_ready_o  (wr_req_ready_o),
+      .split_len_o  (split_len),
+      .grant_o      (grant),
+      .burst_ready_i(burst_ready),
+      .issue_en_i   (order_room),
+      .a_id_o       (aw_id_o),
+      .a_addr_o     (aw_addr_o),
+      .a_len_o      (aw_len_o),
+      .a_valid_o    (aw_valid_o),
+      .a_ready_i    (aw_ready_i),
+      .a_client_o   (aw_client),
+      .burst_done_i (b_pop),
+      .head_client_i(head_client),
+      .head_info_o  (head_info),
+      .info_valid_o (info_valid),
+      .idle_o       (issue_idle)
+  );
 
-  assign issue_ok = aw_free && order_room && (count_q < COUNT_W'(AXI_MAX_OUTSTANDING));
-  assign grant = issue_ok ? winner : '0;
-  assign grant_any = |grant;
-
-  always_comb begin
-    grant_client = '0;
-    grant_addr   = '0;
-    grant_len    = '0;
-    for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
-      grant_client |= {CLIENT_W{grant[c]}} & CLIENT_W'(c);
-      grant_addr |= {AXI_ADDR_W{grant[c]}} & split_addr[c];
-      grant_len |= {LEN_W{grant[c]}} & split_len[c];
-    end
-  end
-
-  // AW REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_free) begin
-      aw_valid_q <= grant_any;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_client_q <= '0;
-      aw_addr_q   <= '0;
-      aw_len_q    <= '0;
-    end else if (grant_any) begin
-      aw_client_q <= grant_client;
-      aw_addr_q   <= grant_addr;
-      aw_len_q    <= grant_len;
-    end
-  end
-
-  assign aw_valid_o = aw_valid_q;
-  assign aw_id_o = {aw_client_q, (AXI_ID_W - CLIENT_W)'(0)};
-  assign aw_addr_o = aw_addr_q;
-  assign aw_len_o = 8'(aw_len_q);
-  assign aw_fire = aw_valid_q && aw_ready_i;
-
-  // OUTSTANDING COUNT
-  always_comb begin
-    count_d = count_q;
-    if (grant_any && !b_pop) begin
-      count_d = count_q + COUNT_W'(1);
-    end else if (!grant_any && b_pop) begin
-      count_d = count_q - COUNT_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_d;
-    end
-  end
+  assign aw_fire = aw_valid_o && aw_ready_i;
 
   // W ORDER QUEUE
   // Bursts enter at their AW handshake, so W never runs ahead of its address.
@@ -317,7 +223,7 @@ module dgn_axi_wr
       .flush_i    (1'b0),
       .in_valid_i (aw_fire),
       .in_ready_o (order_ready),
-      .in_data_i  ({aw_client_q, aw_len_q}),
+      .in_data_i  ({aw_client, LEN_W'(aw_len_o)}),
       .out_valid_o(order_valid),
       .out_ready_i(w_load && w_final),
       .out_data_o (order_data),
@@ -385,7 +291,6 @@ module dgn_axi_wr
   assign b_ready_o = slice_ready && run_q;
   assign {head_id, head_resp} = slice_data;
   assign head_client = head_id[AXI_ID_W-1-:CLIENT_W];
-  assign head_info = info_data[head_client];
   assign head_final = head_info[0];
   assign head_err = head_resp[1];
 
@@ -395,8 +300,6 @@ module dgn_axi_wr
   assign b_pop = slice_valid && !err_q.valid && (!head_final || rsp_room);
 
   always_comb begin
-    info_pop = '0;
-    info_pop[head_client] = b_pop;
     xfer_err_d = xfer_err_q;
     rsp_valid_d = rsp_valid_q & ~wr_rsp_ready_i;
     rsp_err_d = rsp_err_q;
@@ -439,20 +342,14 @@ module dgn_axi_wr
   assign wr_rsp_valid_o = rsp_valid_q;
   assign wr_rsp_err_o = rsp_err_q;
   assign err_o = err_q;
-  assign idle_o = (count_q == '0) && (split_valid == '0) && (buffer_valid == '0)
-                  && (rsp_valid_q == '0) && !err_q.valid;
+  assign idle_o = issue_idle && (buffer_valid == '0) && (rsp_valid_q == '0) && !err_q.valid;
 
   // ASSERTIONS
-  `DGN_ASSERT_KNOWN(AwValidKnown_A, aw_valid_o)
   `DGN_ASSERT_KNOWN(WValidKnown_A, w_valid_o)
   `DGN_ASSERT_KNOWN(BReadyKnown_A, b_ready_o)
   `DGN_ASSERT_KNOWN(RspValidKnown_A, wr_rsp_valid_o)
-  `DGN_ASSERT_HANDSHAKE(AwHandshake_A, aw_valid_o, aw_ready_i, {aw_id_o, aw_addr_o, aw_len_o})
   `DGN_ASSERT_HANDSHAKE(WHandshake_A, w_valid_o, w_ready_i, {w_data_o, w_strb_o, w_last_o})
   `DGN_ASSERT_HANDSHAKE(BHandshake_A, b_valid_i, b_ready_o, {b_id_i, b_resp_i})
-  `DGN_ASSERT(CountBound_A, count_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
-  `DGN_ASSERT(AwInWindow_A,
-              aw_valid_o |-> (32'(aw_addr_o[BEAT_BYTES_W+:LEN_W]) + 32'(aw_len_o) < AXI_MAX_BURST))
   `DGN_ASSERT(OrderNoOverflow_A, aw_fire |-> order_ready)
   `DGN_ASSERT(BufferHasBeat_A, w_load |-> buffer_valid[w_client])
   `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
@@ -460,7 +357,6 @@ module dgn_axi_wr
   `DGN_ASSERT(SliceCountBound_A, 32'(slice_count) <= B_SLICE_DEPTH)
   `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
 
-  `DGN_COVER(AllOutstanding_C, count_q == COUNT_W'(AXI_MAX_OUTSTANDING))
   `DGN_COVER(OrderFull_C, !order_ready)
   `DGN_COVER(RspStall_C, slice_valid && head_final && !rsp_room)
 
@@ -494,7 +390,7 @@ module dgn_axi_wr
     end else begin
       if (aw_fire) begin
         shadow_len_q[shadow_wr_q] <= aw_len_o;
-        shadow_client_q[shadow_wr_q] <= aw_client_q;
+        shadow_client_q[shadow_wr_q] <= aw_client;
         shadow_wr_q <= shadow_wr_q + SHADOW_W'(1);
       end
       if (w_fire) begin

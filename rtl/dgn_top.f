@@ -4,6 +4,7 @@ rtl/dgn_code_rom_pkg.sv
 rtl/dgn_ram_1r1w.sv
 rtl/dgn_ram_1rw.sv
 rtl/dgn_fifo.sv
+rtl/dgn_axi_issue.sv
 rtl/dgn_axi_mgr.sv
 rtl/dgn_axi_rd.sv
 rtl/dgn_axi_wr.sv
