@@ -1259,5 +1259,7 @@ An error response on a submission fetch or a completion write halts the engine:
   access (the same submission entry, or the same completion at the same ring index with
   the same phase) and goes on.
 
-No completion is lost this way. A halt lasts until ``CTRL.RESUME`` or reset, and
+No completion is lost this way. When later completions had already landed behind the
+failed one, the engine writes them again after the retried one, with the same content
+except SQ_HEAD, which is the submission head at the time of the new write. A halt lasts until ``CTRL.RESUME`` or reset, and
 ``STATUS.IDLE`` stays 0 while a completion waits.

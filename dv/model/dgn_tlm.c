@@ -354,6 +354,30 @@ int dgn_tlm_job_src(int cid, uint64_t *addr, int *len) {
   return 1;
 }
 
+int dgn_tlm_jobs_with_cid(int cid) {
+  int n = 0;
+  for (int i = 0; i < job_count; i++) n += !jobs[i].done && jobs[i].cid == cid;
+  return n;
+}
+
+int dgn_tlm_job_ranges(int cid, int n, long long *src, int *src_len, long long *dst,
+                       int *dst_len) {
+  for (int i = 0; i < job_count; i++) {
+    if (jobs[i].done || jobs[i].cid != cid) continue;
+    if (n-- > 0) continue;
+    *src = (long long)jobs[i].src;
+    *src_len = jobs[i].src_len;
+    *dst = (long long)jobs[i].dst;
+    *dst_len = jobs[i].dst_len;
+    return 1;
+  }
+  *src = 0;
+  *src_len = 0;
+  *dst = 0;
+  *dst_len = 0;
+  return 0;
+}
+
 int dgn_tlm_expected_status(int cid) {
   job_t *j = job_by_cid(cid);
   return j ? j->status : -1;

@@ -58,6 +58,14 @@ int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len);
 /* Source (image 0 or encode input) of the oldest unfinished job with this CID */
 int dgn_tlm_job_src(int cid, uint64_t *addr, int *len);
 
+/* Unfinished jobs with this CID; several only when software reuses a CID */
+int dgn_tlm_jobs_with_cid(int cid);
+
+/* Source and destination of the n-th oldest unfinished job with this CID; 0 when none.
+   Called from the testbench as a DPI import, hence the plain C types. */
+int dgn_tlm_job_ranges(int cid, int n, long long *src, int *src_len, long long *dst,
+                       int *dst_len);
+
 /* Check one completion entry and the destination bytes now in memory; returns errors found */
 int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int sq_tail,
                      int sq_entries);

@@ -114,6 +114,15 @@ package tb_dpi_pkg;
     output longint addr,
     output int len
   );
+  import "DPI-C" function int dgn_tlm_jobs_with_cid(input int cid);
+  import "DPI-C" function int dgn_tlm_job_ranges(
+    input int cid,
+    input int n,
+    output longint src,
+    output int src_len,
+    output longint dst,
+    output int dst_len
+  );
   import "DPI-C" function int dgn_dpi_tlm_complete(
     input byte unsigned cqe[],
     input byte unsigned dst[],

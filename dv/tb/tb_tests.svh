@@ -175,6 +175,7 @@ task automatic test_abort();
   int t_write_last;
   int step = 1;
   int unsigned loads;
+  int aborted_before;
   void'($value$plusargs("ABORT_STEP=%d", step));
   standard_setup();
   memory_profile(80, 70, 80);
@@ -189,6 +190,26 @@ task automatic test_abort();
   abort_wait_decided(status);
   wait_all();
   abort_check(e.cid, status, 1'b1, "abort of a queued job");
+
+  // one CID on three busy jobs: each of them completes once as ABORTED
+  wait_tags_free();
+  cid = new_cid();
+  aborted_before = status_count[ST_ABORTED];
+  for (int n = 0; n < 3; n++) begin
+    e = make_decode(1, 7, 8, 0, BER_1E3);
+    e.cid = cid;
+    void'(queue_entry(e));
+  end
+  ring_doorbell();
+  reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entries with one CID fetched");
+  dgn_dpi_tlm_abort(cid, 1);
+  abort_write(cid);
+  abort_wait_decided(status);
+  wait_all();
+  abort_check(cid, status, 1'b1, "abort of three jobs with one CID");
+  if (status_count[ST_ABORTED] - aborted_before != 3)
+    fail($sformatf("abort of three jobs with one CID: %0d ABORTED completions",
+                   status_count[ST_ABORTED] - aborted_before));
 
   // loading, decoding and writing, each job alone
   wait_tags_free();
@@ -461,6 +482,13 @@ task automatic test_axi_err();
   sqe_t e;
   longint unsigned addr;
   int errors_before;
+  int failed_index;
+  int landed;
+  int next_head;
+  int cids[4];
+  int write_latency;
+  byte unsigned landed_bytes[48];
+  logic [31:0] info;
   standard_setup();
   memory_profile(40, 70, 80);
   reg_write(REG_IRQ_ENABLE, 32'h1E);
@@ -538,6 +566,88 @@ task automatic test_axi_err();
   e = make_decode(2, 0, 0, 0, 0);
   submit(e);
   halt_recover(WR_CPL, 1'b1, e.cid, AXI_RESP_SLVERR, addr & ~64'd31);
+  wait_all();
+
+  // Completion write failing while later ones land. Software takes the landed entries and
+  // moves CQ_HEAD past them before RESUME; the replay must rewrite them unchanged.
+  // The error covers a whole beat, so the failing entry is odd and its partner is earlier.
+  while (cq_head % 2 == 0 || cq_head + 8 >= cq_entries) begin
+    e = make_decode(0, 3, 0, 0, 0);
+    e.opcode = 0;
+    submit(e);
+    wait_all();
+  end
+  consumer_pause = 1'b1;
+  failed_index = cq_head;
+  addr = cq_base + 16 * failed_index;
+  u_mem.add_error(addr, addr + 16, 1'b1, AXI_RESP_SLVERR);
+  write_latency = u_mem.write_latency;
+  u_mem.write_latency = 300;
+  for (int n = 0; n < 4; n++) begin
+    e = make_decode(0, 3, 0, 0, 0);
+    e.opcode = 0;
+    cids[n] = queue_entry(e);
+  end
+  ring_doorbell();
+  reg_poll(REG_STATUS, 32'h2, 32'h2, 5000, "engine halts on the completion write");
+  reg_read(REG_ERR_INFO, info);
+  if (info[31:16] != 16'(cids[0]))
+    fail($sformatf("ERR_INFO %h, expected the CID %0d of the first completion", info, cids[0]));
+  repeat (400) @(posedge clk_i);
+  landed = 0;
+  while (landed < 3 && u_mem.read_byte(addr + 64'(16 * (landed + 1) + 3)) >> 7 == 8'(cq_phase))
+    landed++;
+  if (landed < 2)
+    fail($sformatf("only %0d completions landed after the failing one", landed));
+
+  // host side while halted
+  cq_head = failed_index + 1;
+  repeat (landed) take_completion();
+  for (int i = 0; i < 16 * landed; i++) landed_bytes[i] = u_mem.read_byte(addr + 64'(16 + i));
+  reg_write(REG_CQ_HEAD, 32'(cq_head));
+  u_mem.clear_errors();
+  u_mem.write_latency = write_latency;
+  reg_write(REG_IRQ_CLEAR, 32'h1F);
+  reg_write(REG_CTRL, 32'h3);
+  reg_poll(REG_STATUS, 32'h2, 32'h0, 5000, "engine resumes");
+
+  // the retried entry at its index with its phase
+  begin
+    int waited = 0;
+    while (u_mem.read_byte(addr + 3) >> 7 != 8'(cq_phase) && waited < 5000) begin
+      @(posedge clk_i);
+      waited++;
+    end
+  end
+  if (u_mem.read_byte(addr + 3) >> 7 != 8'(cq_phase))
+    fail($sformatf("retried completion missing at CQ index %0d", failed_index));
+  next_head = cq_head;
+  cq_head = failed_index;
+  take_completion();
+  if (cpl_status.exists(cids[0]) == 0)
+    fail($sformatf("CID %0d of the retried completion was not taken", cids[0]));
+  cq_head = next_head;
+  consumer_pause = 1'b0;
+  wait_all();
+  reg_poll(REG_STATUS, 32'h1, 32'h1, 5000, "idle after the replay");
+  // SQ_HEAD is the head at the rewrite, so it may only have moved on towards the tail
+  for (int n = 0; n < landed; n++) begin
+    byte unsigned entry[16];
+    int head_before;
+    int head_after;
+    for (int i = 0; i < 16; i++) entry[i] = u_mem.read_byte(addr + 64'(16 * (n + 1) + i));
+    for (int i = 0; i < 16; i++)
+      if (entry[i] != landed_bytes[16 * n + i] && i != 12 && !(i == 13 && entry[i] >> 4 ==
+                                                                landed_bytes[16 * n + i] >> 4))
+        fail($sformatf("replayed completion at CQ index %0d differs at byte %0d",
+                       failed_index + 1 + n, i));
+    head_before = int'({landed_bytes[16 * n + 13][3:0], landed_bytes[16 * n + 12]});
+    head_after = int'({entry[13][3:0], entry[12]});
+    if ((head_after - head_before + sq_entries) % sq_entries >
+        (sq_tail - head_before + sq_entries) % sq_entries)
+      fail($sformatf("replayed completion at CQ index %0d: SQ_HEAD %0d, first written with %0d",
+                     failed_index + 1 + n, head_after, head_before));
+  end
   finish_checks();
 
   // statistics clear also clears the error log

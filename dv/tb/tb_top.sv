@@ -554,12 +554,27 @@ module tb_top;
     begin
       longint src_addr;
       int src_len;
-      if (dgn_dpi_tlm_job_src(cid, src_addr, src_len) != 0 && src_len > 0 &&
-          u_mem.range_busy(src_addr, src_addr + src_len))
+      int jobs = dgn_tlm_jobs_with_cid(cid);
+      if (jobs > 1) begin
+        // Several jobs share the CID: the one completing must have drained, whichever it is
+        bit drained = 1'b0;
+        for (int n = 0; n < jobs; n++) begin
+          void'(dgn_tlm_job_ranges(cid, n, src_addr, src_len, dst_addr, dst_len));
+          if (!(src_len > 0 && u_mem.range_busy(src_addr, src_addr + src_len)) &&
+              !(dst_len > 0 && u_mem.range_busy(dst_addr, dst_addr + dst_len)))
+            drained = 1'b1;
+        end
+        if (!drained)
+          fail($sformatf("CID %0d completed while each of its %0d jobs has an access outstanding",
+                         cid, jobs));
+      end else if (dgn_dpi_tlm_job_src(cid, src_addr, src_len) != 0 && src_len > 0 &&
+                   u_mem.range_busy(src_addr, src_addr + src_len)) begin
         fail($sformatf("CID %0d completed with a read of its source still outstanding", cid));
+      end
     end
     if (dgn_dpi_tlm_job_dst(cid, dst_addr, dst_len) != 0) begin
-      if (dst_len > 0 && u_mem.range_busy(dst_addr, dst_addr + dst_len))
+      if (dgn_tlm_jobs_with_cid(cid) == 1 && dst_len > 0 &&
+          u_mem.range_busy(dst_addr, dst_addr + dst_len))
         fail($sformatf("CID %0d completed with a write to its destination outstanding", cid));
       for (int i = 0; i < dst_len && i < IMAGE_MAX; i++) out_buf[i] = u_mem.read_byte(dst_addr + 64'(i));
     end else begin
