@@ -25,7 +25,7 @@ FIELDS = ["id", "draw", "unit", "class", "file", "line", "operator", "test", "ol
 CONTROL_UNITS = [
     "dgn_regs", "dgn_code_table", "dgn_job_engine", "dgn_sq_fetch", "dgn_job_table",
     "dgn_job_dispatch", "dgn_cq_writer", "dgn_axi_mgr", "dgn_axi_rd", "dgn_axi_wr",
-    "dgn_burst_split", "dgn_fifo", "dgn_ram_1r1w",
+    "dgn_burst_split", "dgn_axi_issue", "dgn_fifo", "dgn_ram_1r1w",
 ]
 DATAPATH_UNITS = [
     "dgn_rate_match_in", "dgn_rate_match_out", "dgn_crc32", "dgn_encoder", "dgn_enc_accum",
@@ -44,6 +44,7 @@ UNIT_TEST = {
     "dgn_axi_rd": "axi_mgr",
     "dgn_axi_wr": "axi_mgr",
     "dgn_burst_split": "axi_mgr",
+    "dgn_axi_issue": "axi_mgr",
     "dgn_fifo": "ram",
     "dgn_ram_1r1w": "ram",
     "dgn_rate_match_in": "rate_match",
