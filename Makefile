@@ -18,10 +18,10 @@ SHELL := /bin/bash
 .PHONY: help ci coverage lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
 
 help:
-	@echo "make ci         everything CI runs: lint, test and elab, then the mutants"
+	@echo "make ci         everything CI runs: lint, test, elab and coverage, then the mutants"
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
-	@echo "make test       every unit and top-level test, in the simulator and in Verilator"
+	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
@@ -29,11 +29,12 @@ help:
 	@echo "Top tests:  $(TOP_TESTS)"
 
 # CI
-# Lint, tests and synthesis lint run side by side, then the mutants, which run their own copies.
+# Lint, the simulator's tests, synthesis lint and the coverage runs in Verilator go side by side,
+# then the mutants, which run their own copies.
 CI_JOBS ?= 4
 
 ci:
-	$(MAKE) -j$(CI_JOBS) lint test elab
+	$(MAKE) -j$(CI_JOBS) lint test elab coverage
 	$(MAKE) mutants MUTANT_FLAGS="--no-baseline --jobs $(CI_JOBS)"
 
 # LINT
@@ -187,9 +188,11 @@ bp-table: $(BUILD)/model/bp_selftest
 test-reg-header:
 	$(PYTHON) scripts/check_reg_header.py --build-dir $(BUILD)/reg_header
 
-unit-tests: $(addprefix test-,$(UNIT_TESTS))
+# The test target runs every test in the simulator. The coverage target runs the same tests and
+# seeds in Verilator, and test-NAME runs one test in both.
+unit-tests: $(addprefix sim-,$(UNIT_TESTS))
 
-top-tests: $(addprefix test-,$(TOP_TESTS))
+top-tests: $(addprefix sim-,$(TOP_TESTS))
 
 test_seeds = $(if $($(1)_SEEDS),$($(1)_SEEDS),$(SEEDS))
 test_pass = '$(if $($(1)_PASS),$($(1)_PASS),^PASS)'
