@@ -1,6 +1,9 @@
 POPPY ?= poppy
 GATESYN ?= gatesyn
 
+# Simulator command of the formal mutant runs
+FORMAL_SIM_CMD = $(POPPY) sim -f {files} --top {top} --seed {seed}
+
 # SIMULATION
 # One run per seed. Poppy exits 1 on $error, $fatal or a failed assertion.
 define sim_run
