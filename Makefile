@@ -15,12 +15,13 @@ PYTHON ?= python3
 export TMPDIR := /tmp
 SHELL := /bin/bash
 
-.PHONY: help ci coverage lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
+.PHONY: help ci coverage formal lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
 
 help:
-	@echo "make ci         everything CI runs: lint, test, elab and coverage, then the mutants"
+	@echo "make ci         everything CI runs: lint, test, elab, coverage and formal, then the mutants"
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
+	@echo "make formal     unbounded proofs of the burst splitter, FIFO and job table"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -34,7 +35,7 @@ help:
 CI_JOBS ?= 4
 
 ci:
-	$(MAKE) -j$(CI_JOBS) lint test elab coverage
+	$(MAKE) -j$(CI_JOBS) lint test elab coverage formal
 	$(MAKE) mutants MUTANT_FLAGS="--no-baseline --jobs $(CI_JOBS)"
 
 # LINT
@@ -101,6 +102,11 @@ bf_decoder_reset_TOP := tb_bf_decoder
 bf_decoder_reset_C := $(bf_decoder_C)
 bf_decoder_reset_DUT := dgn_bf_decoder
 bf_decoder_reset_ARGS := +test=reset
+
+# The formal properties again, as concurrent assertions under random stimulus
+UNIT_TESTS += formal_sva
+formal_sva_FILES := formal/formal_sim.f
+formal_sva_TOP := formal_sim_tb
 
 # Top-level tests share one testbench and one Verilator build.
 TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob \
@@ -313,6 +319,30 @@ $(foreach t,$(COV_TESTS),$(eval $(call cov_rules,$(t))))
 $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
   $(eval $(call cov_build_rules,$(firstword $(foreach t,$(COV_TESTS),\
     $(if $(filter $(k),$(call vl_key,$(t))),$(t)))))))
+
+# FORMAL
+# One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
+SBY ?= sby
+FORMAL_UNITS := burst_split fifo job_table
+
+.PHONY: formal formal-mutants
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for unit in $(FORMAL_UNITS); do \
+	  log=$(BUILD)/formal/$$unit.log; \
+	  echo "$(SBY) -f --prefix $(BUILD)/formal/$$unit formal/$$unit.sby"; \
+	  $(SBY) -f --prefix $(BUILD)/formal/$$unit formal/$$unit.sby > $$log 2>&1; rc=$$?; \
+	  grep -E '\] DONE \(' $$log; \
+	  if [ $$rc -ne 0 ]; then \
+	    grep -E 'failed assertion|ERROR' $$log | head -20; echo "FAIL formal $$unit (exit $$rc)"; exit 1; \
+	  fi; \
+	done
+
+# Deliberate bugs in copies, one a property, each caught by the proof and by the simulation
+formal-mutants:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/mutants --jobs $(JOBS) --sim-cmd "$(FORMAL_SIM_CMD)"
 
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.

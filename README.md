@@ -77,6 +77,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived (M30) | `make mutants` |
+| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.4% of branches after 7 listed exclusions (96.6% and 98.3% before), 75 of 75 cover points | `make coverage` |
 
 The storage and area figures cover the block as built, without the min-sum engine, whose
