@@ -53,7 +53,7 @@ tests that cover them. Software uses `sw/dgn_regs.h`.
 make ci
 ```
 
-`make ci` runs `make lint test elab coverage` (four jobs at a time) and then
+`make ci` runs `make lint test elab coverage formal` (four jobs at a time) and then
 `make mutants`. Each target also runs alone. `make test` runs every test in the simulator,
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
@@ -70,9 +70,9 @@ Each figure names the make target that measured it. Synthesis figures are before
 |---|---|---|---|
 | Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.35 GB/s (seeds 1 and 2, simulator), 5.33 GB/s (Verilator) | `make test-top_throughput` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +252.9 ps, total negative slack 0 | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +319.7 ps, total negative slack 0 | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 204,110 bits (117,966 flops, 8 macros of 128 x 64, 14 of 32 x 46), 5.3 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 121,437 um2, macros included | `make synth` |
+| Cell area of dgn_top | least | 121,473 um2, macros included | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
