@@ -78,7 +78,7 @@ module dgn_bf_core
 
   logic        [     COL_W-1:0] n_info_start;
 
-  assign n_info_start = ((COL_W'(geom_i.size) + COL_W'(1)) << 4) + ((COL_W'(geom_i.mq) + COL_W'(3)) >> 2);
+  assign n_info_start = info_cols(geom_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -59,10 +59,9 @@ module dgn_bf_loader
   logic [XFER_BEATS_W-1:0] image_beats;
   logic [       COL_W-1:0] n_info;
 
-  assign image_len = image_bytes(cmd_i.geom, cmd_i.code.mb);
+  assign image_len   = image_bytes(cmd_i.geom, cmd_i.code.mb);
   assign image_beats = XFER_BEATS_W'((image_len + ImageW'(COL_BYTES - 1)) >> 5);
-  assign n_info      = ((COL_W'(cmd_i.geom.size) + COL_W'(1)) << 4)
-                     + ((COL_W'(cmd_i.geom.mq) + COL_W'(3)) >> 2);
+  assign n_info      = info_cols(cmd_i.geom);
 
   // READ REQUEST
   logic      req_pending_q;

@@ -74,8 +74,7 @@ module dgn_encoder
   logic [COL_W-1:0] cmd_info_cols;
 
   assign image_len = image_bytes(cmd_q.geom, cmd_q.code.mb);
-  assign cmd_info_cols = COL_W'({cmd_q.geom.size, 4'b0000}) + COL_W'(16) +
-                         COL_W'((COL_W'(cmd_q.geom.mq) + COL_W'(3)) >> 2);
+  assign cmd_info_cols = info_cols(cmd_q.geom);
 
   assign rd_req_valid_o = rd_req_pending_q;
   assign rd_req_o.addr = cmd_q.src;

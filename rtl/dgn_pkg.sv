@@ -162,10 +162,18 @@ package dgn_pkg;
   localparam logic [ITER_W-1:0] MS_ITER_CAP_RESET = 6'd30;
   localparam logic [3:0] MS_OFFSET_RESET = 4'd2;
   // Entry t-1 in bits 3t-1:3t-3; schedule 0 is the default.
-  localparam logic [BF_SCHED_W-1:0] BF_SCHED0_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd4};
-  localparam logic [BF_SCHED_W-1:0] BF_SCHED1_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4};
-  localparam logic [BF_SCHED_W-1:0] BF_SCHED2_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3};
-  localparam logic [BF_SCHED_W-1:0] BF_SCHED3_RESET = {3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd4, 3'd4, 3'd4};
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED0_RESET = {
+    3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd4
+  };
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED1_RESET = {
+    3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4
+  };
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED2_RESET = {
+    3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3
+  };
+  localparam logic [BF_SCHED_W-1:0] BF_SCHED3_RESET = {
+    3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd4, 3'd4, 3'd4
+  };
 
   // ENUMS
   typedef enum logic [7:0] {
@@ -302,8 +310,8 @@ package dgn_pkg;
   // JOB COMMANDS AND RESPONSES
   typedef struct packed {
     logic [2:0] size;  // S = 512 * (size + 1)
-    logic [3:0] mq;  // M = 8 * mq
-    logic [5:0] pq;  // P = 8 * pq
+    logic [3:0] mq;    // M = 8 * mq
+    logic [5:0] pq;    // P = 8 * pq
   } dgn_geom_t;
 
   typedef struct packed {
@@ -351,7 +359,7 @@ package dgn_pkg;
 
   // AXI CLIENT SIDE
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_ADDR_W-1:0]   addr;
     logic [XFER_BEATS_W-1:0] beats;  // 1..255
   } dgn_xfer_t;
 
@@ -449,10 +457,13 @@ package dgn_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Columns that carry stored information bits
+  // Columns that carry stored information bits: 16 per 512 bytes of data, one per started
+  // 32 bytes of metadata
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [COL_W-1:0] info_cols(input dgn_geom_t g);
-    return COL_W'((32'(info_bytes(g)) + COL_BYTES - 1) / COL_BYTES);
+    return ((COL_W'(g.size) + COL_W'(1)) << 4) + ((COL_W'(g.mq) + COL_W'(3)) >> 2);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stored image length in bytes
   function automatic logic [12:0] image_bytes(input dgn_geom_t g, input logic [4:0] mb);

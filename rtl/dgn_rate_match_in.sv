@@ -42,8 +42,7 @@ module dgn_rate_match_in
   logic [   COL_BYTES-1:0] start_keep;
 
   always_comb begin
-    start_n_info = COL_W'({geom_i.size, 4'b0000}) + COL_W'(16) +
-                   COL_W'((COL_W'(geom_i.mq) + COL_W'(3)) >> 2);
+    start_n_info = info_cols(geom_i);
     start_len = parity_i ? image_bytes(geom_i, mb_i) : info_bytes(geom_i);
     start_beats = XFER_BEATS_W'((start_len + LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
     for (int k = 0; k < COL_BYTES; k++) begin

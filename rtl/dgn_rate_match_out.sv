@@ -40,8 +40,7 @@ module dgn_rate_match_out
   logic [  AXI_STRB_W-1:0] start_strb;
 
   always_comb begin
-    start_n_info = COL_W'({geom_i.size, 4'b0000}) + COL_W'(16) +
-                   COL_W'((COL_W'(geom_i.mq) + COL_W'(3)) >> 2);
+    start_n_info = info_cols(geom_i);
     start_len = parity_i ? image_bytes(geom_i, mb_i) : info_bytes(geom_i);
     start_beats = XFER_BEATS_W'((start_len + LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
     for (int k = 0; k < AXI_STRB_W; k++) begin

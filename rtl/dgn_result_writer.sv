@@ -84,10 +84,6 @@ module dgn_result_writer
     logic [5:0] punctured;  // bytes to mask at the top of this column
   } read_tag_t;
 
-  function automatic logic [COL_W-1:0] info_columns(input logic [2:0] size, input logic [3:0] mq);
-    return COL_W'({size, 4'b0000}) + COL_W'(16) + COL_W'((COL_W'(mq) + COL_W'(3)) >> 2);
-  endfunction
-
   // INTAKE
   logic             converged;
   logic             accept;
@@ -134,7 +130,7 @@ module dgn_result_writer
         issuing_q           <= 1'b1;
         issue_parity_q      <= 1'b0;
         issue_col_q         <= '0;
-        issue_last_q        <= info_columns(job_i.geom.size, job_i.geom.mq) - COL_W'(1);
+        issue_last_q        <= info_cols(job_i.geom) - COL_W'(1);
         issue_parity_last_q <= COL_W'(KB) + COL_W'(job_i.mb) - COL_W'(1);
         issue_tail_q        <= job_i.geom.mq[1:0];
         issue_pq_q          <= job_i.geom.pq;
@@ -381,7 +377,7 @@ module dgn_result_writer
         out_busy_q       <= 1'b1;
         wr_req_pending_q <= 1'b1;
         out_dst_q        <= out_job.dst;
-        out_beats_q      <= XFER_BEATS_W'(info_columns(out_job.geom.size, out_job.geom.mq));
+        out_beats_q      <= XFER_BEATS_W'(info_cols(out_job.geom));
         out_beat_count_q <= '0;
       end else begin
         if (wr_req_valid_o && wr_req_ready_i) begin
