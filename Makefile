@@ -15,7 +15,7 @@ PYTHON ?= python3
 export TMPDIR := /tmp
 SHELL := /bin/bash
 
-.PHONY: help ci coverage formal lint lint-verilator lint-slang lint-tables test unit-tests top-tests elab synth clean
+.PHONY: help ci coverage formal lint lint-verilator lint-slang lint-tables lint-exclusions test unit-tests top-tests elab synth clean
 
 help:
 	@echo "make ci         everything CI runs: lint, test, elab, coverage and formal, then the mutants"
@@ -39,7 +39,7 @@ ci:
 	$(MAKE) mutants MUTANT_FLAGS="--no-baseline --jobs $(CI_JOBS)"
 
 # LINT
-lint: lint-verilator lint-slang lint-tables
+lint: lint-verilator lint-slang lint-tables lint-exclusions
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(DESIGN_F) -f $(MACRO_MODELS_F) \
@@ -50,6 +50,11 @@ lint-slang:
 
 lint-tables:
 	$(PYTHON) scripts/gen_base_matrices.py --check
+
+# Every coverage exclusion still names the text on its line, found here before
+# the coverage runs.
+lint-exclusions:
+	$(PYTHON) scripts/coverage_report.py --check-exclusions --exclusions $(COV_EXCLUSIONS)
 
 # TESTS
 # A test NAME is added to UNIT_TESTS or TOP_TESTS with these variables:

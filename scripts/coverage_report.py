@@ -218,7 +218,9 @@ def main():
     ap = argparse.ArgumentParser(
         description="Line, branch and cover-point figures of the RTL from merged Verilator "
                     "coverage; see dv/coverage/README.rst.")
-    ap.add_argument("--dat", required=True, help="merged coverage file")
+    ap.add_argument("--dat", help="merged coverage file")
+    ap.add_argument("--check-exclusions", action="store_true",
+                    help="only check that every exclusion row names the text on its line")
     ap.add_argument("--exclusions", required=True, help="CSV of exclusions with reasons")
     ap.add_argument("--filelist", default="rtl/dgn_top.f", help="RTL file list")
     ap.add_argument("--root", default=".", help="repository root")
@@ -227,6 +229,16 @@ def main():
     ap.add_argument("--holes", type=int, default=0,
                     help="list up to this many unhit points per file")
     args = ap.parse_args()
+
+    if args.check_exclusions:
+        try:
+            rows = read_exclusions(args.exclusions, args.root)
+        except (ParseError, OSError) as exc:
+            fail(str(exc))
+        print(f"{args.exclusions}: {len(rows)} rows, each names the text on its line")
+        return
+    if not args.dat:
+        fail("--dat is required unless --check-exclusions is given")
 
     try:
         points = read_dat(args.dat)
