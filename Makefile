@@ -31,11 +31,12 @@ help:
 
 # CI
 # Lint, the simulator's tests, synthesis lint and the coverage runs in Verilator go side by side,
-# then the mutants, which run their own copies.
-CI_JOBS ?= 4
+# then the mutants, which run their own copies. Coverage is named first so that the long
+# Verilator build of the top-level testbench starts at once.
+CI_JOBS ?= $(JOBS)
 
 ci:
-	$(MAKE) -j$(CI_JOBS) lint test elab coverage formal
+	$(MAKE) -j$(CI_JOBS) coverage formal elab lint test
 	$(MAKE) mutants MUTANT_FLAGS="--no-baseline --jobs $(CI_JOBS)"
 
 # LINT
@@ -271,7 +272,7 @@ COV_DIR := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-user
 COV_MIN ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
-COV_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+COV_TESTS := $(TOP_TESTS) $(UNIT_TESTS)
 COV_DATS := $(foreach t,$(COV_TESTS),$(foreach s,$(call test_seeds,$(t)),$(COV_DIR)/dat/$(t).seed$(s).dat))
 
 .PHONY: coverage-runs

@@ -627,12 +627,25 @@ def run_make(tree, target, jobs, timeout, log, extra=None):
     return code, time.monotonic() - start
 
 
+# A simulator log that shows the test ran: a runtime error report or the test's own totals.
+RAN_RE = re.compile(r"^(ERROR: |\s+Time: \d+|PASS |FAIL |\d+ passed, \d+ failed)", re.M)
+COMPILE_ERROR_RE = re.compile(r"^\S+:\d+: error: ", re.M)
+
+
 def run_test(tree, test, jobs, timeout, log, extra=None):
-    """Verilator first, so that its build decides whether the mutant builds."""
+    """Build check in Verilator, then the simulator, then Verilator only for a survivor.
+
+    The simulator compiles in about a second, so most mutants die there and the
+    Verilator build, which takes 20 s to 90 s, runs for survivors only.
+    """
     log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text("")
-    seconds = 0.0
-    for target, simulator in ((f"vl-{test}", "Verilator"), (f"sim-{test}", "simulator")):
+    start = time.monotonic()
+    ok, _ = build_check(tree, test, log.with_suffix(".build.log"), extra)
+    seconds = time.monotonic() - start
+    if not ok:
+        return "no build", "Verilator", seconds
+    for target, simulator in ((f"sim-{test}", "simulator"), (f"vl-{test}", "Verilator")):
         code, spent = run_make(tree, target, jobs, max(1, timeout - seconds), log, extra)
         seconds += spent
         text = log.read_text(errors="replace")
@@ -644,6 +657,8 @@ def run_test(tree, test, jobs, timeout, log, extra=None):
                 return "no build", simulator, seconds
             if f"No rule to make target '{target}'" in text:
                 return "no test", f"{target} is not in the Makefile", seconds
+            if simulator == "simulator" and COMPILE_ERROR_RE.search(text) and not RAN_RE.search(text):
+                return "no build", simulator, seconds
             match = re.search(rf"^FAIL {re.escape(test)} \S+ seed (\d+)", text, re.M)
             return "killed", f"{simulator} seed {match.group(1)}" if match else simulator, seconds
     return "survived", "", seconds
