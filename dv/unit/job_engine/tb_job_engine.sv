@@ -84,6 +84,7 @@ module tb_job_engine;
   bit fp_hold;
   bit fp_rsp_hold;
   bit enc_hold;
+  bit enc_rsp_hold;
   int wr_ready_pct;
   int b_delay_max;
   bit cpl_hold;
@@ -92,6 +93,8 @@ module tb_job_engine;
   bit auto_resume;
   longint sq_err_line;  // a read of this line fails once
   int cpl_err_write;  // this completion write fails once
+  int cpl_err_b_delay;  // response delay of the failing write, or -1 for random
+  bit resume_request;  // resume the next halt once
 
   // SCOREBOARD
   dgn_sqe_t desc_by_cid[int];
@@ -113,6 +116,9 @@ module tb_job_engine;
   int last_now_cid;
   logic [CID_W-1:0] last_halt_cid;
   int halt_cid_expected;
+  int unit_responses;
+  int beat_stall_run;  // cycles a ring beat has waited
+  int beat_stall_max;
 
   // MEMORY
   logic [AXI_DATA_W-1:0] mem[longint];
@@ -497,12 +503,34 @@ module tb_job_engine;
     end
   end
 
+  // Longest wait of a ring beat, which shows the entry pipeline full
+  always @(posedge clk) begin
+    if (rst_n && rd_beat_valid && !rd_beat_ready) begin
+      beat_stall_run++;
+      if (beat_stall_run > beat_stall_max) beat_stall_max = beat_stall_run;
+    end else begin
+      beat_stall_run = 0;
+    end
+  end
+
   // COMPLETION WRITE RESPONDER
-  dgn_xfer_t  req_queue  [$];
-  dgn_wbeat_t beat_queue [$];
-  bit         b_queue    [$];
-  int         b_wait     [$];
+  typedef struct {
+    int index;
+    int cid;
+    bit phase;
+    bit failed;
+  } cpl_write_t;
+
+  dgn_xfer_t  req_queue    [$];
+  dgn_wbeat_t beat_queue   [$];
+  bit         b_queue      [$];
+  int         b_wait       [$];
   int         cpl_writes;
+  cpl_write_t cpl_log      [$];
+
+  // First failed write of the retry test and the writes that landed behind it
+  cpl_write_t failed_write;
+  cpl_write_t landed_writes[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -579,8 +607,10 @@ module tb_job_engine;
       halt_cid_expected = int'(cqe.cid);
       cpl_err_write     = -1;
     end
+    cpl_log.push_back('{index: index, cid: int'(cqe.cid), phase: cqe.phase, failed: fails});
     b_queue.push_back(fails);
-    b_wait.push_back($urandom_range(b_delay_max));
+    if (fails && cpl_err_b_delay >= 0) b_wait.push_back(cpl_err_b_delay);
+    else b_wait.push_back($urandom_range(b_delay_max));
     cpl_writes++;
   endtask
 
@@ -632,6 +662,7 @@ module tb_job_engine;
       fp_jobs.delete();
       enc_jobs.delete();
       fp_accepted = 0;
+      unit_responses = 0;
       for (int t = 0; t < TAGS; t++) tag_in_unit[t] = 1'b0;
     end else begin
       // abort broadcast
@@ -675,6 +706,7 @@ module tb_job_engine;
       if (fp_rsp_valid && fp_rsp_ready) begin
         fp_rsp_valid <= 1'b0;
         tag_in_unit[fp_rsp.tag] = 1'b0;
+        unit_responses++;
       end else if (!fp_rsp_valid && fp_jobs.size() != 0 && !fp_rsp_hold) begin
         if (fp_jobs[0].wait_cycles > 0 && !fp_jobs[0].aborted) begin
           fp_jobs[0].wait_cycles--;
@@ -689,7 +721,8 @@ module tb_job_engine;
       if (enc_rsp_valid && enc_rsp_ready) begin
         enc_rsp_valid <= 1'b0;
         tag_in_unit[enc_rsp.tag] = 1'b0;
-      end else if (!enc_rsp_valid && enc_jobs.size() != 0) begin
+        unit_responses++;
+      end else if (!enc_rsp_valid && enc_jobs.size() != 0 && !enc_rsp_hold) begin
         if (enc_jobs[0].wait_cycles > 0 && !enc_jobs[0].aborted) begin
           enc_jobs[0].wait_cycles--;
         end else begin
@@ -721,7 +754,8 @@ module tb_job_engine;
     resume = 1'b0;
     forever begin
       @(posedge clk);
-      if (status.halted && auto_resume) begin
+      if (status.halted && (auto_resume || resume_request)) begin
+        resume_request = 1'b0;
         repeat ($urandom_range(50, 10)) @(posedge clk);
         resume <= 1'b1;
         @(posedge clk);
@@ -812,6 +846,72 @@ module tb_job_engine;
     end
   endtask
 
+  // HALT AND REPLAY HELPERS
+  task automatic wait_halt(string name, int count);
+    for (int n = 0; n < 5000 && halt_events < count; n++) @(posedge clk);
+    if (halt_events != count)
+      fail($sformatf("%s: %0d halt events, expected %0d", name, halt_events, count));
+  endtask
+
+  // Every completion write issued before the halt has landed and been answered
+  task automatic drain_cpl_writes(string name);
+    int quiet;
+    quiet = 0;
+    for (int n = 0; n < 5000 && quiet < 8; n++) begin
+      @(posedge clk);
+      if (req_queue.size() == 0 && beat_queue.size() == 0 && b_queue.size() == 0 &&
+          !wr_rsp_valid && !wr_req_valid && !wr_beat_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    if (quiet < 8) fail($sformatf("%s: completion writes did not drain", name));
+  endtask
+
+  task automatic check_halted(string name, int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      @(posedge clk);
+      if (!status.halted) fail($sformatf("%s: halt ended without a resume", name));
+      if (status.idle) fail($sformatf("%s: idle while a completion waits", name));
+      if (wr_req_valid) fail($sformatf("%s: completion written while halted", name));
+    end
+    if (int'(status.halt_cid) != halt_cid_expected) begin
+      fail($sformatf("%s: halt CID %0d, expected %0d", name, status.halt_cid, halt_cid_expected));
+    end
+  endtask
+
+  function automatic bit same_entry(cpl_write_t a, cpl_write_t b);
+    return a.index == b.index && a.cid == b.cid && a.phase == b.phase;
+  endfunction
+
+  // The retry goes to the failed slot, then the landed entries are written again as they were
+  task automatic check_replay(string name, int start, bit retry_fails);
+    cpl_write_t retry;
+    if (cpl_log.size() <= start) begin
+      fail($sformatf("%s: no retry after the resume", name));
+      return;
+    end
+    retry = cpl_log[start];
+    if (!same_entry(retry, failed_write) || retry.failed != retry_fails) begin
+      fail($sformatf(
+           "%s: retry wrote CID %0d phase %0d to slot %0d, expected CID %0d phase %0d slot %0d",
+           name,
+           retry.cid,
+           retry.phase,
+           retry.index,
+           failed_write.cid,
+           failed_write.phase,
+           failed_write.index
+           ));
+    end
+    for (int j = start + 1; j < cpl_log.size() && j - start - 1 < landed_writes.size(); j++) begin
+      if (!same_entry(cpl_log[j], landed_writes[j-start-1]) || cpl_log[j].failed) begin
+        fail($sformatf("%s: replay of slot %0d differs", name, landed_writes[j-start-1].index));
+      end
+    end
+  endtask
+
   task automatic defaults();
     ring_ready_pct    = 60;
     beat_gap_max      = 3;
@@ -821,6 +921,7 @@ module tb_job_engine;
     fp_hold           = 1'b0;
     fp_rsp_hold       = 1'b0;
     enc_hold          = 1'b0;
+    enc_rsp_hold      = 1'b0;
     wr_ready_pct      = 60;
     b_delay_max       = 20;
     cpl_hold          = 1'b0;
@@ -829,6 +930,7 @@ module tb_job_engine;
     auto_resume       = 1'b1;
     sq_err_line       = -1;
     cpl_err_write     = -1;
+    cpl_err_b_delay   = -1;
   endtask
 
   // TESTS
@@ -838,7 +940,9 @@ module tb_job_engine;
     int b;
     int c;
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    int responses;
+    int start;
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom_range(1_000_000, 1));
     void'($urandom(seed));
     defaults();
     errors            = 0;
@@ -857,6 +961,9 @@ module tb_job_engine;
     last_fp_cid       = 0;
     last_enc_cid      = 0;
     last_now_cid      = 0;
+    unit_responses    = 0;
+    beat_stall_max    = 0;
+    resume_request    = 1'b0;
     for (int s = 0; s < SLOTS; s++) use_count[s] = 0;
     abort_valid = 1'b0;
     abort_cid   = '0;
@@ -1005,6 +1112,124 @@ module tb_job_engine;
     if (int'(last_halt_cid) != halt_cid_expected) begin
       fail($sformatf("halt CID %0d, expected %0d", last_halt_cid, halt_cid_expected));
     end
+
+    // Entry pipeline full behind a stream of unit responses
+    // Entries that complete at fetch wait for a cycle without a unit response. Responses
+    // held in both units and released together give no such cycle for about 40 cycles.
+    restart_rings(63, 63);
+    unit_delay_max = 0;
+    unit_ready_pct = 100;
+    ring_ready_pct = 100;
+    beat_gap_max   = 0;
+    fp_rsp_hold    = 1'b1;
+    enc_rsp_hold   = 1'b1;
+    for (int n = 0; n < 20; n++) begin
+      submit(K_DEC, cid);
+      submit(K_ENC, cid);
+    end
+    ring_doorbell();
+    for (int n = 0; n < 5000 && fp_jobs.size() + enc_jobs.size() != 40; n++) @(posedge clk);
+    if (fp_jobs.size() != 20 || enc_jobs.size() != 20)
+      fail("entry stall: jobs held short of the units");
+    ring_hold = 1'b1;
+    for (int n = 0; n < 12; n++) submit(kind_e'($urandom_range(K_MIN_SUM, K_BAD_SLOT)), cid);
+    ring_doorbell();
+    repeat (10) @(posedge clk);
+    beat_stall_max = 0;
+    fp_rsp_hold    = 1'b0;
+    enc_rsp_hold   = 1'b0;
+    ring_hold      = 1'b0;
+    wait_done("entry stall");
+    $display("entry stall: ring beats held up to %0d cycles", beat_stall_max);
+    if (beat_stall_max < 3) fail("entry stall: the entry pipeline never filled");
+    defaults();
+
+    // Completion write that fails again on its retry, with the replay across the ring wrap
+    restart_rings(31, 7);
+    submit_mix(6, 0);
+    wait_done("write retry setup");
+    auto_resume       = 1'b0;
+    consume_delay_max = 0;
+    wr_ready_pct      = 100;
+    b_delay_max       = 0;
+    halt_events       = 0;
+    cpl_hold          = 1'b1;
+    responses         = unit_responses;
+    for (int n = 0; n < 10; n++) submit(kind_e'($urandom_range(K_ENC, K_DEC)), cid);
+    ring_doorbell();
+    for (int n = 0; n < 5000 && unit_responses - responses != 10; n++) @(posedge clk);
+    if (unit_responses - responses != 10) fail("write retry: jobs did not finish");
+
+    // First failure: a late error response lets the window fill behind it
+    start           = cpl_log.size();
+    cpl_err_write   = cpl_writes;
+    cpl_err_b_delay = 30;
+    cpl_hold        = 1'b0;
+    wait_halt("write retry", 1);
+    drain_cpl_writes("write retry");
+    failed_write = cpl_log[start];
+    if (!failed_write.failed || failed_write.index != cq_pos || failed_write.phase != cq_phase) begin
+      fail("write retry: the failed write is not the next completion");
+    end
+    landed_writes.delete();
+    for (int j = start + 1; j < cpl_log.size(); j++) begin
+      int index;
+      index = (failed_write.index + j - start) % (int'(cfg.cq_size) + 1);
+      if (cpl_log[j].failed || cpl_log[j].index != index ||
+          cpl_log[j].phase != ((index >= failed_write.index) ? cq_phase : !cq_phase)) begin
+        fail($sformatf(
+             "write retry: write behind the failed one went to slot %0d phase %0d",
+             cpl_log[j].index,
+             cpl_log[j].phase
+             ));
+      end
+      landed_writes.push_back(cpl_log[j]);
+    end
+    if (landed_writes.size() < 2)
+      fail("write retry: fewer than two writes landed behind the failure");
+    check_halted("write retry", 30);
+
+    // Second failure on the retry, before the replay has rewritten every landed entry
+    start           = cpl_log.size();
+    cpl_err_write   = cpl_writes;
+    cpl_err_b_delay = 0;
+    resume_request  = 1'b1;
+    wait_halt("write retry", 2);
+    drain_cpl_writes("write retry");
+    check_replay("first replay", start, 1'b1);
+    if (cpl_log.size() - start - 1 >= landed_writes.size()) begin
+      fail("write retry: the replay ended before its retry failed");
+    end
+    check_halted("write retry", 30);
+
+    // The second replay writes slower than software reads, so the head passes the tail
+    start          = cpl_log.size();
+    wr_ready_pct   = 25;
+    resume_request = 1'b1;
+    wait_done("write retry");
+    check_replay("second replay", start, 1'b0);
+    if (cpl_log.size() - start != 10) begin
+      fail($sformatf(
+           "write retry: %0d writes after the last resume, expected 10", cpl_log.size() - start));
+    end
+    for (int j = start; j < cpl_log.size(); j++) begin
+      int index;
+      index = (failed_write.index + j - start) % (int'(cfg.cq_size) + 1);
+      if (cpl_log[j].failed || cpl_log[j].index != index) begin
+        fail($sformatf(
+             "write retry: write %0d after the resume went to slot %0d, expected %0d",
+             j - start,
+             cpl_log[j].index,
+             index
+             ));
+      end
+    end
+    if (halt_events != 2) fail($sformatf("write retry: %0d halt events", halt_events));
+    if (int'(last_halt_cid) != failed_write.cid) begin
+      fail($sformatf("write retry: halt CID %0d, expected %0d", last_halt_cid, failed_write.cid));
+    end
+    defaults();
+    restart_rings(15, 6);
 
     // Final soak with everything random
     wr_ready_pct   = 30;
