@@ -1253,11 +1253,16 @@ An error response on a submission fetch or a completion write halts the engine:
 
 * ``STATUS.HALTED`` is set, the error is logged in ``ERR_*`` (with the CID for a
   completion write) and the ``HALT`` cause is raised,
-* while halted no entry is fetched and no completion is written, and jobs already running
-  continue and then wait with their tags,
+* while halted no submission read is requested and no completion is written, and jobs
+  already running continue and then wait with their tags,
 * software fixes the cause and writes ``CTRL.RESUME`` = 1. The engine retries the same
   access (the same submission entry, or the same completion at the same ring index with
   the same phase) and goes on.
+
+A submission read that was requested before the halt is still issued on AR, even if its
+grant comes after ``STATUS.HALTED`` is set, and the entries it returns are taken as jobs.
+Those jobs run like the jobs already running. The engine checks the halt only when it
+requests a read, because a request once made cannot be withdrawn from the AXI manager.
 
 No completion is lost this way. When later completions had already landed behind the
 failed one, the engine writes them again after the retried one, with the same content
