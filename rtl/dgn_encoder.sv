@@ -46,6 +46,12 @@ module dgn_encoder
   localparam int unsigned LEN_W = 13;
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
   localparam int unsigned QWORDS = Z / 64;
+  // Jobs held from command to response. With two, a finished job waits for
+  // its write response while the next one's source read is out and it
+  // encodes. The response queue holds every job, so a finishing job never
+  // waits for room and the read beats never wait on a response.
+  localparam int unsigned JOBS_MAX = 2;
+  localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
 
   typedef enum logic [2:0] {
     IDLE,
@@ -53,32 +59,61 @@ module dgn_encoder
     SUM,      // p0 is taken from the row sums
     PARITY0,  // p0 goes out and back into its rows
     HEAD,     // p1 is taken from row 0
-    PARITY,   // p1 to p(MB-1) go out
-    DRAIN,    // waiting for the write response
-    RESPOND
+    PARITY    // p1 to p(MB-1) go out
   } state_e;
 
-  // JOB
-  state_e       state_q;
-  dgn_enc_cmd_t cmd_q;
-  logic         rd_req_pending_q;
-  logic         wr_req_pending_q;
-  logic         rd_err_q;
-  logic         wr_err_q;
-  logic         accept;
+  // Command fields kept while a job encodes and writes
+  typedef struct packed {
+    logic [TAG_W-1:0]      tag;
+    logic [1:0]            slot;
+    dgn_slot_cfg_t         code;
+    dgn_geom_t             geom;
+    logic [AXI_ADDR_W-1:0] dst;
+  } job_t;
 
-  assign cmd_ready_o = state_q == IDLE;
-  assign accept      = cmd_valid_i && cmd_ready_o;
+  // Finished job waiting for its write response
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [31:0]      crc;
+    logic             rd_err;
+  } done_t;
+
+  // COMMAND AND READ AHEAD
+  // The source read of the next job goes out once the current job has read all
+  // of its columns. Beats that arrive before the column pipeline takes the job
+  // wait at the head of the shared read data path, because the input rate
+  // matcher only takes the beats of its own job. Holding the request until the
+  // current job leaves INFO bounds that wait to its parity columns, so the
+  // fast path's read data is never held for a whole sector.
+  state_e                    state_q;
+  logic                      next_valid_q;
+  dgn_enc_cmd_t              next_cmd_q;
+  logic                      rd_req_pending_q;
+  logic         [JOBS_W-1:0] jobs_q;
+  logic                      accept;
+  logic                      start;
+  logic                      rsp_fire;
+
+  assign cmd_ready_o    = !next_valid_q && (jobs_q != JOBS_W'(JOBS_MAX));
+  assign accept         = cmd_valid_i && cmd_ready_o;
+
+  assign rd_req_valid_o = rd_req_pending_q && (state_q != INFO);
+  assign rd_req_o.addr  = next_cmd_q.src;
+  assign rd_req_o.beats = XFER_BEATS_W'(info_cols(next_cmd_q.geom));
+
+  // JOB
+  job_t cmd_q;
+  logic wr_req_pending_q;
+  logic out_pending_q;  // beats of the job not yet with the write client
+  logic rd_err_q;
+
+  // The write request of a job follows the last beat of the one before.
+  assign start = next_valid_q && !rd_req_pending_q && (state_q == IDLE) && !out_pending_q;
 
   logic [LEN_W-1:0] image_len;
-  logic [COL_W-1:0] cmd_info_cols;
 
   assign image_len = image_bytes(cmd_q.geom, cmd_q.code.mb);
-  assign cmd_info_cols = info_cols(cmd_q.geom);
 
-  assign rd_req_valid_o = rd_req_pending_q;
-  assign rd_req_o.addr = cmd_q.src;
-  assign rd_req_o.beats = XFER_BEATS_W'(cmd_info_cols);
   assign wr_req_valid_o = wr_req_pending_q;
   assign wr_req_o.addr = cmd_q.dst;
   assign wr_req_o.beats = XFER_BEATS_W'((image_len + LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
@@ -91,9 +126,9 @@ module dgn_encoder
   dgn_rate_match_in u_rate_match_in (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (accept),
-      .geom_i      (cmd_i.geom),
-      .mb_i        (cmd_i.code.mb),
+      .start_i     (start),
+      .geom_i      (next_cmd_q.geom),
+      .mb_i        (next_cmd_q.code.mb),
       .parity_i    (1'b0),
       .beat_valid_i(rd_beat_valid_i),
       .beat_i      (rd_beat_i),
@@ -204,7 +239,7 @@ module dgn_encoder
   dgn_enc_accum u_accum (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (accept),
+      .clear_i    (start),
       .add_valid_i(col_fire && (state_q == INFO || state_q == PARITY0)),
       .add_data_i (col_q.data),
       .add_circs_i(add_circs),
@@ -224,7 +259,7 @@ module dgn_encoder
   dgn_crc32 u_crc32 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .init_i  (accept),
+      .init_i  (start),
       .valid_i (in_fire),
       .data_i  (in_col.data),
       .qwords_i(crc_qwords),
@@ -240,9 +275,9 @@ module dgn_encoder
   dgn_rate_match_out u_rate_match_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (accept),
-      .geom_i      (cmd_i.geom),
-      .mb_i        (cmd_i.code.mb),
+      .start_i     (start),
+      .geom_i      (next_cmd_q.geom),
+      .mb_i        (next_cmd_q.code.mb),
       .parity_i    (1'b1),
       .col_valid_i (col_valid_q),
       .col_i       (out_col),
@@ -265,7 +300,7 @@ module dgn_encoder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strb_kill_q <= 1'b0;
-    end else if (accept) begin
+    end else if (start) begin
       strb_kill_q <= 1'b0;
     end else if (!wr_beat_valid_o || wr_beat_ready_i) begin
       strb_kill_q <= rd_err_q;
@@ -281,36 +316,120 @@ module dgn_encoder
     end
   end
 
-  assign wr_rsp_ready_o = state_q == DRAIN;
+  // RESPONSE QUEUE
+  // Write responses of the client return in job order, so each one belongs to
+  // the head of the queue.
+  logic               done_push;
+  logic               done_room;
+  done_t              done_in;
+  logic               done_valid;
+  done_t              done_head;
+  logic  [JOBS_W-1:0] done_count;
+  logic               head_written_q;
+  logic               head_wr_err_q;
+
+  assign done_push = col_fire && (state_q == PARITY) && parity_last;
+  assign done_in   = '{tag: cmd_q.tag, crc: crc, rd_err: rd_err_q};
+
+  dgn_fifo #(
+      .WIDTH($bits(done_t)),
+      .DEPTH(JOBS_MAX)
+  ) u_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (done_push),
+      .in_ready_o (done_room),
+      .in_data_i  (done_in),
+      .out_valid_o(done_valid),
+      .out_ready_i(rsp_fire),
+      .out_data_o (done_head),
+      .count_o    (done_count)
+  );
+
+  assign wr_rsp_ready_o = done_valid && !head_written_q;
+  assign rsp_valid_o    = head_written_q;
+  assign rsp_fire       = rsp_valid_o && rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_written_q <= 1'b0;
+      head_wr_err_q  <= 1'b0;
+    end else if (wr_rsp_valid_i && wr_rsp_ready_o) begin
+      head_written_q <= 1'b1;
+      head_wr_err_q  <= wr_rsp_err_i;
+    end else if (rsp_fire) begin
+      head_written_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    rsp_o = '0;
+    rsp_o.tag = done_head.tag;
+    if (done_head.rd_err) begin
+      rsp_o.status = ST_READ_ERROR;
+    end else if (head_wr_err_q) begin
+      rsp_o.status = ST_WRITE_ERROR;
+    end else begin
+      rsp_o.status = ST_OK;
+      rsp_o.crc    = done_head.crc;
+    end
+  end
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= IDLE;
-      cmd_q            <= '0;
+      next_valid_q     <= 1'b0;
+      next_cmd_q       <= '0;
       rd_req_pending_q <= 1'b0;
-      wr_req_pending_q <= 1'b0;
-      rd_err_q         <= 1'b0;
-      wr_err_q         <= 1'b0;
+      jobs_q           <= '0;
     end else begin
       if (rd_req_valid_o && rd_req_ready_i) begin
         rd_req_pending_q <= 1'b0;
       end
+      if (start) begin
+        next_valid_q <= 1'b0;
+      end
+      if (accept) begin
+        next_valid_q     <= 1'b1;
+        next_cmd_q       <= cmd_i;
+        rd_req_pending_q <= 1'b1;
+      end
+      jobs_q <= jobs_q + JOBS_W'(accept) - JOBS_W'(rsp_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= IDLE;
+      cmd_q            <= '0;
+      wr_req_pending_q <= 1'b0;
+      out_pending_q    <= 1'b0;
+      rd_err_q         <= 1'b0;
+    end else begin
       if (wr_req_valid_o && wr_req_ready_i) begin
         wr_req_pending_q <= 1'b0;
+      end
+      if (wr_beat_valid_o && wr_beat_ready_i && wr_beat_o.last) begin
+        out_pending_q <= 1'b0;
       end
       if (in_fire && in_col.err) begin
         rd_err_q <= 1'b1;
       end
       unique case (state_q)
         IDLE: begin
-          if (accept) begin
-            state_q          <= INFO;
-            cmd_q            <= cmd_i;
-            rd_req_pending_q <= 1'b1;
+          if (start) begin
+            state_q <= INFO;
+            cmd_q <= '{
+                tag: next_cmd_q.tag,
+                slot: next_cmd_q.slot,
+                code: next_cmd_q.code,
+                geom: next_cmd_q.geom,
+                dst: next_cmd_q.dst
+            };
             wr_req_pending_q <= 1'b1;
-            rd_err_q         <= 1'b0;
-            wr_err_q         <= 1'b0;
+            out_pending_q <= 1'b1;
+            rd_err_q <= 1'b0;
           end
         end
         INFO: begin
@@ -331,17 +450,6 @@ module dgn_encoder
         end
         PARITY: begin
           if (col_fire && parity_last) begin
-            state_q <= DRAIN;
-          end
-        end
-        DRAIN: begin
-          if (wr_rsp_valid_i) begin
-            state_q  <= RESPOND;
-            wr_err_q <= wr_rsp_err_i;
-          end
-        end
-        RESPOND: begin
-          if (rsp_ready_i) begin
             state_q <= IDLE;
           end
         end
@@ -351,21 +459,6 @@ module dgn_encoder
       endcase
     end
   end
-
-  // RESPONSE
-  always_comb begin
-    rsp_o = '0;
-    rsp_o.tag = cmd_q.tag;
-    if (rd_err_q) begin
-      rsp_o.status = ST_READ_ERROR;
-    end else if (wr_err_q) begin
-      rsp_o.status = ST_WRITE_ERROR;
-    end else begin
-      rsp_o.status = ST_OK;
-      rsp_o.crc    = crc;
-    end
-  end
-  assign rsp_valid_o = state_q == RESPOND;
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(StateKnown_A, state_q)
@@ -380,12 +473,49 @@ module dgn_encoder
   `DGN_ASSERT_HANDSHAKE(RdReqHandshake_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DGN_ASSERT_HANDSHAKE(WrReqHandshake_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `DGN_ASSERT_HANDSHAKE(WrBeatHandshake_A, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o)
-  `DGN_ASSERT(RspOnlyAfterWrite_A, wr_rsp_valid_i |-> state_q == DRAIN)
-  `DGN_ASSERT_NEVER(ReadBeatWithoutJob_A, rd_beat_valid_i && state_q == IDLE)
+  `DGN_ASSERT(RspOnlyAfterWrite_A, wr_rsp_valid_i |-> (done_count > JOBS_W'(head_written_q)))
+  `DGN_ASSERT(ReadBeatWithoutJob_A,
+              rd_beat_valid_i |-> (state_q == INFO || (next_valid_q && !rd_req_pending_q)))
   `DGN_ASSERT(ParityClosure_A, (col_fire && state_q == PARITY && parity_last) |-> (next_head == '0))
+  `DGN_ASSERT_NEVER(DoneOverflow_A, done_push && !done_room)
+  `DGN_ASSERT(RspFromQueue_A, rsp_valid_o |-> done_valid)
+  `DGN_ASSERT(JobsAccounted_A,
+              jobs_q == JOBS_W'(next_valid_q) + JOBS_W'(state_q != IDLE) + done_count)
+  `DGN_ASSERT_NEVER(StartWithBeatsOut_A, start && (out_pending_q || out_beat_valid))
 
   `DGN_COVER(ReadError_C, rsp_valid_o && rsp_o.status == ST_READ_ERROR)
   `DGN_COVER(WriteError_C, rsp_valid_o && rsp_o.status == ST_WRITE_ERROR)
   `DGN_COVER(InfoStall_C, col_valid_q && !out_col_ready && state_q == INFO)
+  `DGN_COVER(ReadAhead_C, rd_req_valid_o && rd_req_ready_i && state_q != IDLE)
+  `DGN_COVER(WriteResponseWhileEncoding_C, wr_rsp_valid_i && wr_rsp_ready_o && state_q != IDLE)
+  `DGN_COVER(QueueFull_C, done_count == JOBS_W'(JOBS_MAX))
+
+`ifndef SYNTHESIS
+  // Tags in command order, to check that responses keep it
+  logic              order_room;
+  logic              order_valid;
+  logic [ TAG_W-1:0] order_tag;
+  logic [JOBS_W-1:0] order_count;
+
+  dgn_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(JOBS_MAX)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (accept),
+      .in_ready_o (order_room),
+      .in_data_i  (cmd_i.tag),
+      .out_valid_o(order_valid),
+      .out_ready_i(rsp_fire),
+      .out_data_o (order_tag),
+      .count_o    (order_count)
+  );
+
+  `DGN_ASSERT(OrderRoom_A, accept |-> order_room)
+  `DGN_ASSERT(OrderCount_A, order_count == jobs_q)
+  `DGN_ASSERT(RspInOrder_A, rsp_valid_o |-> (order_valid && rsp_o.tag == order_tag))
+`endif
 
 endmodule

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/dgn_pkg.sv
 rtl/dgn_code_rom_pkg.sv
+rtl/dgn_fifo.sv
 rtl/dgn_crc32.sv
 rtl/dgn_rate_match_in.sv
 rtl/dgn_rate_match_out.sv

@@ -5,7 +5,8 @@ module tb_encoder;
 
   localparam int unsigned MAX_IMAGE = INFO_BYTES + MB_MAX * COL_BYTES;
   localparam int unsigned PARITY_DEADLINE = 40;  // cycles from the last read beat
-  localparam int unsigned TIMEOUT = 20000;
+  localparam int unsigned TIMEOUT = 20000;  // cycles without a response
+  localparam int unsigned SLOTS = 8;  // jobs in flight in the testbench
 
   logic clk;
   logic rst_n;
@@ -88,21 +89,99 @@ module tb_encoder;
 
   always @(posedge clk) ct_circs <= info_circs(int'(ct_slot), int'(ct_col));
 
-  // JOB STATE
-  byte unsigned src[INFO_BYTES];
-  byte unsigned dst[ MAX_IMAGE];
-  int s_bytes, m_bytes, p_bytes, len, mb, n_info, n_beats;
-  int err_beat;  // read beat that returns an error, -1 for none
-  bit wr_err;
+  // JOBS
+  // Job n lives in entry n mod SLOTS until its response has been checked.
+  typedef struct {
+    int slot;
+    int s_bytes;
+    int m_bytes;
+    int p_bytes;
+    int len;
+    int mb;
+    int n_info;
+    int n_beats;
+    int err_beat;  // read beat that returns an error, -1 for none
+    bit wr_err;
+    bit deadline;  // parity latency is checked
+    dgn_enc_cmd_t cmd;
+    int rd_ready_cycle;
+    int last_rd_cycle;
+    int last_wr_cycle;
+    int b_cycle;
+    bit wr_done;
+  } job_t;
+
+  job_t         job                                                [SLOTS];
+  byte unsigned src                                                [SLOTS] [INFO_BYTES];
+  byte unsigned dst                                                [SLOTS] [ MAX_IMAGE];
+
+  // Job counters, in job order
+  int           made;  // prepared by the sequence
+  int           cmd_count;  // commands accepted
+  int           rd_req_count;
+  int           rd_job;  // job whose read beats are being returned
+  int           rd_beats_seen;
+  int           wr_req_count;
+  int           wr_job;  // job whose write beats are arriving
+  int           wr_beats_seen;
+  int           b_job;  // job whose write response is next
+  int           rsp_count;
+
   int rd_gap, wr_gap, rsp_gap;  // stall percentages
-  int errors, jobs, worst_parity;
-  int rd_beats_seen, wr_beats_seen, last_rd_cycle, last_wr_cycle;
-  int wr_req_seen, rd_req_seen;
-  bit wr_done;
+  int rd_latency;  // cycles from a read request to its first beat
+  int b_min, b_max;  // cycles from the last write beat to the write response
+  int errors, worst_parity, last_rsp_cycle;
+  bit rd_taken;
+
+  // COMMANDS
+  initial begin
+    cmd_valid = 1'b0;
+    cmd = '0;
+    forever begin
+      @(negedge clk);
+      if (rst_n && cmd_count < made) begin
+        cmd_valid = 1'b1;
+        cmd = job[cmd_count%SLOTS].cmd;
+      end else begin
+        cmd_valid = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      cmd_count++;
+    end
+  end
 
   // READ CLIENT
+  // Beats of one job come back in order, the next job's after them, each no
+  // earlier than rd_latency cycles after its request.
   always @(posedge clk) begin
     rd_req_ready <= ($urandom_range(99) >= 30);
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      int k;
+      k = rd_req_count % SLOTS;
+      if (rd_req_count >= cmd_count) begin
+        $error("read request %0d before its command", rd_req_count);
+        errors++;
+      end else if (rd_req.addr !== job[k].cmd.src || int'(rd_req.beats) != job[k].n_info) begin
+        $error("job %0d: read request %h/%0d, want %h/%0d", rd_req_count, rd_req.addr,
+               rd_req.beats, job[k].cmd.src, job[k].n_info);
+        errors++;
+      end
+      job[k].rd_ready_cycle = cycle + rd_latency;
+      rd_req_count++;
+    end
+    if (rst_n && rd_beat_valid && rd_beat_ready) begin
+      rd_taken = 1'b1;
+      rd_beats_seen++;
+      if (rd_beats_seen == job[rd_job%SLOTS].n_info) begin
+        job[rd_job%SLOTS].last_rd_cycle = cycle;
+        rd_job++;
+        rd_beats_seen = 0;
+      end
+    end
   end
 
   initial begin
@@ -110,38 +189,26 @@ module tb_encoder;
     rd_beat = '0;
     forever begin
       @(negedge clk);
-      if (rd_req_seen > 0 && rd_beats_seen < n_beats_in() && $urandom_range(99) >= rd_gap) begin
-        int b;
-        b = rd_beats_seen;
-        rd_beat_valid = 1'b1;
-        for (int k = 0; k < COL_BYTES; k++) begin
-          int o;
-          o = COL_BYTES * b + k;
-          rd_beat.data[8*k+:8] = (o < s_bytes + m_bytes) ? src[o] : 8'($urandom());
+      if (!rd_beat_valid || rd_taken) begin
+        int k;
+        rd_taken = 1'b0;
+        k = rd_job % SLOTS;
+        if (rst_n && rd_job < rd_req_count && cycle >= job[k].rd_ready_cycle && $urandom_range(
+                99
+            ) >= rd_gap) begin
+          for (int b = 0; b < COL_BYTES; b++) begin
+            int o;
+            o = COL_BYTES * rd_beats_seen + b;
+            rd_beat.data[8*b+:8] = (o < job[k].s_bytes + job[k].m_bytes) ? src[k][o]
+                                                                            : 8'($urandom());
+          end
+          rd_beat.err   = (rd_beats_seen == job[k].err_beat);
+          rd_beat.last  = (rd_beats_seen == job[k].n_info - 1);
+          rd_beat_valid = 1'b1;
+        end else begin
+          rd_beat_valid = 1'b0;
         end
-        rd_beat.err  = (b == err_beat);
-        rd_beat.last = (b == n_beats_in() - 1);
-        do @(posedge clk); while (!rd_beat_ready);
-        rd_beats_seen++;
-        last_rd_cycle = cycle;
-        @(negedge clk);
-        rd_beat_valid = 1'b0;
       end
-    end
-  end
-
-  function automatic int n_beats_in();
-    return n_info;
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n && rd_req_valid && rd_req_ready) begin
-      if (rd_req.addr !== cmd.src || int'(rd_req.beats) != n_info) begin
-        $error("job %0d: read request %h/%0d, want %h/%0d", jobs, rd_req.addr, rd_req.beats,
-               cmd.src, n_info);
-        errors++;
-      end
-      rd_req_seen++;
     end
   end
 
@@ -151,53 +218,66 @@ module tb_encoder;
     wr_beat_ready <= ($urandom_range(99) >= wr_gap);
     rsp_ready     <= ($urandom_range(99) >= rsp_gap);
     if (rst_n && wr_req_valid && wr_req_ready) begin
-      if (wr_req.addr !== cmd.dst || int'(wr_req.beats) != n_beats) begin
-        $error("job %0d: write request %h/%0d, want %h/%0d", jobs, wr_req.addr, wr_req.beats,
-               cmd.dst, n_beats);
+      int k;
+      k = wr_req_count % SLOTS;
+      if (wr_req_count >= cmd_count) begin
+        $error("write request %0d before its command", wr_req_count);
+        errors++;
+      end else if (wr_req.addr !== job[k].cmd.dst || int'(wr_req.beats) != job[k].n_beats) begin
+        $error("job %0d: write request %h/%0d, want %h/%0d", wr_req_count, wr_req.addr,
+               wr_req.beats, job[k].cmd.dst, job[k].n_beats);
         errors++;
       end
-      wr_req_seen++;
+      wr_req_count++;
     end
     if (rst_n && wr_beat_valid && wr_beat_ready) begin
-      for (int k = 0; k < COL_BYTES; k++) begin
+      int k;
+      k = wr_job % SLOTS;
+      if (wr_job >= wr_req_count) begin
+        $error("job %0d: write beat before the write request", wr_job);
+        errors++;
+      end
+      for (int b = 0; b < COL_BYTES; b++) begin
         int o;
-        o = COL_BYTES * wr_beats_seen + k;
-        if (wr_beat.strb[k]) begin
-          if (o >= len) begin
-            $error("job %0d: byte %0d written past the image", jobs, o);
+        o = COL_BYTES * wr_beats_seen + b;
+        if (wr_beat.strb[b]) begin
+          if (o >= job[k].len) begin
+            $error("job %0d: byte %0d written past the image", wr_job, o);
             errors++;
           end else begin
-            dst[o] = wr_beat.data[8*k+:8];
+            dst[k][o] = wr_beat.data[8*b+:8];
           end
-        end else if (o < len && err_beat < 0) begin
-          $error("job %0d: byte %0d of the image not written", jobs, o);
+        end else if (o < job[k].len && job[k].err_beat < 0) begin
+          $error("job %0d: byte %0d of the image not written", wr_job, o);
           errors++;
         end
       end
-      if (wr_req_seen == 0) begin
-        $error("job %0d: write beat before the write request", jobs);
-        errors++;
-      end
-      if (wr_beat.last !== (wr_beats_seen == n_beats - 1)) begin
-        $error("job %0d: beat %0d last flag %0b", jobs, wr_beats_seen, wr_beat.last);
+      if (wr_beat.last !== (wr_beats_seen == job[k].n_beats - 1)) begin
+        $error("job %0d: beat %0d last flag %0b", wr_job, wr_beats_seen, wr_beat.last);
         errors++;
       end
       wr_beats_seen++;
-      last_wr_cycle = cycle;
+      if (wr_beats_seen == job[k].n_beats) begin
+        job[k].last_wr_cycle = cycle;
+        job[k].b_cycle = cycle + $urandom_range(b_max, b_min);
+        wr_job++;
+        wr_beats_seen = 0;
+      end
     end
   end
 
+  // Write responses in transfer order
   initial begin
     wr_rsp_valid = 1'b0;
     wr_rsp_err   = 1'b0;
     forever begin
       @(negedge clk);
-      if (wr_beats_seen == n_beats && n_beats > 0 && !wr_done) begin
-        repeat ($urandom_range(40)) @(negedge clk);
+      if (b_job < wr_job && cycle >= job[b_job%SLOTS].b_cycle) begin
         wr_rsp_valid = 1'b1;
-        wr_rsp_err   = wr_err;
+        wr_rsp_err   = job[b_job%SLOTS].wr_err;
         do @(posedge clk); while (!wr_rsp_ready);
-        wr_done = 1'b1;
+        job[b_job%SLOTS].wr_done = 1'b1;
+        b_job++;
         @(negedge clk);
         wr_rsp_valid = 1'b0;
         wr_rsp_err   = 1'b0;
@@ -212,11 +292,11 @@ module tb_encoder;
     return y;
   endfunction
 
-  function automatic logic [31:0] crc32_serial(int count);
+  function automatic logic [31:0] crc32_serial(int k, int count);
     logic [31:0] crc;
     crc = 32'hFFFF_FFFF;
     for (int i = 0; i < count; i++) begin
-      crc = crc ^ 32'(src[i]);
+      crc = crc ^ 32'(src[k][i]);
       for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
     end
     return ~crc;
@@ -225,17 +305,21 @@ module tb_encoder;
   // H times the codeword, punctured bits read as zero. A good image has every
   // row zero except rows MB-2 and MB-1, which may differ only in punctured bits
   // and must be equal, because p(MB-1) enters both through the identity.
-  task automatic check_syndrome(int slot);
+  task automatic check_syndrome(int n);
     logic [MB_MAX-1:0][Z-1:0] syn;
     logic [     Z-1:0]        col;
     logic [     Z-1:0]        punct_mask;
-    int m, x;
-    syn = '0;
-    m   = int'(DEFAULT_CFG[slot].m);
-    x   = int'(DEFAULT_CFG[slot].x);
+    int k, slot, mb, info, m, x;
+    k    = n % SLOTS;
+    slot = job[k].slot;
+    mb   = job[k].mb;
+    info = job[k].s_bytes + job[k].m_bytes;
+    syn  = '0;
+    m    = int'(DEFAULT_CFG[slot].m);
+    x    = int'(DEFAULT_CFG[slot].x);
     for (int c = 0; c < KB; c++) begin
       for (int b = 0; b < COL_BYTES; b++) begin
-        col[8*b+:8] = (COL_BYTES * c + b < s_bytes + m_bytes) ? src[COL_BYTES*c+b] : 8'h00;
+        col[8*b+:8] = (COL_BYTES * c + b < info) ? src[k][COL_BYTES*c+b] : 8'h00;
       end
       for (int g = 0; g < GROUPS; g++) begin
         int row, shift;
@@ -248,7 +332,7 @@ module tb_encoder;
       for (int b = 0; b < COL_BYTES; b++) begin
         int q;
         q = COL_BYTES * j + b;
-        col[8*b+:8] = (q < COL_BYTES * mb - p_bytes) ? dst[s_bytes+m_bytes+q] : 8'h00;
+        col[8*b+:8] = (q < COL_BYTES * mb - job[k].p_bytes) ? dst[k][info+q] : 8'h00;
       end
       if (j == 0) begin
         syn[0] ^= rotate_right(col, x);
@@ -260,116 +344,163 @@ module tb_encoder;
       end
     end
     punct_mask = '0;
-    for (int i = Z - 8 * p_bytes; i < Z; i++) punct_mask[i] = 1'b1;
+    for (int i = Z - 8 * job[k].p_bytes; i < Z; i++) punct_mask[i] = 1'b1;
     for (int r = 0; r < mb - 2; r++) begin
       if (syn[r] != '0) begin
-        $error("job %0d: syndrome row %0d is not zero", jobs, r);
+        $error("job %0d: syndrome row %0d is not zero", n, r);
         errors++;
       end
     end
     if (syn[mb-2] != syn[mb-1] || (syn[mb-1] & ~punct_mask) != '0) begin
-      $error("job %0d: rows %0d and %0d do not close over the punctured bits", jobs, mb - 2,
-             mb - 1);
+      $error("job %0d: rows %0d and %0d do not close over the punctured bits", n, mb - 2, mb - 1);
       errors++;
     end
   endtask
 
-  task automatic run_job(int slot, int size, int mq, int pq, bit read_error, bit write_error);
-    int start_cycle;
-    s_bytes = 512 * (size + 1);
-    m_bytes = 8 * mq;
-    p_bytes = pq;
-    mb = int'(DEFAULT_CFG[slot].mb);
-    n_info = (s_bytes + m_bytes + COL_BYTES - 1) / COL_BYTES;
-    len = s_bytes + m_bytes + COL_BYTES * mb - pq;
-    n_beats = (len + COL_BYTES - 1) / COL_BYTES;
-    err_beat = read_error ? $urandom_range(n_info - 1) : -1;
-    wr_err = write_error;
-    for (int i = 0; i < INFO_BYTES; i++) src[i] = 8'($urandom());
-    for (int i = 0; i < MAX_IMAGE; i++) dst[i] = 8'h00;
-    rd_beats_seen = 0;
-    wr_beats_seen = 0;
-    rd_req_seen = 0;
-    wr_req_seen = 0;
-    wr_done = 1'b0;
-
-    cmd = '0;
-    cmd.tag = TAG_W'($urandom());
-    cmd.slot = 2'(slot);
-    cmd.code = DEFAULT_CFG[slot];
-    cmd.geom = '{size: 3'(size), mq: 4'(mq), pq: 6'(pq)};
-    cmd.src = {AXI_ADDR_W'($urandom()), 5'b00000};
-    cmd.dst = {AXI_ADDR_W'($urandom()), 5'b00000};
-    @(negedge clk);
-    cmd_valid = 1'b1;
-    do @(posedge clk); while (!cmd_ready);
-    start_cycle = cycle;
-    @(negedge clk);
-    cmd_valid = 1'b0;
-
-    while (!(rsp_valid && rsp_ready) && cycle - start_cycle < TIMEOUT) @(posedge clk);
-    if (!(rsp_valid && rsp_ready)) begin
-      $error("job %0d timed out: %0d/%0d read beats, %0d/%0d write beats", jobs, rd_beats_seen,
-             n_info, wr_beats_seen, n_beats);
-      errors++;
-    end else begin
+  // RESPONSES
+  // Every response belongs to the oldest job that has none yet.
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      int k, info;
       dgn_status_e want;
-      want = read_error ? ST_READ_ERROR : (write_error ? ST_WRITE_ERROR : ST_OK);
-      if (rsp.tag !== cmd.tag || rsp.status !== want || rsp.iterations !== '0 ||
-          rsp.corrected !== '0 || rsp.synd_weight !== '0 ||
-          rsp.crc !== ((want == ST_OK) ? crc32_serial(
-              s_bytes + m_bytes
-          ) : 32'h0)) begin
-        $error("job %0d: response tag %0d status %s crc %h, want tag %0d status %s crc %h", jobs,
-               rsp.tag, rsp.status.name(), rsp.crc, cmd.tag, want.name(), crc32_serial(
-               s_bytes + m_bytes));
+      logic [31:0] want_crc;
+      k = rsp_count % SLOTS;
+      info = job[k].s_bytes + job[k].m_bytes;
+      want = (job[k].err_beat >= 0) ? ST_READ_ERROR : (job[k].wr_err ? ST_WRITE_ERROR : ST_OK);
+      want_crc = (want == ST_OK) ? crc32_serial(k, info) : 32'h0;
+      if (rsp_count >= cmd_count) begin
+        $error("response %0d before its command", rsp_count);
         errors++;
-      end
-      if (rd_beats_seen != n_info || wr_beats_seen != n_beats || !wr_done) begin
-        $error("job %0d: %0d read beats, %0d write beats at the response", jobs, rd_beats_seen,
-               wr_beats_seen);
-        errors++;
-      end
-      if (!read_error) begin
-        for (int i = 0; i < s_bytes + m_bytes; i++) begin
-          if (dst[i] !== src[i]) begin
-            $error("job %0d: image byte %0d is %h, source %h", jobs, i, dst[i], src[i]);
-            errors++;
-            break;
+      end else begin
+        if (rsp.tag !== job[k].cmd.tag || rsp.status !== want || rsp.iterations !== '0 ||
+            rsp.corrected !== '0 || rsp.synd_weight !== '0 || rsp.crc !== want_crc) begin
+          $error("job %0d: response tag %0d status %s crc %h, want tag %0d status %s crc %h",
+                 rsp_count, rsp.tag, rsp.status.name(), rsp.crc, job[k].cmd.tag, want.name(),
+                 want_crc);
+          errors++;
+        end
+        if (rd_job <= rsp_count || wr_job <= rsp_count || !job[k].wr_done) begin
+          $error("job %0d: response before its read, its write or its write response", rsp_count);
+          errors++;
+        end
+        if (job[k].err_beat < 0) begin
+          for (int i = 0; i < info; i++) begin
+            if (dst[k][i] !== src[k][i]) begin
+              $error("job %0d: image byte %0d is %h, source %h", rsp_count, i, dst[k][i],
+                     src[k][i]);
+              errors++;
+              break;
+            end
+          end
+          check_syndrome(rsp_count);
+          if (job[k].deadline) begin
+            int parity;
+            parity = job[k].last_wr_cycle - job[k].last_rd_cycle;
+            if (parity > worst_parity) worst_parity = parity;
+            if (parity > PARITY_DEADLINE) begin
+              $error("job %0d: parity out %0d cycles after the last read beat", rsp_count, parity);
+              errors++;
+            end
           end
         end
-        check_syndrome(slot);
-        if (wr_gap == 0) begin
-          if (last_wr_cycle - last_rd_cycle > worst_parity)
-            worst_parity = last_wr_cycle - last_rd_cycle;
-          if (last_wr_cycle - last_rd_cycle > PARITY_DEADLINE) begin
-            $error("job %0d: parity out %0d cycles after the last read beat", jobs,
-                   last_wr_cycle - last_rd_cycle);
-            errors++;
-          end
-        end
       end
+      rsp_count++;
+      last_rsp_cycle = cycle;
+    end
+  end
+
+  // SEQUENCE
+  task automatic queue_job(int slot, int size, int mq, int pq, bit read_error, bit write_error);
+    int k;
+    while (made - rsp_count >= SLOTS) @(negedge clk);
+    k = made % SLOTS;
+    job[k].slot = slot;
+    job[k].s_bytes = 512 * (size + 1);
+    job[k].m_bytes = 8 * mq;
+    job[k].p_bytes = pq;
+    job[k].mb = int'(DEFAULT_CFG[slot].mb);
+    job[k].n_info = (job[k].s_bytes + job[k].m_bytes + COL_BYTES - 1) / COL_BYTES;
+    job[k].len = job[k].s_bytes + job[k].m_bytes + COL_BYTES * job[k].mb - pq;
+    job[k].n_beats = (job[k].len + COL_BYTES - 1) / COL_BYTES;
+    job[k].err_beat = read_error ? $urandom_range(job[k].n_info - 1) : -1;
+    job[k].wr_err = write_error;
+    job[k].deadline = (wr_gap == 0);
+    job[k].rd_ready_cycle = 0;
+    job[k].wr_done = 1'b0;
+    for (int i = 0; i < INFO_BYTES; i++) src[k][i] = 8'($urandom());
+    for (int i = 0; i < MAX_IMAGE; i++) dst[k][i] = 8'h00;
+    job[k].cmd = '0;
+    job[k].cmd.tag = TAG_W'($urandom());
+    job[k].cmd.slot = 2'(slot);
+    job[k].cmd.code = DEFAULT_CFG[slot];
+    job[k].cmd.geom = '{size: 3'(size), mq: 4'(mq), pq: 6'(pq)};
+    job[k].cmd.src = {AXI_ADDR_W'($urandom()), 5'b00000};
+    job[k].cmd.dst = {AXI_ADDR_W'($urandom()), 5'b00000};
+    made++;
+  endtask
+
+  task automatic wait_done();
+    int start;
+    start = cycle;
+    while (rsp_count < made && cycle - ((last_rsp_cycle > start) ? last_rsp_cycle : start) < TIMEOUT)
+      @(posedge clk);
+    if (rsp_count < made) begin
+      $error("timed out at job %0d: %0d read beats of job %0d, %0d write beats of job %0d",
+             rsp_count, rd_beats_seen, rd_job, wr_beats_seen, wr_job);
+      errors++;
+      $display("0 passed, 1 failed");
+      $finish;
     end
     @(negedge clk);
-    jobs++;
+  endtask
+
+  task automatic run_job(int slot, int size, int mq, int pq, bit read_error, bit write_error);
+    queue_job(slot, size, mq, pq, read_error, write_error);
+    wait_done();
+  endtask
+
+  // Jobs queued back to back. Cycles are counted from the first command to
+  // the last response.
+  task automatic run_stream(string name, int count, bit random_geometry);
+    int first, done;
+    first = cycle;
+    done  = rsp_count;
+    for (int n = 0; n < count; n++) begin
+      if (random_geometry) begin
+        queue_job($urandom_range(DEFAULT_SLOTS - 1), $urandom_range(7), $urandom_range(MQ_MAX),
+                  $urandom_range(PQ_MAX), $urandom_range(19) == 0, $urandom_range(19) == 0);
+      end else begin
+        queue_job(n % DEFAULT_SLOTS, 7, MQ_MAX, 0, 1'b0, 1'b0);
+      end
+    end
+    wait_done();
+    $display("tb_encoder: %s: %0d jobs in %0d cycles, %0d.%0d cycles a job", name,
+             rsp_count - done, last_rsp_cycle - first, (last_rsp_cycle - first) / count,
+             ((last_rsp_cycle - first) % count) * 10 / count);
   endtask
 
   initial begin
     errors = 0;
-    jobs = 0;
     worst_parity = 0;
-    rst_n = 1'b0;
-    cmd_valid = 1'b0;
-    cmd = '0;
-    n_info = 0;
-    n_beats = 0;
-    rd_req_seen = 0;
+    made = 0;
+    cmd_count = 0;
+    rd_req_count = 0;
+    rd_job = 0;
     rd_beats_seen = 0;
+    wr_req_count = 0;
+    wr_job = 0;
     wr_beats_seen = 0;
-    wr_done = 1'b1;
+    b_job = 0;
+    rsp_count = 0;
+    rd_taken = 1'b0;
+    last_rsp_cycle = 0;
     rd_gap = 0;
     wr_gap = 0;
     rsp_gap = 0;
+    rd_latency = 0;
+    b_min = 0;
+    b_max = 40;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -398,8 +529,23 @@ module tb_encoder;
               $urandom_range(PQ_MAX), n % 2 == 0, n % 3 == 0);
     end
 
+    // Back to back at a realistic read latency, full-size images, no stalls
+    rd_gap = 0;
+    wr_gap = 0;
+    rsp_gap = 0;
+    rd_latency = 80;
+    b_min = 20;
+    b_max = 80;
+    run_stream("back to back, 4 KiB + 64 B", 32, 1'b0);
+
+    // Back to back with random geometry, stalls and error responses
+    rd_gap  = 20;
+    wr_gap  = 20;
+    rsp_gap = 30;
+    run_stream("back to back, random", 64, 1'b1);
+
     $display("tb_encoder: %0d jobs, %0d errors, parity at most %0d cycles after the last read",
-             jobs, errors, worst_parity);
+             rsp_count, errors, worst_parity);
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     $finish;
