@@ -9,21 +9,21 @@ module dgn_bf_core
     /* verilator lint_on SYNCASYNCNET */
 
     // Job
-    input  logic                       start_i,
-    input  logic                       set_i,
-    input  logic      [           1:0] slot_i,
-    input  logic      [           4:0] mb_i,
-    input  dgn_geom_t                  geom_i,
-    input  logic      [BF_SCHED_W-1:0] thresholds_i,
-    input  logic      [    ITER_W-1:0] cap_i,
-    output logic                       busy_o,
-    output logic                       done_o,
-    output logic                       converged_o,
-    output logic      [           7:0] iterations_o,
-    output logic      [          12:0] synd_weight_o,
+    input  logic                          start_i,
+    input  logic                          set_i,
+    input  logic      [       SLOT_W-1:0] slot_i,
+    input  logic      [         MB_W-1:0] mb_i,
+    input  dgn_geom_t                     geom_i,
+    input  logic      [   BF_SCHED_W-1:0] thresholds_i,
+    input  logic      [       ITER_W-1:0] cap_i,
+    output logic                          busy_o,
+    output logic                          done_o,
+    output logic                          converged_o,
+    output logic      [ ITER_COUNT_W-1:0] iterations_o,
+    output logic      [SYND_WEIGHT_W-1:0] synd_weight_o,
 
     // Code table
-    output logic           [          1:0] ct_bf_slot_o,
+    output logic           [   SLOT_W-1:0] ct_bf_slot_o,
     output logic           [BF_WORD_W-1:0] ct_bf_word_o,
     input  dgn_col_circs_t [ BF_LANES-1:0] ct_bf_circs_i,
 
@@ -45,9 +45,7 @@ module dgn_bf_core
 );
 
   localparam int unsigned LaneW = $clog2(BF_LANES);
-  localparam int unsigned ByteW = 6;  // 0..32 bytes of a column
   localparam int unsigned PopW = $clog2(Z) + 1;
-  localparam int unsigned WeightW = 13;
   localparam int unsigned DrainLoop = 3;  // decide, write back, zero check
   localparam int unsigned DrainPunct = 1;
   localparam logic [COL_W-1:0] ColP0 = COL_W'(KB);
@@ -65,18 +63,18 @@ module dgn_bf_core
   } core_state_e;
 
   // JOB REGISTERS
-  core_state_e                  state_q;
-  core_state_e                  state_d;
-  logic                         set_q;
-  logic        [           1:0] slot_q;
-  logic        [           4:0] mb_q;
-  logic        [     COL_W-1:0] n_info_q;
-  logic        [     ByteW-1:0] tail_bytes_q;  // stored bytes of a partial last info column
-  logic        [           5:0] pq_q;
-  logic        [BF_SCHED_W-1:0] thresholds_q;
-  logic        [    ITER_W-1:0] cap_q;
+  core_state_e                   state_q;
+  core_state_e                   state_d;
+  logic                          set_q;
+  logic        [     SLOT_W-1:0] slot_q;
+  logic        [       MB_W-1:0] mb_q;
+  logic        [      COL_W-1:0] n_info_q;
+  logic        [COL_BYTES_W-1:0] tail_bytes_q;  // stored bytes of a partial last info column
+  logic        [       PQ_W-1:0] pq_q;
+  logic        [ BF_SCHED_W-1:0] thresholds_q;
+  logic        [     ITER_W-1:0] cap_q;
 
-  logic        [     COL_W-1:0] n_info_start;
+  logic        [      COL_W-1:0] n_info_start;
 
   assign n_info_start = info_cols(geom_i);
 
@@ -95,7 +93,7 @@ module dgn_bf_core
       slot_q       <= slot_i;
       mb_q         <= mb_i;
       n_info_q     <= n_info_start;
-      tail_bytes_q <= ByteW'({geom_i.mq[1:0], 3'b000});
+      tail_bytes_q <= COL_BYTES_W'({geom_i.mq[1:0], 3'b000});
       pq_q         <= geom_i.pq;
       thresholds_q <= thresholds_i;
       cap_q        <= cap_i;
@@ -222,17 +220,17 @@ module dgn_bf_core
   assign ct_bf_slot_o = slot_q;
   assign ct_bf_word_o = word_q;
 
-  logic                               dec_valid_q;
-  logic [BF_WORD_W-1:0]               dec_word_q;
-  logic [ BF_LANES-1:0]               lane_active_q;
-  logic [ BF_LANES-1:0][BF_THR_W-1:0] lane_threshold_q;
-  logic [ BF_LANES-1:0][   ByteW-1:0] lane_stored_q;
-  logic [ BF_LANES-1:0][   ByteW-1:0] lane_punct_q;
+  logic                                  dec_valid_q;
+  logic [BF_WORD_W-1:0]                  dec_word_q;
+  logic [ BF_LANES-1:0]                  lane_active_q;
+  logic [ BF_LANES-1:0][   BF_THR_W-1:0] lane_threshold_q;
+  logic [ BF_LANES-1:0][COL_BYTES_W-1:0] lane_stored_q;
+  logic [ BF_LANES-1:0][COL_BYTES_W-1:0] lane_punct_q;
 
-  logic [ BF_LANES-1:0]               lane_active_d;
-  logic [ BF_LANES-1:0][BF_THR_W-1:0] lane_threshold_d;
-  logic [ BF_LANES-1:0][   ByteW-1:0] lane_stored_d;
-  logic [ BF_LANES-1:0][   ByteW-1:0] lane_punct_d;
+  logic [ BF_LANES-1:0]                  lane_active_d;
+  logic [ BF_LANES-1:0][   BF_THR_W-1:0] lane_threshold_d;
+  logic [ BF_LANES-1:0][COL_BYTES_W-1:0] lane_stored_d;
+  logic [ BF_LANES-1:0][COL_BYTES_W-1:0] lane_punct_d;
 
   always_comb begin
     for (int l = 0; l < BF_LANES; l++) begin
@@ -245,13 +243,13 @@ module dgn_bf_core
       relief              = (col < ColP0) ? BF_THR_W'(0) : BF_THR_W'(1);
       lane_threshold_d[l] = (threshold_q > relief) ? threshold_q - relief : BF_THR_W'(1);
 
-      lane_stored_d[l]    = ByteW'(COL_BYTES);
+      lane_stored_d[l]    = COL_BYTES_W'(COL_BYTES);
       if (col == n_info_q - COL_W'(1) && tail_bytes_q != '0) begin
         lane_stored_d[l] = tail_bytes_q;
       end
-      lane_punct_d[l] = ByteW'(COL_BYTES);
+      lane_punct_d[l] = COL_BYTES_W'(COL_BYTES);
       if (col == last_col) begin
-        lane_punct_d[l] = ByteW'(COL_BYTES) - ByteW'(pq_q);
+        lane_punct_d[l] = COL_BYTES_W'(COL_BYTES) - COL_BYTES_W'(pq_q);
       end
     end
   end
@@ -347,7 +345,7 @@ module dgn_bf_core
     punct_update = '0;
     // Only the three legal codes (MB 12, 16 and 20) are decoded, which keeps this mux narrow.
     for (int r = 11; r < MB_MAX; r += 4) begin
-      if (mb_q == 5'(r + 1)) begin
+      if (mb_q == MB_W'(r + 1)) begin
         punct_flips       = syndrome_i[r] & punct_mask;
         punct_update[r]   = punct_flips;
         punct_update[r-1] = punct_flips;
@@ -370,11 +368,11 @@ module dgn_bf_core
 
   // SYNDROME WEIGHT
   // One row a cycle, with the popcount registered ahead of the accumulator.
-  logic [   PopW-1:0] row_pop_q;
-  logic               row_pop_valid_q;
-  logic [WeightW-1:0] weight_q;
-  logic [   PopW-1:0] row_pop_d;
-  logic [      Z-1:0] pop_row;
+  logic [         PopW-1:0] row_pop_q;
+  logic                     row_pop_valid_q;
+  logic [SYND_WEIGHT_W-1:0] weight_q;
+  logic [         PopW-1:0] row_pop_d;
+  logic [            Z-1:0] pop_row;
 
   always_comb begin
     pop_row = '0;
@@ -400,7 +398,7 @@ module dgn_bf_core
       if (state_q == CORE_IDLE) begin
         weight_q <= '0;
       end else if (row_pop_valid_q) begin
-        weight_q <= weight_q + WeightW'(row_pop_q);
+        weight_q <= weight_q + SYND_WEIGHT_W'(row_pop_q);
       end
     end
   end
@@ -409,7 +407,7 @@ module dgn_bf_core
   assign busy_o        = state_q != CORE_IDLE;
   assign done_o        = state_q == CORE_DONE;
   assign converged_o   = converged_q;
-  assign iterations_o  = 8'(iter_q);
+  assign iterations_o  = ITER_COUNT_W'(iter_q);
   assign synd_weight_o = weight_q;
 
   // ASSERTIONS

@@ -24,10 +24,10 @@ module dgn_bf_decoder
     output logic       rd_beat_ready_o,
 
     // Code table
-    output logic           [          1:0] ct_bf_slot_o,
+    output logic           [   SLOT_W-1:0] ct_bf_slot_o,
     output logic           [BF_WORD_W-1:0] ct_bf_word_o,
     input  dgn_col_circs_t [ BF_LANES-1:0] ct_bf_circs_i,
-    output logic           [          1:0] ct_ld_slot_o,
+    output logic           [   SLOT_W-1:0] ct_ld_slot_o,
     output logic           [    COL_W-1:0] ct_ld_col_o,
     input  dgn_col_circs_t                 ct_ld_circs_i,
 
@@ -55,7 +55,7 @@ module dgn_bf_decoder
 
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
-    logic [1:0]            slot;
+    logic [SLOT_W-1:0]     slot;
     dgn_slot_cfg_t         code;
     dgn_geom_t             geom;
     logic [AXI_ADDR_W-1:0] dst;

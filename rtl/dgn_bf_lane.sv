@@ -14,8 +14,8 @@ module dgn_bf_lane
     input logic [MB_MAX-1:0][Z-1:0] syndrome_i,
     input logic [Z-1:0] flips_i,
     input logic [BF_THR_W-1:0] threshold_i,
-    input logic [5:0] stored_bytes_i,  // bytes below this may flip
-    input logic [5:0] punct_byte_i,  // bytes from this one are punctured
+    input logic [COL_BYTES_W-1:0] stored_bytes_i,  // bytes below this may flip
+    input logic [COL_BYTES_W-1:0] punct_byte_i,  // bytes from this one are punctured
 
     // Write-back stage
     output logic [     Z-1:0]            flips_o,

@@ -28,9 +28,9 @@ module dgn_bf_loader
     output logic       rd_beat_ready_o,
 
     // Code table
-    output logic           [      1:0] ct_ld_slot_o,
-    output logic           [COL_W-1:0] ct_ld_col_o,
-    input  dgn_col_circs_t             ct_ld_circs_i,
+    output logic           [SLOT_W-1:0] ct_ld_slot_o,
+    output logic           [ COL_W-1:0] ct_ld_col_o,
+    input  dgn_col_circs_t              ct_ld_circs_i,
 
     // Channel plane write
     output logic             ch_we_o,
@@ -44,7 +44,6 @@ module dgn_bf_loader
     output logic           [Z-1:0] syn_data_o
 );
 
-  localparam int unsigned ImageW = 13;
   localparam logic [COL_W-1:0] ColP0 = COL_W'(KB);
 
   // JOB ACCEPT
@@ -55,12 +54,12 @@ module dgn_bf_loader
   assign cmd_ready_o = !busy_q && plane_free_i;
   assign accept      = cmd_valid_i && cmd_ready_o;
 
-  logic [      ImageW-1:0] image_len;
+  logic [ IMAGE_LEN_W-1:0] image_len;
   logic [XFER_BEATS_W-1:0] image_beats;
   logic [       COL_W-1:0] n_info;
 
   assign image_len   = image_bytes(cmd_i.geom, cmd_i.code.mb);
-  assign image_beats = XFER_BEATS_W'((image_len + ImageW'(COL_BYTES - 1)) >> 5);
+  assign image_beats = XFER_BEATS_W'((image_len + IMAGE_LEN_W'(COL_BYTES - 1)) >> 5);
   assign n_info      = info_cols(cmd_i.geom);
 
   // READ REQUEST
@@ -104,11 +103,11 @@ module dgn_bf_loader
   );
 
   // COLUMN INTAKE
-  logic             take;
-  logic [      1:0] slot_q;
-  logic [COL_W-1:0] n_info_q;
-  logic [COL_W-1:0] col_idx_q;
-  logic             err_q;
+  logic              take;
+  logic [SLOT_W-1:0] slot_q;
+  logic [ COL_W-1:0] n_info_q;
+  logic [ COL_W-1:0] col_idx_q;
+  logic              err_q;
 
   assign col_ready = busy_q;
   assign take      = col_valid && col_ready;

@@ -16,35 +16,34 @@ module dgn_code_table
     output dgn_ct_rsp_t ct_rsp_o,
 
     // Slot state
-    output dgn_slot_cfg_t    [SLOTS-1:0] slot_cfg_o,
-    output dgn_slot_status_t [SLOTS-1:0] slot_status_o,
-    output logic                         slot_event_o,
-    input  logic                         use_inc_valid_i,
-    input  logic             [      1:0] use_inc_slot_i,
-    input  logic                         use_dec_valid_i,
-    input  logic             [      1:0] use_dec_slot_i,
+    output dgn_slot_cfg_t    [ SLOTS-1:0] slot_cfg_o,
+    output dgn_slot_status_t [ SLOTS-1:0] slot_status_o,
+    output logic                          slot_event_o,
+    input  logic                          use_inc_valid_i,
+    input  logic             [SLOT_W-1:0] use_inc_slot_i,
+    input  logic                          use_dec_valid_i,
+    input  logic             [SLOT_W-1:0] use_dec_slot_i,
 
     // Flipping core word port
-    input  logic           [          1:0] bf_slot_i,
+    input  logic           [   SLOT_W-1:0] bf_slot_i,
     input  logic           [BF_WORD_W-1:0] bf_word_i,
     output dgn_col_circs_t [ BF_LANES-1:0] bf_circs_o,
 
     // Loader column port
-    input  logic           [      1:0] ld_slot_i,
-    input  logic           [COL_W-1:0] ld_col_i,
-    output dgn_col_circs_t             ld_circs_o,
+    input  logic           [SLOT_W-1:0] ld_slot_i,
+    input  logic           [ COL_W-1:0] ld_col_i,
+    output dgn_col_circs_t              ld_circs_o,
 
     // Encoder column port
-    input  logic           [      1:0] enc_slot_i,
-    input  logic           [COL_W-1:0] enc_col_i,
-    output dgn_col_circs_t             enc_circs_o
+    input  logic           [SLOT_W-1:0] enc_slot_i,
+    input  logic           [ COL_W-1:0] enc_col_i,
+    output dgn_col_circs_t              enc_circs_o
 );
 
   `include "dgn_assert.svh"
 
   localparam int unsigned ENTRY_W = ROW_IDX_W + SHIFT_W;
   localparam int unsigned WORD_COLS = BF_LANES * (2 ** BF_WORD_W);  // every word a port can name
-  localparam int unsigned USE_W = 7;
   localparam int unsigned COUNT_W = 6;  // row weight counter, saturates
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned WEIGHT_W = 7;
@@ -124,8 +123,8 @@ module dgn_code_table
   logic [SLOTS-1:0] rejected_q;
   dgn_slot_err_e [SLOTS-1:0] err_d;
   dgn_slot_err_e [SLOTS-1:0] err_q;
-  logic [SLOTS-1:0][USE_W-1:0] use_d;
-  logic [SLOTS-1:0][USE_W-1:0] use_q;
+  logic [SLOTS-1:0][SLOT_USE_W-1:0] use_d;
+  logic [SLOTS-1:0][SLOT_USE_W-1:0] use_q;
 
   logic ct_rsp_valid_q;
   dgn_ct_rsp_t ct_rsp_d;
@@ -133,8 +132,8 @@ module dgn_code_table
 
   check_state_e check_state_d;
   check_state_e check_state_q;
-  logic [1:0] check_slot_d;
-  logic [1:0] check_slot_q;
+  logic [SLOT_W-1:0] check_slot_d;
+  logic [SLOT_W-1:0] check_slot_q;
   logic [COL_W-1:0] check_col_d;
   logic [COL_W-1:0] check_col_q;
   logic stage_valid_d;
@@ -188,7 +187,7 @@ module dgn_code_table
 
   // SHARED COLUMN PORT
   // Window reads take the port ahead of the enable check, which then holds for a cycle.
-  logic [1:0] port_slot;
+  logic [SLOT_W-1:0] port_slot;
   logic [COL_W-1:0] port_col;
   col_entries_t port_entries;
 
@@ -211,8 +210,8 @@ module dgn_code_table
         if (ct_req_i.write) begin
           ct_rsp_d.err = slot_protected;
         end else begin
-          ct_rsp_d.rdata[SLOT_CFG_MB_LSB+:5] = cfg_q[ct_req_i.slot].mb;
-          ct_rsp_d.rdata[SLOT_CFG_M_LSB+:5] = cfg_q[ct_req_i.slot].m;
+          ct_rsp_d.rdata[SLOT_CFG_MB_LSB+:MB_W]   = cfg_q[ct_req_i.slot].mb;
+          ct_rsp_d.rdata[SLOT_CFG_M_LSB+:ROW_W]   = cfg_q[ct_req_i.slot].m;
           ct_rsp_d.rdata[SLOT_CFG_X_LSB+:SHIFT_W] = cfg_q[ct_req_i.slot].x;
         end
       end
@@ -231,9 +230,9 @@ module dgn_code_table
   end
 
   // ENABLE CHECK WALK
-  logic [4:0] check_mb;
-  logic [4:0] check_m;
-  logic [2:0] check_rows_per_group;
+  logic [MB_W-1:0] check_mb;
+  logic [ROW_W-1:0] check_m;
+  logic [ROW_IDX_W-1:0] check_rows_per_group;
   logic mb_ok;
   logic m_ok;
   logic weight_ok;
@@ -279,7 +278,7 @@ module dgn_code_table
         for (int s = SLOTS - 1; s >= 0; s--) begin
           if (checking_q[s]) begin
             check_state_d = CHECK_WALK;
-            check_slot_d  = 2'(s);
+            check_slot_d  = SLOT_W'(s);
           end
         end
         check_col_d = '0;
@@ -375,8 +374,8 @@ module dgn_code_table
   // Use counts
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      use_d[s] = use_q[s] + USE_W'(use_inc_valid_i && (use_inc_slot_i == 2'(s)))
-          - USE_W'(use_dec_valid_i && (use_dec_slot_i == 2'(s)));
+      use_d[s] = use_q[s] + SLOT_USE_W'(use_inc_valid_i && (use_inc_slot_i == SLOT_W'(s)))
+          - SLOT_USE_W'(use_dec_valid_i && (use_dec_slot_i == SLOT_W'(s)));
     end
   end
 
@@ -417,8 +416,8 @@ module dgn_code_table
         table_q[ct_req_i.slot][ct_req_i.col][ct_req_i.group] <= ct_req_i.wdata[ENTRY_W-1:0];
       end
       if (cfg_write) begin
-        cfg_q[ct_req_i.slot].mb <= ct_req_i.wdata[SLOT_CFG_MB_LSB+:5];
-        cfg_q[ct_req_i.slot].m  <= ct_req_i.wdata[SLOT_CFG_M_LSB+:5];
+        cfg_q[ct_req_i.slot].mb <= ct_req_i.wdata[SLOT_CFG_MB_LSB+:MB_W];
+        cfg_q[ct_req_i.slot].m  <= ct_req_i.wdata[SLOT_CFG_M_LSB+:ROW_W];
         cfg_q[ct_req_i.slot].x  <= ct_req_i.wdata[SLOT_CFG_X_LSB+:SHIFT_W];
       end
     end
@@ -500,13 +499,13 @@ module dgn_code_table
 
   `DGN_ASSERT(
       UseIncBelowMax,
-      use_inc_valid_i |-> (use_q[use_inc_slot_i] < USE_W'(TAGS)) || (use_dec_valid_i && use_dec_slot_i == use_inc_slot_i))
+      use_inc_valid_i |-> (use_q[use_inc_slot_i] < SLOT_USE_W'(TAGS)) || (use_dec_valid_i && use_dec_slot_i == use_inc_slot_i))
   `DGN_ASSERT(
       UseDecAboveZero,
       use_dec_valid_i |-> (use_q[use_dec_slot_i] != '0) || (use_inc_valid_i && use_inc_slot_i == use_dec_slot_i))
   `DGN_ASSERT(
       UseCountRange,
-      use_q[0] <= USE_W'(TAGS) && use_q[1] <= USE_W'(TAGS) && use_q[2] <= USE_W'(TAGS) && use_q[3] <= USE_W'(TAGS))
+      use_q[0] <= SLOT_USE_W'(TAGS) && use_q[1] <= SLOT_USE_W'(TAGS) && use_q[2] <= SLOT_USE_W'(TAGS) && use_q[3] <= SLOT_USE_W'(TAGS))
 
   `DGN_ASSERT(CheckingNotEnabled, (checking_q & enabled_q) == '0)
   `DGN_ASSERT(CheckColumnInRange, check_col_q < COL_W'(KB))

@@ -30,27 +30,39 @@ module dgn_job_dispatch
   localparam int unsigned COUNT_W = $clog2(TAGS + 1);
 
   // TAG QUEUES
-  logic fp_push, enc_push;
-  logic fp_push_ready, enc_push_ready;
-  logic fp_head_valid, enc_head_valid;
-  logic [TAG_W-1:0] fp_head_tag, enc_head_tag;
-  logic fp_pop, enc_pop;
-  logic [COUNT_W-1:0] fp_count, enc_count;
+  logic                       fp_push;
+  logic                       enc_push;
+  logic                       fp_push_ready;
+  logic                       enc_push_ready;
+  logic                       fp_head_valid;
+  logic                       enc_head_valid;
+  logic         [  TAG_W-1:0] fp_head_tag;
+  logic         [  TAG_W-1:0] enc_head_tag;
+  logic                       fp_pop;
+  logic                       enc_pop;
+  logic         [COUNT_W-1:0] fp_count;
+  logic         [COUNT_W-1:0] enc_count;
 
   // DESCRIPTOR READ
-  logic fp_slot_free, enc_slot_free;
-  logic read_valid_d, read_valid_q;
-  logic read_encode_d, read_encode_q;
-  logic        [TAG_W-1:0] read_tag;
-  logic        [CMD_W-1:0] read_data;
-  dgn_fp_cmd_t             read_cmd;
+  logic                       fp_slot_free;
+  logic                       enc_slot_free;
+  logic                       read_valid_d;
+  logic                       read_valid_q;
+  logic                       read_encode_d;
+  logic                       read_encode_q;
+  logic         [  TAG_W-1:0] read_tag;
+  logic         [  CMD_W-1:0] read_data;
+  dgn_fp_cmd_t                read_cmd;
 
   // COMMAND REGISTERS
-  logic fp_valid_d, fp_valid_q;
-  logic enc_valid_d, enc_valid_q;
-  dgn_fp_cmd_t  fp_cmd_q;
-  dgn_enc_cmd_t enc_cmd_q;
-  logic fp_fire, enc_fire;
+  logic                       fp_valid_d;
+  logic                       fp_valid_q;
+  logic                       enc_valid_d;
+  logic                       enc_valid_q;
+  dgn_fp_cmd_t                fp_cmd_q;
+  dgn_enc_cmd_t               enc_cmd_q;
+  logic                       fp_fire;
+  logic                       enc_fire;
 
   assign fp_push  = push_valid_i && !push_encode_i;
   assign enc_push = push_valid_i && push_encode_i;

@@ -17,12 +17,12 @@ module dgn_job_engine
     input  logic                        axi_idle_i,
 
     // Code table
-    input  dgn_slot_cfg_t    [SLOTS-1:0] slot_cfg_i,
-    input  dgn_slot_status_t [SLOTS-1:0] slot_status_i,
-    output logic                         use_inc_valid_o,
-    output logic             [      1:0] use_inc_slot_o,
-    output logic                         use_dec_valid_o,
-    output logic             [      1:0] use_dec_slot_o,
+    input  dgn_slot_cfg_t    [ SLOTS-1:0] slot_cfg_i,
+    input  dgn_slot_status_t [ SLOTS-1:0] slot_status_i,
+    output logic                          use_inc_valid_o,
+    output logic             [SLOT_W-1:0] use_inc_slot_o,
+    output logic                          use_dec_valid_o,
+    output logic             [SLOT_W-1:0] use_dec_slot_o,
 
     // Ring read client
     output logic       rd_req_valid_o,
@@ -64,72 +64,75 @@ module dgn_job_engine
 );
 
   // FETCH
-  logic                          entry_valid;
-  logic         [     CID_W-1:0] entry_cid;
-  logic                          entry_encode;
-  logic                          entry_bad;
-  logic         [           1:0] entry_first;
-  logic         [           1:0] entry_slot;
-  logic         [           1:0] entry_sched;
-  dgn_geom_t                     entry_geom;
-  logic         [AXI_ADDR_W-1:0] entry_img0;
-  logic         [AXI_ADDR_W-1:0] entry_dst;
-  logic         [          31:0] entry_crc;
-  logic                          entry_ready;
-  logic         [RING_IDX_W-1:0] sq_head;
-  logic                          fetch_err;
-  logic                          fetch_busy;
-  logic         [       TAG_W:0] tags_free;
+  logic                             entry_valid;
+  logic            [     CID_W-1:0] entry_cid;
+  logic                             entry_encode;
+  logic                             entry_bad;
+  logic            [           1:0] entry_first;
+  logic            [    SLOT_W-1:0] entry_slot;
+  logic            [           1:0] entry_sched;
+  dgn_geom_t                        entry_geom;
+  logic            [AXI_ADDR_W-1:0] entry_img0;
+  logic            [AXI_ADDR_W-1:0] entry_dst;
+  logic            [          31:0] entry_crc;
+  logic                             entry_ready;
+  logic            [RING_IDX_W-1:0] sq_head;
+  logic                             fetch_err;
+  logic                             fetch_busy;
+  logic            [       TAG_W:0] tags_free;
 
   // ALLOCATION
-  logic                          free_valid;
-  logic         [     TAG_W-1:0] free_tag;
-  logic                          pending_hit;
-  logic                          entry_now;  // completes without a unit
-  dgn_status_e                   entry_status;
-  logic                          alloc;
-  logic                          alloc_dispatch;
-  logic                          alloc_now;
-  dgn_fp_cmd_t                   job_cmd;
+  logic                             free_valid;
+  logic            [     TAG_W-1:0] free_tag;
+  logic                             pending_hit;
+  logic                             entry_now;  // completes without a unit
+  dgn_status_e                      entry_status;
+  logic                             alloc;
+  logic                             alloc_dispatch;
+  logic                             alloc_now;
+  dgn_fp_cmd_t                      job_cmd;
 
   // COMMIT
-  logic                          commit_valid;
-  dgn_job_rsp_t                  commit_rsp;
-  logic         [     CID_W-1:0] commit_cid;
-  logic                          commit_aborted;
-  logic                          push_valid;
-  dgn_job_rsp_t                  push_rsp;
-  logic         [     CID_W-1:0] push_cid;
-  logic                          now_ready;
+  logic                             commit_valid;
+  dgn_job_rsp_t                     commit_rsp;
+  logic            [     CID_W-1:0] commit_cid;
+  logic                             commit_aborted;
+  logic                             push_valid;
+  dgn_job_rsp_t                     push_rsp;
+  logic            [     CID_W-1:0] push_cid;
+  logic                             now_ready;
 
   // DISPATCH AND RETIRE
-  logic         [      TAGS-1:0] dispatched;
-  logic         [       TAG_W:0] queued;
-  logic                          retire_valid;
-  logic         [     TAG_W-1:0] retire_tag;
-  dgn_status_e                   retire_status;
-  logic                          retire_use;
-  logic         [           1:0] retire_slot;
-  logic                          cpl_err;
-  logic         [     CID_W-1:0] cpl_err_cid;
-  logic         [RING_IDX_W-1:0] cq_tail;
-  logic                          cq_phase;
-  logic                          cpl_busy;
-  logic         [       TAG_W:0] busy_count;
+  logic            [      TAGS-1:0] dispatched;
+  logic            [       TAG_W:0] queued;
+  logic                             retire_valid;
+  logic            [     TAG_W-1:0] retire_tag;
+  dgn_status_e                      retire_status;
+  logic                             retire_use;
+  logic            [    SLOT_W-1:0] retire_slot;
+  logic                             cpl_err;
+  logic            [     CID_W-1:0] cpl_err_cid;
+  logic            [RING_IDX_W-1:0] cq_tail;
+  logic                             cq_phase;
+  logic                             cpl_busy;
+  logic            [       TAG_W:0] busy_count;
 
   // ABORT
-  logic                          abort_event;
-  logic                          abort_pending;
-  logic                          abort_found;
-  logic                          abort_not_found;
-  logic                          abort_late;
-  logic         [     CID_W-1:0] abort_cid;
+  logic                             abort_event;
+  logic                             abort_pending;
+  logic                             abort_found;
+  logic                             abort_not_found;
+  logic                             abort_late;
+  logic            [     CID_W-1:0] abort_cid;
 
   // ENGINE STATE
-  logic halted_d, halted_q;
-  logic [CID_W-1:0] halt_cid_d, halt_cid_q;
-  logic idle_q;
-  dgn_eng_events_t events_d, events_q;
+  logic                             halted_d;
+  logic                             halted_q;
+  logic            [     CID_W-1:0] halt_cid_d;
+  logic            [     CID_W-1:0] halt_cid_q;
+  logic                             idle_q;
+  dgn_eng_events_t                  events_d;
+  dgn_eng_events_t                  events_q;
 
   assign tags_free = (TAG_W + 1)'(TAGS) - busy_count;
 

@@ -9,14 +9,14 @@ module dgn_job_table
     input logic en_rise_i,
 
     // Allocation
-    output logic             free_valid_o,
-    output logic [TAG_W-1:0] free_tag_o,
-    input  logic [CID_W-1:0] entry_cid_i,
-    output logic             pending_hit_o,  // entry matches the latched abort
-    input  logic             alloc_valid_i,
-    input  logic [      1:0] alloc_slot_i,
-    input  logic             alloc_use_i,    // takes a slot use count
-    input  logic             alloc_done_i,   // completes at once
+    output logic              free_valid_o,
+    output logic [ TAG_W-1:0] free_tag_o,
+    input  logic [ CID_W-1:0] entry_cid_i,
+    output logic              pending_hit_o,  // entry matches the latched abort
+    input  logic              alloc_valid_i,
+    input  logic [SLOT_W-1:0] alloc_slot_i,
+    input  logic              alloc_use_i,    // takes a slot use count
+    input  logic              alloc_done_i,   // completes at once
 
     // Commit of a unit response
     input  logic             commit_valid_i,
@@ -28,10 +28,10 @@ module dgn_job_table
     input logic [TAGS-1:0] dispatched_i,
 
     // Retirement after the completion write
-    input  logic             retire_valid_i,
-    input  logic [TAG_W-1:0] retire_tag_i,
-    output logic             retire_use_o,
-    output logic [      1:0] retire_slot_o,
+    input  logic              retire_valid_i,
+    input  logic [ TAG_W-1:0] retire_tag_i,
+    output logic              retire_use_o,
+    output logic [SLOT_W-1:0] retire_slot_o,
 
     // Abort
     input  logic                  abort_valid_i,
@@ -63,41 +63,58 @@ module dgn_job_table
   endfunction
 
   // PER-TAG STATE
-  logic [TAGS-1:0] busy_d, busy_q;
-  logic [TAGS-1:0] committed_d, committed_q;  // result fixed, abort is late
-  logic [TAGS-1:0] aborted_d, aborted_q;
-  logic [TAGS-1:0] holds_use_d, holds_use_q;
-  logic [TAGS-1:0] broadcast_d, broadcast_q;  // aborted, not yet announced
-  logic [TAGS-1:0][CID_W-1:0] cid_q;
-  logic [TAGS-1:0][      1:0] slot_q;
-  logic [TAG_W:0] busy_count_d, busy_count_q;
+  logic [      TAGS-1:0]             busy_d;
+  logic [      TAGS-1:0]             busy_q;
+  logic [      TAGS-1:0]             committed_d;
+  logic [      TAGS-1:0]             committed_q;  // result fixed, abort is late
+  logic [      TAGS-1:0]             aborted_d;
+  logic [      TAGS-1:0]             aborted_q;
+  logic [      TAGS-1:0]             holds_use_d;
+  logic [      TAGS-1:0]             holds_use_q;
+  logic [      TAGS-1:0]             broadcast_d;
+  logic [      TAGS-1:0]             broadcast_q;  // aborted, not yet announced
+  logic [      TAGS-1:0][ CID_W-1:0] cid_q;
+  logic [      TAGS-1:0][SLOT_W-1:0] slot_q;
+  logic [       TAG_W:0]             busy_count_d;
+  logic [       TAG_W:0]             busy_count_q;
 
   // FREE TAG
-  logic free_valid_d, free_valid_q;
-  logic [TAG_W-1:0] free_tag_d, free_tag_q;  // lowest tag that is not busy
-  logic [TAGS-1:0] kept_busy;
-  logic [TAGS-1:0] taken_busy;
+  logic                              free_valid_d;
+  logic                              free_valid_q;
+  logic [     TAG_W-1:0]             free_tag_d;
+  logic [     TAG_W-1:0]             free_tag_q;  // lowest tag that is not busy
+  logic [      TAGS-1:0]             kept_busy;
+  logic [      TAGS-1:0]             taken_busy;
 
-  logic [TAGS-1:0] alloc_mask;
-  logic [TAGS-1:0] commit_mask;
-  logic [TAGS-1:0] retire_mask;
-  logic [TAGS-1:0] announce_mask;
+  logic [      TAGS-1:0]             alloc_mask;
+  logic [      TAGS-1:0]             commit_mask;
+  logic [      TAGS-1:0]             retire_mask;
+  logic [      TAGS-1:0]             announce_mask;
 
   // ABORT STATE
-  logic pending_d, pending_q;
-  logic found_d, found_q;
-  logic not_found_d, not_found_q;
-  logic late_d, late_q;
-  logic event_d, event_q;
-  logic [CID_W-1:0] abort_cid_d, abort_cid_q;
-  logic [RING_IDX_W-1:0] pending_tail_d, pending_tail_q;
-  logic announce_valid_d, announce_valid_q;
-  logic [TAG_W-1:0] announce_tag_d, announce_tag_q;
+  logic                              pending_d;
+  logic                              pending_q;
+  logic                              found_d;
+  logic                              found_q;
+  logic                              not_found_d;
+  logic                              not_found_q;
+  logic                              late_d;
+  logic                              late_q;
+  logic                              event_d;
+  logic                              event_q;
+  logic [     CID_W-1:0]             abort_cid_d;
+  logic [     CID_W-1:0]             abort_cid_q;
+  logic [RING_IDX_W-1:0]             pending_tail_d;
+  logic [RING_IDX_W-1:0]             pending_tail_q;
+  logic                              announce_valid_d;
+  logic                              announce_valid_q;
+  logic [     TAG_W-1:0]             announce_tag_d;
+  logic [     TAG_W-1:0]             announce_tag_q;
 
-  logic [TAGS-1:0] cid_hit;
-  logic [TAGS-1:0] open_hit;
-  logic [TAGS-1:0] late_hit;
-  logic            pending_fire;
+  logic [      TAGS-1:0]             cid_hit;
+  logic [      TAGS-1:0]             open_hit;
+  logic [      TAGS-1:0]             late_hit;
+  logic                              pending_fire;
 
   // ALLOCATION
   assign free_valid_o     = free_valid_q;

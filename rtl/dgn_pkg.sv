@@ -9,7 +9,9 @@ package dgn_pkg;
   localparam int unsigned GROUPS = 4;  // row groups
   localparam int unsigned ROWS_PER_GROUP_MAX = MB_MAX / GROUPS;
   localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_W = 2;  // slot index
   localparam int unsigned ROW_W = 5;  // block row number 0..19
+  localparam int unsigned MB_W = 5;  // parity block rows, up to 20
   localparam int unsigned ROW_IDX_W = 3;  // row index within a group
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned COL_W = 8;  // block column number 0..149
@@ -20,6 +22,11 @@ package dgn_pkg;
   localparam int unsigned COL_BYTES = Z / 8;  // 32
   localparam int unsigned MQ_MAX = 8;  // metadata in 8-byte units
   localparam int unsigned PQ_MAX = 32;  // punctured bits in 8-bit units
+  localparam int unsigned SIZE_W = 3;
+  localparam int unsigned MQ_W = 4;  // 0..MQ_MAX
+  localparam int unsigned PQ_W = 6;  // 0..PQ_MAX
+  localparam int unsigned COL_BYTES_W = 6;  // 0..32 bytes of a column
+  localparam int unsigned IMAGE_LEN_W = 13;  // stored image in bytes, up to 4800
 
   // Bit-flipping core
   localparam int unsigned BF_LANES = 8;  // block columns a cycle
@@ -31,12 +38,17 @@ package dgn_pkg;
   localparam int unsigned BF_SCHED_W = BF_SCHED_LEN * BF_THR_W;
   localparam int unsigned BF_SCHEDS = 4;
   localparam int unsigned ITER_W = 6;  // iteration caps 1..63
+  localparam int unsigned ITER_COUNT_W = 8;  // iterations reported in a completion
+  localparam int unsigned SYND_WEIGHT_W = 13;  // syndrome weight 0..5120
+  localparam int unsigned CORRECTED_COUNT_W = 16;  // corrected bits of a job
   localparam int unsigned BF_RD_LAT = 2;  // plane read latency seen by the result writer
   localparam int unsigned CRC_LAT = 2;  // crc32 output follows its last input by this
 
   // Job engine
   localparam int unsigned TAGS = 64;
   localparam int unsigned TAG_W = 6;
+  localparam int unsigned TAG_COUNT_W = TAG_W + 1;  // 0..TAGS
+  localparam int unsigned SLOT_USE_W = TAG_W + 1;  // jobs holding a slot, 0..TAGS
   localparam int unsigned CID_W = 16;
   localparam int unsigned RING_IDX_W = 12;
   localparam int unsigned SQE_BYTES = 64;
@@ -227,10 +239,10 @@ package dgn_pkg;
     logic [63:0] img0;
     logic [31:0] crc;
     logic [17:0] dw2_rsvd;
-    logic [5:0] pq;
-    logic [3:0] mq;
+    logic [PQ_W-1:0] pq;
+    logic [MQ_W-1:0] mq;
     logic [0:0] dw2_rsvd_b;
-    logic [2:0] size;
+    logic [SIZE_W-1:0] size;
     logic [13:0] dw1_rsvd_c;
     logic [1:0] sched;
     logic [0:0] dw1_rsvd_b;
@@ -240,7 +252,7 @@ package dgn_pkg;
     logic [1:0] dw1_rsvd_a1;
     logic [1:0] first;
     logic [1:0] dw1_rsvd_a0;
-    logic [1:0] slot;
+    logic [SLOT_W-1:0] slot;
     logic [CID_W-1:0] cid;
     logic [7:0] dw0_rsvd;
     logic [7:0] opcode;
@@ -248,13 +260,13 @@ package dgn_pkg;
 
   typedef struct packed {
     logic [7:0] rsvd3;
-    logic [7:0] iterations;
+    logic [ITER_COUNT_W-1:0] iterations;
     logic [3:0] rsvd2;
     logic [RING_IDX_W-1:0] sq_head;
     logic [31:0] crc;
     logic [2:0] rsvd1;
-    logic [12:0] synd_weight;
-    logic [15:0] corrected;
+    logic [SYND_WEIGHT_W-1:0] synd_weight;
+    logic [CORRECTED_COUNT_W-1:0] corrected;
     logic phase;
     logic [6:0] rsvd0;
     logic [1:0] rsvd0b;
@@ -265,8 +277,8 @@ package dgn_pkg;
 
   // CODE TABLE VIEWS
   typedef struct packed {
-    logic [4:0] mb;
-    logic [4:0] m;
+    logic [MB_W-1:0] mb;
+    logic [ROW_W-1:0] m;
     logic [SHIFT_W-1:0] x;
   } dgn_slot_cfg_t;
 
@@ -283,7 +295,7 @@ package dgn_pkg;
     logic checking;
     logic rejected;
     dgn_slot_err_e err;
-    logic [6:0] use_count;
+    logic [SLOT_USE_W-1:0] use_count;
   } dgn_slot_status_t;
 
   // APB window access to the code table
@@ -296,7 +308,7 @@ package dgn_pkg;
   typedef struct packed {
     logic write;
     dgn_ct_kind_e kind;
-    logic [1:0] slot;
+    logic [SLOT_W-1:0] slot;
     logic [COL_W-1:0] col;
     logic [1:0] group;
     logic [31:0] wdata;
@@ -309,14 +321,14 @@ package dgn_pkg;
 
   // JOB COMMANDS AND RESPONSES
   typedef struct packed {
-    logic [2:0] size;  // S = 512 * (size + 1)
-    logic [3:0] mq;    // M = 8 * mq
-    logic [5:0] pq;    // P = 8 * pq
+    logic [SIZE_W-1:0] size;  // S = 512 * (size + 1)
+    logic [MQ_W-1:0]   mq;    // M = 8 * mq
+    logic [PQ_W-1:0]   pq;    // P = 8 * pq
   } dgn_geom_t;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    logic [1:0] slot;
+    logic [SLOT_W-1:0] slot;
     dgn_slot_cfg_t code;
     dgn_geom_t geom;
     logic [AXI_ADDR_W-1:0] img0;
@@ -329,15 +341,15 @@ package dgn_pkg;
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     dgn_status_e status;
-    logic [7:0] iterations;
-    logic [15:0] corrected;
-    logic [12:0] synd_weight;
+    logic [ITER_COUNT_W-1:0] iterations;
+    logic [CORRECTED_COUNT_W-1:0] corrected;
+    logic [SYND_WEIGHT_W-1:0] synd_weight;
     logic [31:0] crc;
   } dgn_job_rsp_t;  // fast-path and encoder responses
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    logic [1:0] slot;
+    logic [SLOT_W-1:0] slot;
     dgn_slot_cfg_t code;
     dgn_geom_t geom;
     logic [AXI_ADDR_W-1:0] src;
@@ -348,13 +360,13 @@ package dgn_pkg;
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic plane;
-    logic [4:0] mb;
+    logic [MB_W-1:0] mb;
     dgn_geom_t geom;
     logic [AXI_ADDR_W-1:0] dst;
     logic [31:0] crc;
     dgn_bf_result_e result;
-    logic [7:0] iterations;
-    logic [12:0] synd_weight;
+    logic [ITER_COUNT_W-1:0] iterations;
+    logic [SYND_WEIGHT_W-1:0] synd_weight;
   } dgn_wr_job_t;
 
   // AXI CLIENT SIDE
@@ -410,7 +422,7 @@ package dgn_pkg;
   typedef struct packed {
     logic idle;
     logic halted;
-    logic [6:0] busy_tags;
+    logic [TAG_COUNT_W-1:0] busy_tags;
     logic [RING_IDX_W-1:0] sq_head;
     logic [RING_IDX_W-1:0] cq_tail;
     logic cq_phase;
@@ -452,8 +464,8 @@ package dgn_pkg;
   // S + M in bytes
   // Puncturing does not enter the information length
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [12:0] info_bytes(input dgn_geom_t g);
-    return 13'((32'(g.size) + 1) * 512 + 32'(g.mq) * 8);
+  function automatic logic [IMAGE_LEN_W-1:0] info_bytes(input dgn_geom_t g);
+    return IMAGE_LEN_W'((32'(g.size) + 1) * 512 + 32'(g.mq) * 8);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -466,8 +478,9 @@ package dgn_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stored image length in bytes
-  function automatic logic [12:0] image_bytes(input dgn_geom_t g, input logic [4:0] mb);
-    return 13'(32'(info_bytes(g)) + 32'(mb) * COL_BYTES - 32'(g.pq));
+  function automatic logic [IMAGE_LEN_W-1:0] image_bytes(input dgn_geom_t g,
+                                                         input logic [MB_W-1:0] mb);
+    return IMAGE_LEN_W'(32'(info_bytes(g)) + 32'(mb) * COL_BYTES - 32'(g.pq));
   endfunction
 
 endpackage

@@ -2,21 +2,21 @@
 module dgn_rate_match_in
   import dgn_pkg::*;
 (
-    input  logic             clk_i,
+    input  logic                  clk_i,
     // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_ni,
+    input  logic                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             start_i,
-    input  dgn_geom_t        geom_i,
-    input  logic       [4:0] mb_i,
-    input  logic             parity_i,
-    input  logic             beat_valid_i,
-    input  dgn_rbeat_t       beat_i,
-    output logic             beat_ready_o,
-    output logic             col_valid_o,
-    output dgn_col_t         col_o,
-    input  logic             col_ready_i
+    input  logic                  start_i,
+    input  dgn_geom_t             geom_i,
+    input  logic       [MB_W-1:0] mb_i,
+    input  logic                  parity_i,
+    input  logic                  beat_valid_i,
+    input  dgn_rbeat_t            beat_i,
+    output logic                  beat_ready_o,
+    output logic                  col_valid_o,
+    output dgn_col_t              col_o,
+    input  logic                  col_ready_i
 );
 
   `include "dgn_assert.svh"
@@ -25,7 +25,6 @@ module dgn_rate_match_in
   localparam int unsigned QWORDS = Z / QWORD_W;  // 4 per column
   localparam int unsigned HOLD_W = Z - QWORD_W;  // widest tail, 24 bytes
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
-  localparam int unsigned LEN_W = 13;
 
   // JOB GEOMETRY
   logic                    active_q;
@@ -37,14 +36,14 @@ module dgn_rate_match_in
   logic [   COL_BYTES-1:0] keep_q;  // bytes of the last column that are not punctured
 
   logic [       COL_W-1:0] start_n_info;
-  logic [       LEN_W-1:0] start_len;
+  logic [ IMAGE_LEN_W-1:0] start_len;
   logic [XFER_BEATS_W-1:0] start_beats;
   logic [   COL_BYTES-1:0] start_keep;
 
   always_comb begin
     start_n_info = info_cols(geom_i);
     start_len = parity_i ? image_bytes(geom_i, mb_i) : info_bytes(geom_i);
-    start_beats = XFER_BEATS_W'((start_len + LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
+    start_beats = XFER_BEATS_W'((start_len + IMAGE_LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
     for (int k = 0; k < COL_BYTES; k++) begin
       start_keep[k] = (k + 32'(geom_i.pq)) < COL_BYTES;
     end

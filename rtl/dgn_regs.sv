@@ -356,7 +356,7 @@ module dgn_regs
       ct_req_valid_d = 1'b1;
       ct_req_d.write = pwrite_i;
       ct_req_d.kind  = table_kind;
-      ct_req_d.slot  = (table_kind == CT_WINDOW) ? paddr_i[WINDOW_SLOT_LSB+:2] : array_index;
+      ct_req_d.slot  = (table_kind == CT_WINDOW) ? paddr_i[WINDOW_SLOT_LSB+:SLOT_W] : array_index;
       ct_req_d.col   = window_col;
       ct_req_d.group = paddr_i[3:2];
       ct_req_d.wdata = pwdata_i;

@@ -33,7 +33,7 @@ module dgn_sq_fetch
     output logic                       entry_encode_o,
     output logic                       entry_bad_o,
     output logic      [           1:0] entry_first_o,
-    output logic      [           1:0] entry_slot_o,
+    output logic      [    SLOT_W-1:0] entry_slot_o,
     output logic      [           1:0] entry_sched_o,
     output dgn_geom_t                  entry_geom_o,
     output logic      [AXI_ADDR_W-1:0] entry_img0_o,
@@ -52,56 +52,71 @@ module dgn_sq_fetch
   localparam int unsigned GAP_W = AXI_ADDR_W + 1;  // signed distance of two addresses
   localparam int unsigned GAP_LOW_W = 20;
   localparam int unsigned GAP_HIGH_W = GAP_W - GAP_LOW_W;
-  localparam int unsigned LEN_W = 13;
 
   // RING POINTERS AND CREDITS
-  logic [RING_IDX_W-1:0] req_idx_d, req_idx_q;  // next entry to request
-  logic [RING_IDX_W-1:0] head_d, head_q;  // next entry to hand over
-  logic [TAG_W:0] fetch_entries_d, fetch_entries_q;  // requested, not yet handed over
-  logic drop_d, drop_q;  // discard beats after a read error
-  logic req_valid_d, req_valid_q;
-  dgn_xfer_t req_d, req_q;
+  logic      [ RING_IDX_W-1:0] req_idx_d;
+  logic      [ RING_IDX_W-1:0] req_idx_q;  // next entry to request
+  logic      [ RING_IDX_W-1:0] head_d;
+  logic      [ RING_IDX_W-1:0] head_q;  // next entry to hand over
+  logic      [        TAG_W:0] fetch_entries_d;
+  logic      [        TAG_W:0] fetch_entries_q;  // requested, not yet handed over
+  logic                        drop_d;
+  logic                        drop_q;  // discard beats after a read error
+  logic                        req_valid_d;
+  logic                        req_valid_q;
+  dgn_xfer_t                   req_d;
+  dgn_xfer_t                   req_q;
 
-  logic                  tail_ahead;
-  logic [RING_IDX_W-1:0] tail_gap;
-  logic [RING_IDX_W-1:0] end_gap;
-  logic [       TAG_W:0] credit;
-  logic [   COUNT_W-1:0] req_count;
-  logic                  req_load;
-  logic                  req_fire;
-  logic                  rewind;
+  logic                        tail_ahead;
+  logic      [ RING_IDX_W-1:0] tail_gap;
+  logic      [ RING_IDX_W-1:0] end_gap;
+  logic      [        TAG_W:0] credit;
+  logic      [    COUNT_W-1:0] req_count;
+  logic                        req_load;
+  logic                        req_fire;
+  logic                        rewind;
 
   // BEAT COLLECTION
-  logic beat_odd_d, beat_odd_q;
-  logic [AXI_DATA_W-1:0] low_d, low_q;
-  logic beat_fire;
-  logic beat_drop;
-  logic entry_drop;
-  logic s1_load;
+  logic                        beat_odd_d;
+  logic                        beat_odd_q;
+  logic      [ AXI_DATA_W-1:0] low_d;
+  logic      [ AXI_DATA_W-1:0] low_q;
+  logic                        beat_fire;
+  logic                        beat_drop;
+  logic                        entry_drop;
+  logic                        s1_load;
 
   // PIPELINE
-  logic s1_valid_q, s2_valid_q, s3_valid_q;
-  logic s1_ready, s2_ready, s3_ready;
-  dgn_sqe_t s1_q, s2_q, s3_q;
-  logic s2_fmt_bad_q;
-  logic [LEN_W-1:0] s2_src_len_q, s2_dst_len_q;
-  logic [GAP_W-1:0] s2_dst_gap_q, s2_src_gap_q;
-  logic                  s3_bad_q;
-  logic                  entry_fire;
+  logic                        s1_valid_q;
+  logic                        s2_valid_q;
+  logic                        s3_valid_q;
+  logic                        s1_ready;
+  logic                        s2_ready;
+  logic                        s3_ready;
+  dgn_sqe_t                    s1_q;
+  dgn_sqe_t                    s2_q;
+  dgn_sqe_t                    s3_q;
+  logic                        s2_fmt_bad_q;
+  logic      [IMAGE_LEN_W-1:0] s2_src_len_q;
+  logic      [IMAGE_LEN_W-1:0] s2_dst_len_q;
+  logic      [      GAP_W-1:0] s2_dst_gap_q;
+  logic      [      GAP_W-1:0] s2_src_gap_q;
+  logic                        s3_bad_q;
+  logic                        entry_fire;
 
   // Stage 1 checks
-  logic                  s1_encode;
-  logic                  s1_decode;
-  logic                  s1_fmt_bad;
-  logic                  s1_decode_bad;
-  dgn_geom_t             s1_geom;
-  logic      [LEN_W-1:0] s1_info_len;
-  logic      [LEN_W-1:0] s1_image_len;
-  logic      [GAP_W-1:0] s1_dst_gap;  // destination less source
-  logic      [GAP_W-1:0] s1_src_gap;  // source less destination
-  logic                  s2_dst_in_src;
-  logic                  s2_src_in_dst;
-  logic                  s2_overlap;
+  logic                        s1_encode;
+  logic                        s1_decode;
+  logic                        s1_fmt_bad;
+  logic                        s1_decode_bad;
+  dgn_geom_t                   s1_geom;
+  logic      [IMAGE_LEN_W-1:0] s1_info_len;
+  logic      [IMAGE_LEN_W-1:0] s1_image_len;
+  logic      [      GAP_W-1:0] s1_dst_gap;  // destination less source
+  logic      [      GAP_W-1:0] s1_src_gap;  // source less destination
+  logic                        s2_dst_in_src;
+  logic                        s2_src_in_dst;
+  logic                        s2_overlap;
 
   // Signed distance of two ring addresses
   // The upper half is formed for both borrows of the lower half and then selected, because
@@ -217,8 +232,8 @@ module dgn_sq_fetch
       (s1_q.last == STAGE_SOFT && s1_q.nimg == 3'd1) ||
       (s1_q.nimg > 3'd1 && (s1_q.imglist[4:0] != '0 || s1_q.imglist[63:AXI_ADDR_W] != '0));
 
-  assign s1_fmt_bad = !(s1_encode || s1_decode) || s1_q.mq > 4'(MQ_MAX) ||
-      s1_q.pq > 6'(PQ_MAX) || s1_q.img0[4:0] != '0 || s1_q.img0[63:AXI_ADDR_W] != '0 ||
+  assign s1_fmt_bad = !(s1_encode || s1_decode) || s1_q.mq > MQ_W'(MQ_MAX) ||
+      s1_q.pq > PQ_W'(PQ_MAX) || s1_q.img0[4:0] != '0 || s1_q.img0[63:AXI_ADDR_W] != '0 ||
       s1_q.dst[4:0] != '0 || s1_q.dst[63:AXI_ADDR_W] != '0 || (s1_decode && s1_decode_bad);
 
   // Lengths and distances for the overlap check
