@@ -160,23 +160,23 @@ module dgn_bf_decoder
 
   // DISPATCH
   // Planes are loaded and decoded in turn, so the core always takes the older job.
-  logic               core_plane_q;
-  logic               core_busy;
-  logic               core_done;
-  logic               core_converged;
-  logic        [ 7:0] core_iterations;
-  logic        [12:0] core_synd_weight;
-  logic               flip_plane_held;
-  logic               next_loaded;
-  logic               next_skip;
-  logic               dispatch_skip;
-  logic               dispatch_decode;
-  logic               report_plane_q;
-  logic               report_converged_q;
-  logic               hold_plane_q;
-  logic               wr_job_valid_q;
-  dgn_wr_job_t        wr_job_q;
-  logic               wr_job_taken;
+  logic                            core_plane_q;
+  logic                            core_busy;
+  logic                            core_done;
+  logic                            core_converged;
+  logic        [ ITER_COUNT_W-1:0] core_iterations;
+  logic        [SYND_WEIGHT_W-1:0] core_synd_weight;
+  logic                            flip_plane_held;
+  logic                            next_loaded;
+  logic                            next_skip;
+  logic                            dispatch_skip;
+  logic                            dispatch_decode;
+  logic                            report_plane_q;
+  logic                            report_converged_q;
+  logic                            hold_plane_q;
+  logic                            wr_job_valid_q;
+  dgn_wr_job_t                     wr_job_q;
+  logic                            wr_job_taken;
 
   assign flip_plane_held = plane_state_q[0] == PLANE_HOLD || plane_state_q[1] == PLANE_HOLD;
   assign next_loaded = plane_state_q[core_plane_q] == PLANE_LOADED && !core_busy && !wr_job_valid_q;

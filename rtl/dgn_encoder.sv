@@ -17,9 +17,9 @@ module dgn_encoder
     input  logic         rsp_ready_i,
 
     // Code table
-    output logic           [      1:0] ct_slot_o,
-    output logic           [COL_W-1:0] ct_col_o,
-    input  dgn_col_circs_t             ct_circs_i,
+    output logic           [SLOT_W-1:0] ct_slot_o,
+    output logic           [ COL_W-1:0] ct_col_o,
+    input  dgn_col_circs_t              ct_circs_i,
 
     // Read client
     output logic       rd_req_valid_o,
@@ -43,7 +43,6 @@ module dgn_encoder
 
   `include "dgn_assert.svh"
 
-  localparam int unsigned LEN_W = 13;
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
   localparam int unsigned QWORDS = Z / 64;
   // Jobs held from command to response. With two, a finished job waits for
@@ -65,7 +64,7 @@ module dgn_encoder
   // Command fields kept while a job encodes and writes
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
-    logic [1:0]            slot;
+    logic [SLOT_W-1:0]     slot;
     dgn_slot_cfg_t         code;
     dgn_geom_t             geom;
     logic [AXI_ADDR_W-1:0] dst;
@@ -110,13 +109,13 @@ module dgn_encoder
   // The write request of a job follows the last beat of the one before.
   assign start = next_valid_q && !rd_req_pending_q && (state_q == IDLE) && !out_pending_q;
 
-  logic [LEN_W-1:0] image_len;
+  logic [IMAGE_LEN_W-1:0] image_len;
 
   assign image_len = image_bytes(cmd_q.geom, cmd_q.code.mb);
 
   assign wr_req_valid_o = wr_req_pending_q;
   assign wr_req_o.addr = cmd_q.dst;
-  assign wr_req_o.beats = XFER_BEATS_W'((image_len + LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
+  assign wr_req_o.beats = XFER_BEATS_W'((image_len + IMAGE_LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
 
   // INPUT SIDE
   logic     in_col_valid;

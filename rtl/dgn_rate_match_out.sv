@@ -2,21 +2,21 @@
 module dgn_rate_match_out
   import dgn_pkg::*;
 (
-    input  logic             clk_i,
+    input  logic                  clk_i,
     // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_ni,
+    input  logic                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             start_i,
-    input  dgn_geom_t        geom_i,
-    input  logic       [4:0] mb_i,
-    input  logic             parity_i,
-    input  logic             col_valid_i,
-    input  dgn_col_t         col_i,
-    output logic             col_ready_o,
-    output logic             beat_valid_o,
-    output dgn_wbeat_t       beat_o,
-    input  logic             beat_ready_i
+    input  logic                  start_i,
+    input  dgn_geom_t             geom_i,
+    input  logic       [MB_W-1:0] mb_i,
+    input  logic                  parity_i,
+    input  logic                  col_valid_i,
+    input  dgn_col_t              col_i,
+    output logic                  col_ready_o,
+    output logic                  beat_valid_o,
+    output dgn_wbeat_t            beat_o,
+    input  logic                  beat_ready_i
 );
 
   `include "dgn_assert.svh"
@@ -24,7 +24,6 @@ module dgn_rate_match_out
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned HOLD_W = Z - QWORD_W;  // widest tail, 24 bytes
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
-  localparam int unsigned LEN_W = 13;
 
   // JOB GEOMETRY
   logic                    merge_q;  // parity follows a partial column
@@ -35,14 +34,14 @@ module dgn_rate_match_out
   logic [  AXI_STRB_W-1:0] last_strb_q;
 
   logic [       COL_W-1:0] start_n_info;
-  logic [       LEN_W-1:0] start_len;
+  logic [ IMAGE_LEN_W-1:0] start_len;
   logic [XFER_BEATS_W-1:0] start_beats;
   logic [  AXI_STRB_W-1:0] start_strb;
 
   always_comb begin
     start_n_info = info_cols(geom_i);
     start_len = parity_i ? image_bytes(geom_i, mb_i) : info_bytes(geom_i);
-    start_beats = XFER_BEATS_W'((start_len + LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
+    start_beats = XFER_BEATS_W'((start_len + IMAGE_LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
     for (int k = 0; k < AXI_STRB_W; k++) begin
       start_strb[k] = (start_len[BYTE_IDX_W-1:0] == '0) || (k < int'(start_len[BYTE_IDX_W-1:0]));
     end

@@ -191,7 +191,7 @@ module dgn_regs
       read_data[SLOT_CHECKING_BIT] = slot_status_i[array_index].checking;
       read_data[SLOT_REJECTED_BIT] = slot_status_i[array_index].rejected;
       read_data[SLOT_ERR_LSB+:3] = slot_status_i[array_index].err;
-      read_data[SLOT_USE_LSB+:7] = slot_status_i[array_index].use_count;
+      read_data[SLOT_USE_LSB+:SLOT_USE_W] = slot_status_i[array_index].use_count;
     end else if (sched_sel) begin
       read_data[BF_SCHED_W-1:0] = sched_q[array_index];
     end else begin
@@ -209,7 +209,7 @@ module dgn_regs
           read_data[STATUS_IDLE_BIT] = idle_all;
           read_data[STATUS_HALTED_BIT] = eng_status_i.halted;
           read_data[STATUS_ENABLED_BIT] = ctrl_en_q;
-          read_data[STATUS_BUSY_TAGS_LSB+:7] = eng_status_i.busy_tags;
+          read_data[STATUS_BUSY_TAGS_LSB+:TAG_COUNT_W] = eng_status_i.busy_tags;
         end
         REG_IRQ_STATUS: begin
           read_only = 1'b1;

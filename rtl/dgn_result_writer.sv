@@ -47,15 +47,14 @@ module dgn_result_writer
   localparam int unsigned CHUNKS = Z / CHUNK_W;
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_W + 1);
   localparam int unsigned COL_COUNT_W = $clog2(Z + 1);
-  localparam int unsigned CORRECTED_W = 16;
   localparam int unsigned STAT_W = 32;
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    dgn_bf_result_e   result;
-    logic [7:0]       iterations;
-    logic [12:0]      synd_weight;
-    logic [31:0]      crc;
+    logic [TAG_W-1:0]         tag;
+    dgn_bf_result_e           result;
+    logic [ITER_COUNT_W-1:0]  iterations;
+    logic [SYND_WEIGHT_W-1:0] synd_weight;
+    logic [31:0]              crc;
   } track_t;
 
   typedef struct packed {
@@ -64,8 +63,8 @@ module dgn_result_writer
   } out_job_t;
 
   typedef struct packed {
-    logic [31:0]            crc;
-    logic [CORRECTED_W-1:0] corrected;
+    logic [31:0]                  crc;
+    logic [CORRECTED_COUNT_W-1:0] corrected;
   } result_t;
 
   typedef struct packed {
@@ -75,13 +74,13 @@ module dgn_result_writer
   } buffered_col_t;
 
   typedef struct packed {
-    logic       valid;
-    logic       parity;     // counted only, never written
-    logic       first;
-    logic       last_info;
-    logic       last;       // final read of the job
-    logic [2:0] qwords;
-    logic [5:0] punctured;  // bytes to mask at the top of this column
+    logic                   valid;
+    logic                   parity;     // counted only, never written
+    logic                   first;
+    logic                   last_info;
+    logic                   last;       // final read of the job
+    logic [2:0]             qwords;
+    logic [COL_BYTES_W-1:0] punctured;  // bytes to mask at the top of this column
   } read_tag_t;
 
   // INTAKE
@@ -93,7 +92,7 @@ module dgn_result_writer
   logic [COL_W-1:0] issue_last_q;
   logic [COL_W-1:0] issue_parity_last_q;
   logic [      1:0] issue_tail_q;
-  logic [      5:0] issue_pq_q;
+  logic [ PQ_W-1:0] issue_pq_q;
   logic             track_in_ready;
   logic             out_job_in_ready;
 
@@ -235,23 +234,23 @@ module dgn_result_writer
       .crc_o   (crc)
   );
 
-  logic [     CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count_q;
-  logic [COL_COUNT_W-1:0]                    col_count_q;
-  logic [CORRECTED_W-1:0]                    corrected_q;
-  logic [            1:0]                    count_valid_q;
-  logic [            1:0]                    count_first_q;
-  logic [      CRC_LAT:0]                    ret_last_q;  // final read, delayed
-  logic [    CRC_LAT-1:0]                    ret_info_last_q;  // last information column, delayed
-  logic [           31:0]                    crc_hold_q;
-  logic [COL_COUNT_W-1:0]                    col_count;
-  logic [  CORRECTED_W:0]                    corrected_sum;
+  logic [CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count_q;
+  logic [COL_COUNT_W-1:0] col_count_q;
+  logic [CORRECTED_COUNT_W-1:0] corrected_q;
+  logic [1:0] count_valid_q;
+  logic [1:0] count_first_q;
+  logic [CRC_LAT:0] ret_last_q;  // final read, delayed
+  logic [CRC_LAT-1:0] ret_info_last_q;  // last information column, delayed
+  logic [31:0] crc_hold_q;
+  logic [COL_COUNT_W-1:0] col_count;
+  logic [CORRECTED_COUNT_W:0] corrected_sum;
 
   always_comb begin
     col_count = '0;
     for (int c = 0; c < CHUNKS; c++) begin
       col_count = col_count + COL_COUNT_W'(chunk_count_q[c]);
     end
-    corrected_sum = (count_first_q[1] ? '0 : {1'b0, corrected_q}) + (CORRECTED_W + 1)'(col_count_q);
+    corrected_sum = (count_first_q[1] ? '0 : {1'b0, corrected_q}) + (CORRECTED_COUNT_W + 1)'(col_count_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,7 +266,7 @@ module dgn_result_writer
       count_first_q <= {count_first_q[0], ret.valid && ret.first};
       ret_last_q    <= {ret_last_q[CRC_LAT-1:0], ret.valid && ret.last};
       if (count_valid_q[1]) begin
-        corrected_q <= corrected_sum[CORRECTED_W] ? '1 : corrected_sum[CORRECTED_W-1:0];
+        corrected_q <= corrected_sum[CORRECTED_COUNT_W] ? '1 : corrected_sum[CORRECTED_COUNT_W-1:0];
       end
     end
   end
