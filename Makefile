@@ -116,7 +116,7 @@ formal_sva_TOP := formal_sim_tb
 
 # Top-level tests share one testbench and one Verilator build.
 TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob \
-  crc_mismatch reset bad_desc throughput random
+  crc_mismatch reset bad_desc throughput random spec
 
 define top_test
 TOP_TESTS += top_$(1)

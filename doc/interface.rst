@@ -885,8 +885,15 @@ Ring registers
 * ``SQ_BASE_*``, ``SQ_SIZE``, ``CQ_BASE_*`` and ``CQ_SIZE`` writes fail with PSLVERR while
   ``CTRL.EN`` = 1.
 * A doorbell write (``SQ_TAIL`` or ``CQ_HEAD``) of a value above the register's
-  ``*_SIZE`` fails with PSLVERR and changes nothing. A doorbell read returns the last
-  value written.
+  ``*_SIZE`` fails with PSLVERR and changes nothing. The check and the stored value use
+  the index field (bits 11:0) only, so a write of 0x1000 stores 0. A doorbell read
+  returns the last value written.
+* The engine does not check a doorbell against its own pointers. A new ``SQ_TAIL``
+  submits the entries from ``SQ_HEAD`` up to it, counted around the ring, so a tail
+  moved backwards submits the entries it wraps over. A new ``CQ_HEAD`` lets the engine
+  write completions until its tail is one below that head, so a head moved past the
+  tail lets the engine overwrite entries that software has not read. Both are software
+  errors that the block does not report.
 * Doorbells written while ``CTRL.EN`` = 0 are lost when EN is next set, because the
   pointers restart then.
 
@@ -950,7 +957,8 @@ iterations use entry 8. Values 0 to 7 are all stored, and a threshold of 0 is us
 Iteration caps and offset
 -------------------------
 
-A write of 0 to ``BF_ITER_CAP`` or ``MS_ITER_CAP`` fails with PSLVERR. ``MS_OFFSET``
+A write to ``BF_ITER_CAP`` or ``MS_ITER_CAP`` whose cap field (bits 5:0) is 0 fails
+with PSLVERR, whatever the higher bits hold, so 0x40 fails too. ``MS_OFFSET``
 takes any value 0 to 15.
 
 Statistics

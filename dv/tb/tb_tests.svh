@@ -229,8 +229,9 @@ task automatic test_abort();
   // is run again with its abort placed at every cycle from the end of its load to its
   // completion. Found aborts must come first, and every abort before the last data write
   // must be found.
+  // A frame that bit flipping cannot correct writes no result, so the timed job is drawn
+  // again until one does.
   memory_profile(80, 100, 100);
-  e = make_decode(1, 7, 8, 0, BER_1E3);
   wait_tags_free();
   begin
     sqe_t again;
@@ -239,27 +240,32 @@ task automatic test_abort();
     int unsigned ev_w;
     bit late_seen = 1'b0;
     int found = 0;
-    again = e;
-    t0 = cycle;
-    t_load_done = -1;
-    t_write_first = -1;
     t_write_last = -1;
-    ev_load = axi_events[EV_RLAST][RD_LOAD];
-    ev_aw = axi_events[EV_AW][WR_FAST];
-    ev_w = axi_events[EV_WLAST][WR_FAST];
-    submit(e);
-    fork
-      wait_all();
-      while (dgn_dpi_tlm_outstanding() != 0) begin
-        @(posedge clk_i);
-        if (axi_events[EV_RLAST][RD_LOAD] != ev_load) t_load_done = int'(cycle - t0);
-        ev_load = axi_events[EV_RLAST][RD_LOAD];
-        if (axi_events[EV_AW][WR_FAST] != ev_aw && t_write_first < 0)
-          t_write_first = int'(cycle - t0);
-        if (axi_events[EV_WLAST][WR_FAST] != ev_w) t_write_last = int'(cycle - t0);
-        ev_w = axi_events[EV_WLAST][WR_FAST];
-      end
-    join
+    for (int attempt = 0; attempt < 4 && t_write_last < 0; attempt++) begin
+      e = make_decode(1, 7, 8, 0, BER_1E3);
+      again = e;
+      t0 = cycle;
+      t_load_done = -1;
+      t_write_first = -1;
+      t_write_last = -1;
+      ev_load = axi_events[EV_RLAST][RD_LOAD];
+      ev_aw = axi_events[EV_AW][WR_FAST];
+      ev_w = axi_events[EV_WLAST][WR_FAST];
+      submit(e);
+      fork
+        wait_all();
+        while (dgn_dpi_tlm_outstanding() != 0) begin
+          @(posedge clk_i);
+          if (axi_events[EV_RLAST][RD_LOAD] != ev_load) t_load_done = int'(cycle - t0);
+          ev_load = axi_events[EV_RLAST][RD_LOAD];
+          if (axi_events[EV_AW][WR_FAST] != ev_aw && t_write_first < 0)
+            t_write_first = int'(cycle - t0);
+          if (axi_events[EV_WLAST][WR_FAST] != ev_w) t_write_last = int'(cycle - t0);
+          ev_w = axi_events[EV_WLAST][WR_FAST];
+        end
+      join
+      wait_tags_free();
+    end
     t_done = int'(last_cpl_cycle - t0);
     $display("tb: abort sweep job: load done %0d, first write %0d, last write %0d, completion %0d cycles after submission",
              t_load_done, t_write_first, t_write_last, t_done);

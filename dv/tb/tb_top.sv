@@ -733,6 +733,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_spec.svh"
 
   // TEST SELECTION
   // Each test runs in an initial block of its own. Verilator inlines every task, and one block
@@ -770,7 +771,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_random", "test_one"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_random", "test_one", "test_spec"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -796,6 +797,9 @@ module tb_top;
       $fatal(1, "tb: %s failed", test_name);
     end
   end
+
+  // Placed after the selection block, so the seeds of the other tests stay as they were
+  `TB_TEST(test_spec, "test_spec")
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
