@@ -54,50 +54,62 @@ module dgn_cq_writer
   localparam int unsigned HALF_STRB = AXI_STRB_W / 2;
 
   // QUEUE POINTERS
-  logic [PTR_W-1:0] push_ptr_d, push_ptr_q;
-  logic [PTR_W-1:0] issue_ptr_d, issue_ptr_q;
-  logic [PTR_W-1:0] retire_ptr_d, retire_ptr_q;  // oldest entry not yet written
-  logic [PTR_W-1:0] queued;
+  logic         [         PTR_W-1:0] push_ptr_d;
+  logic         [         PTR_W-1:0] push_ptr_q;
+  logic         [         PTR_W-1:0] issue_ptr_d;
+  logic         [         PTR_W-1:0] issue_ptr_q;
+  logic         [         PTR_W-1:0] retire_ptr_d;  // oldest entry not yet written
+  logic         [         PTR_W-1:0] retire_ptr_q;
+  logic         [         PTR_W-1:0] queued;
 
   // RING POSITIONS
-  logic [RING_IDX_W-1:0] tail_d, tail_q;
-  logic phase_d, phase_q;
-  logic [RING_IDX_W-1:0] issue_idx_d, issue_idx_q;
-  logic issue_phase_d, issue_phase_q;
-  logic [RING_IDX_W-1:0] issue_idx_next;
-  logic                  ring_full;
-  logic retry_d, retry_q;  // a write failed, reissue from the retire pointer
-  logic replay_d, replay_q;  // reissuing entries written before
-  logic [PTR_W-1:0] replay_end_d, replay_end_q;
-  logic                          rewind;
+  logic         [    RING_IDX_W-1:0] tail_d;
+  logic         [    RING_IDX_W-1:0] tail_q;
+  logic                              phase_d;
+  logic                              phase_q;
+  logic         [    RING_IDX_W-1:0] issue_idx_d;
+  logic         [    RING_IDX_W-1:0] issue_idx_q;
+  logic                              issue_phase_d;
+  logic                              issue_phase_q;
+  logic         [    RING_IDX_W-1:0] issue_idx_next;
+  logic                              ring_full;
+  logic                              retry_d;  // a write failed, reissue from the retire pointer
+  logic                              retry_q;
+  logic                              replay_d;  // reissuing entries written before
+  logic                              replay_q;
+  logic         [         PTR_W-1:0] replay_end_d;
+  logic         [         PTR_W-1:0] replay_end_q;
+  logic                              rewind;
 
   // ISSUE PIPELINE
-  logic                          issue;
-  logic         [AXI_ADDR_W-5:0] entry_line;  // 16-byte entry address
-  logic                          read_valid_q;
-  logic                          read_phase_q;
-  logic                          read_upper_q;
-  logic         [AXI_ADDR_W-1:0] read_addr_q;
-  logic         [   ENTRY_W-1:0] read_data;
-  logic         [     CID_W-1:0] read_cid;
-  dgn_job_rsp_t                  read_rsp;
-  dgn_cqe_t                      cqe;
+  logic                              issue;
+  logic         [    AXI_ADDR_W-5:0] entry_line;  // 16-byte entry address
+  logic                              read_valid_q;
+  logic                              read_phase_q;
+  logic                              read_upper_q;
+  logic         [    AXI_ADDR_W-1:0] read_addr_q;
+  logic         [       ENTRY_W-1:0] read_data;
+  logic         [         CID_W-1:0] read_cid;
+  dgn_job_rsp_t                      read_rsp;
+  dgn_cqe_t                          cqe;
 
-  logic req_valid_d, req_valid_q;
-  logic beat_valid_d, beat_valid_q;
-  logic        [    AXI_ADDR_W-1:0] req_addr_q;
-  dgn_wbeat_t                       beat_q;
+  logic                              req_valid_d;
+  logic                              req_valid_q;
+  logic                              beat_valid_d;
+  logic                              beat_valid_q;
+  logic         [    AXI_ADDR_W-1:0] req_addr_q;
+  dgn_wbeat_t                        beat_q;
 
   // WRITES IN FLIGHT
-  logic                             flight_ready;
-  logic                             flight_valid;
-  logic        [      FLIGHT_W-1:0] flight_data;
-  logic        [         TAG_W-1:0] flight_tag;
-  logic        [         CID_W-1:0] flight_cid;
-  dgn_status_e                      flight_status;
-  logic        [FLIGHT_COUNT_W-1:0] flight_count;
-  logic                             rsp_ok;
-  logic                             rsp_err;
+  logic                              flight_ready;
+  logic                              flight_valid;
+  logic         [      FLIGHT_W-1:0] flight_data;
+  logic         [         TAG_W-1:0] flight_tag;
+  logic         [         CID_W-1:0] flight_cid;
+  dgn_status_e                       flight_status;
+  logic         [FLIGHT_COUNT_W-1:0] flight_count;
+  logic                              rsp_ok;
+  logic                              rsp_err;
 
   // ENTRY STORE
   dgn_ram_1r1w #(

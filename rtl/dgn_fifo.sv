@@ -22,9 +22,12 @@ module dgn_fifo #(
   localparam logic [PtrW-1:0] LastSlot = PtrW'(DEPTH - 1);
 
   logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [PtrW-1:0] wr_ptr_d, wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_d, rd_ptr_q;
-  logic [CountW-1:0] count_d, count_q;
+  logic [PtrW-1:0] wr_ptr_d;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_d;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] count_d;
+  logic [CountW-1:0] count_q;
 
   logic push;
   logic pop;
