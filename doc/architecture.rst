@@ -210,11 +210,12 @@ gets its beats in request order. ``RREADY`` follows the ready of the client that
 beat.
 
 The write path stages each client's data until a whole burst is buffered and then
-arbitrates per burst (fast path, completion, encoder, min-sum). AW goes out for the
-granted burst and its W beats follow without interleaving. B responses are counted per
-transfer, and each transfer gets one response with an error flag. At most 16 write
-bursts are outstanding. Each error response also produces a one-cycle event for the
-error log.
+arbitrates per burst (fast path, completion, encoder, min-sum). The granted burst is
+loaded into the AW register and queued for W in the same cycle, so its W beats can go out
+before, with or after its AW handshake. W bursts keep the AW order and are never
+interleaved. B responses are counted per transfer, and each transfer gets one response
+with an error flag. At most 16 write bursts are outstanding. Each error response also
+produces a one-cycle event for the error log.
 
 Registers and code table
 ========================

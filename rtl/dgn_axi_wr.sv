@@ -57,7 +57,7 @@ module dgn_axi_wr
   localparam int unsigned BEAT_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned BUFFER_DEPTH = AXI_MAX_BURST;
   localparam int unsigned ORDER_W = CLIENT_W + LEN_W;
-  localparam int unsigned ORDER_DEPTH = 4;  // bursts accepted on AW ahead of W
+  localparam int unsigned ORDER_DEPTH = 4;  // bursts granted and not yet through W
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned B_SLICE_W = AXI_ID_W + 2;
   localparam int unsigned B_SLICE_DEPTH = 2;
@@ -71,8 +71,10 @@ module dgn_axi_wr
   logic [WR_CLIENTS-1:0] grant;
   logic [WR_CLIENTS-1:0] burst_ready;
   logic order_room;
+  logic grant_any;
+  logic [CLIENT_W-1:0] grant_client;
+  logic [LEN_W-1:0] grant_len;
   logic [CLIENT_W-1:0] aw_client;
-  logic aw_fire;
   logic [WR_CLIENTS-1:0] info_valid;
   logic issue_idle;
   logic [WR_CLIENTS-1:0] buffer_ready;
@@ -182,7 +184,7 @@ module dgn_axi_wr
     end
   end
 
-  assign order_room = (32'(order_count) + 32'(aw_valid_o)) < ORDER_DEPTH;
+  assign order_room = 32'(order_count) < ORDER_DEPTH;
 
   dgn_axi_issue #(
       .CLIENTS (WR_CLIENTS),
@@ -210,10 +212,21 @@ module dgn_axi_wr
       .idle_o       (issue_idle)
   );
 
-  assign aw_fire = aw_valid_o && aw_ready_i;
+  // GRANTED BURST
+  always_comb begin
+    grant_client = '0;
+    grant_len = '0;
+    for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
+      grant_client |= {CLIENT_W{grant[c]}} & CLIENT_W'(c);
+      grant_len |= {LEN_W{grant[c]}} & split_len[c];
+    end
+  end
+
+  assign grant_any = |grant;
 
   // W ORDER QUEUE
-  // Bursts enter at their AW handshake, so W never runs ahead of its address.
+  // A burst enters when it is granted and loaded into the AW register, which is also the AW
+  // order. Its data is already buffered, so W never waits for AWREADY.
   dgn_fifo #(
       .WIDTH(ORDER_W),
       .DEPTH(ORDER_DEPTH)
@@ -221,9 +234,9 @@ module dgn_axi_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (aw_fire),
+      .in_valid_i (grant_any),
       .in_ready_o (order_ready),
-      .in_data_i  ({aw_client, LEN_W'(aw_len_o)}),
+      .in_data_i  ({grant_client, grant_len}),
       .out_valid_o(order_valid),
       .out_ready_i(w_load && w_final),
       .out_data_o (order_data),
@@ -251,18 +264,21 @@ module dgn_axi_wr
       w_valid_q <= 1'b0;
       w_last_q  <= 1'b0;
       w_beat_q  <= '0;
+      w_strb_q  <= '0;
     end else if (w_free) begin
       w_valid_q <= w_load;
       if (w_load) begin
         w_last_q <= w_final;
         w_beat_q <= w_final ? '0 : w_beat_q + LEN_W'(1);
+        w_strb_q <= w_select[AXI_STRB_W-1:0];
       end
     end
   end
 
+  // Data flops have no reset to save area. WDATA is read only with WVALID high.
   always_ff @(posedge clk_i) begin
     if (w_load) begin
-      {w_data_q, w_strb_q} <= w_select;
+      w_data_q <= w_select[BEAT_W-1:AXI_STRB_W];
     end
   end
 
@@ -346,11 +362,13 @@ module dgn_axi_wr
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(WValidKnown_A, w_valid_o)
+  `DGN_ASSERT_KNOWN(WStrbKnown_A, {w_strb_o, w_last_o})
+  `DGN_ASSERT(WDataKnown_A, w_valid_o |-> !$isunknown(w_data_o))
   `DGN_ASSERT_KNOWN(BReadyKnown_A, b_ready_o)
   `DGN_ASSERT_KNOWN(RspValidKnown_A, wr_rsp_valid_o)
   `DGN_ASSERT_HANDSHAKE(WHandshake_A, w_valid_o, w_ready_i, {w_data_o, w_strb_o, w_last_o})
   `DGN_ASSERT_HANDSHAKE(BHandshake_A, b_valid_i, b_ready_o, {b_id_i, b_resp_i})
-  `DGN_ASSERT(OrderNoOverflow_A, aw_fire |-> order_ready)
+  `DGN_ASSERT(OrderNoOverflow_A, grant_any |-> order_ready)
   `DGN_ASSERT(BufferHasBeat_A, w_load |-> buffer_valid[w_client])
   `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
@@ -361,58 +379,95 @@ module dgn_axi_wr
   `DGN_COVER(RspStall_C, slice_valid && head_final && !rsp_room)
 
 `ifndef SYNTHESIS
-  // Independent record of AW bursts in issue order, for the W and B checks
+  // Independent record of AW and W bursts in bus order, for the W and B checks
   localparam int unsigned SHADOW_DEPTH = AXI_MAX_OUTSTANDING;
   localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
+  localparam int unsigned SEQ_W = SHADOW_W + 2;
 
-  logic [SHADOW_DEPTH-1:0][         7:0] shadow_len_q;
+  logic [SHADOW_DEPTH-1:0][         7:0] shadow_len_q;  // AWLEN by burst number
   logic [SHADOW_DEPTH-1:0][CLIENT_W-1:0] shadow_client_q;
-  logic [    SHADOW_W-1:0]               shadow_wr_q;
-  logic [    SHADOW_W-1:0]               shadow_rd_q;
-  logic [     COUNT_W-1:0]               shadow_count_q;
+  logic [SHADOW_DEPTH-1:0][         7:0] shadow_w_len_q;  // W beats minus one
+  logic [       SEQ_W-1:0]               aw_seq_q;  // AW bursts accepted
+  logic [       SEQ_W-1:0]               w_seq_q;  // W bursts completed
+  logic [       SEQ_W-1:0]               seq_gap;
+  logic [    SHADOW_W-1:0]               aw_index;
+  logic [    SHADOW_W-1:0]               w_index;
+  logic                                  aw_known;  // AW of the burst on W accepted
+  logic                                  w_ahead;  // W of the burst on AW completed
   logic [             7:0]               shadow_beat_q;
+  logic                                  aw_fire;
   logic                                  w_fire;
+  logic                                  w_done;
+  logic                                  aw_len_fits;  // AWLEN against the W beats so far
   logic [  WR_CLIENTS-1:0][ COUNT_W-1:0] open_q;
   logic [    CLIENT_W-1:0]               b_client;
 
-  assign w_fire   = w_valid_o && w_ready_i;
+  assign aw_fire = aw_valid_o && aw_ready_i;
+  assign w_fire = w_valid_o && w_ready_i;
+  assign w_done = w_fire && w_last_o;
   assign b_client = b_id_i[AXI_ID_W-1-:CLIENT_W];
+  assign seq_gap = aw_seq_q - w_seq_q;
+  assign aw_index = aw_seq_q[SHADOW_W-1:0];
+  assign w_index = w_seq_q[SHADOW_W-1:0];
+  assign aw_known = !seq_gap[SEQ_W-1] && (seq_gap != '0);
+  assign w_ahead = seq_gap[SEQ_W-1];
+
+  // AW accepted while W of the same burst is under way
+  assign aw_len_fits = w_done ? (aw_len_o == shadow_beat_q)
+                              : (aw_len_o >= shadow_beat_q + 8'(w_fire));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_len_q    <= '0;
       shadow_client_q <= '0;
-      shadow_wr_q     <= '0;
-      shadow_rd_q     <= '0;
-      shadow_count_q  <= '0;
+      shadow_w_len_q  <= '0;
+      aw_seq_q        <= '0;
+      w_seq_q         <= '0;
       shadow_beat_q   <= '0;
       open_q          <= '0;
     end else begin
       if (aw_fire) begin
-        shadow_len_q[shadow_wr_q] <= aw_len_o;
-        shadow_client_q[shadow_wr_q] <= aw_client;
-        shadow_wr_q <= shadow_wr_q + SHADOW_W'(1);
+        shadow_len_q[aw_index] <= aw_len_o;
+        shadow_client_q[aw_index] <= aw_client;
+        aw_seq_q <= aw_seq_q + SEQ_W'(1);
       end
       if (w_fire) begin
         shadow_beat_q <= w_last_o ? 8'd0 : shadow_beat_q + 8'd1;
-        if (w_last_o) begin
-          shadow_rd_q <= shadow_rd_q + SHADOW_W'(1);
-        end
       end
-      shadow_count_q <= shadow_count_q + COUNT_W'(aw_fire) - COUNT_W'(w_fire && w_last_o);
+      if (w_done) begin
+        shadow_w_len_q[w_index] <= shadow_beat_q;
+        w_seq_q <= w_seq_q + SEQ_W'(1);
+      end
+
+      // A burst can be answered once both its AW and its last W beat are accepted.
       for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
         open_q[c] <= open_q[c]
-                     + COUNT_W'(w_fire && w_last_o && (shadow_client_q[shadow_rd_q] == CLIENT_W'(c)))
+                     + COUNT_W'(aw_fire && (w_ahead || ((seq_gap == '0) && w_done))
+                                && (aw_client == CLIENT_W'(c)))
+                     + COUNT_W'(w_done && aw_known && (shadow_client_q[w_index] == CLIENT_W'(c)))
                      - COUNT_W'(b_valid_i && b_ready_o && (b_client == CLIENT_W'(c)));
       end
     end
   end
 
-  `DGN_ASSERT(WAfterAw_A, w_valid_o |-> (shadow_count_q != '0))
+  // W burst order and lengths against AW
   `DGN_ASSERT(WLastExact_A,
-              w_valid_o |-> (w_last_o == (shadow_beat_q == shadow_len_q[shadow_rd_q])))
+              (w_valid_o && aw_known) |-> (w_last_o == (shadow_beat_q == shadow_len_q[w_index])))
+  `DGN_ASSERT(AwLenAfterW_A, (aw_fire && w_ahead) |-> (aw_len_o == shadow_w_len_q[aw_index]))
+  `DGN_ASSERT(AwLenDuringW_A, (aw_fire && (seq_gap == '0)) |-> aw_len_fits)
+
+  // W runs ahead only of the AW that is presented, at most one burst
+  `DGN_ASSERT(WLeadsPresentedAw_A, (w_valid_o && !aw_known) |-> (aw_valid_o && (seq_gap == '0)))
+  `DGN_ASSERT(WAheadBound_A, w_ahead |-> (aw_valid_o && (seq_gap == '1)))
+
+  // AW runs ahead of W by the order queue and the W register
+  `DGN_ASSERT(AwAheadBound_A, !w_ahead |-> (32'(seq_gap) <= ORDER_DEPTH + 1))
+
   `DGN_ASSERT(BIdOutstanding_A,
               b_valid_i |-> ((b_id_i[AXI_ID_W-CLIENT_W-1:0] == '0) && (open_q[b_client] != '0)))
+
+  `DGN_COVER(WBeforeAw_C, w_valid_o && !aw_known)
+  `DGN_COVER(WDoneBeforeAw_C, w_ahead)
 `endif
 
 endmodule

@@ -49,6 +49,8 @@ module tb_buffer_mem
   int unsigned ready_percent = 100;  // chance an AR/AW/W ready is high
   int unsigned valid_percent = 100;  // chance an R/B beat is offered
   bit          interleave = 1'b0;  // R beats of different IDs interleave
+  int unsigned aw_wait_percent = 50;  // 512-byte windows whose AWREADY waits for WVALID
+  bit          wlast_after_aw = 1'b1;  // WLAST is accepted only once its AW is
   bit          check_writes = 1'b1;
 
   // MEMORY
@@ -134,6 +136,17 @@ module tb_buffer_mem
   int unsigned wr_outstanding_max;
   int unsigned wr_outstanding;
 
+  // W bursts against AW bursts, as W may lead its address
+  int unsigned aw_accepted;
+  int unsigned w_done;  // W bursts whose last beat was accepted
+  bit w_in_burst;
+  int unsigned w_seen;  // W bursts whose WVALID was seen
+  logic aw_ready_q;
+  logic w_ready_q;
+  int unsigned aw_accepted_q;
+  int unsigned w_done_q;
+  int unsigned w_seen_q;
+
   // Failing bursts handed out (a read burst once, at its first failing beat), and the latest one
   int unsigned err_responses;
   longint unsigned err_last_addr;
@@ -214,9 +227,30 @@ module tb_buffer_mem
     rd_current = -1;
     b_current = -1;
     wr_outstanding = 0;
+    aw_accepted = 0;
+    w_done = 0;
+    w_in_burst = 1'b0;
+    w_seen = 0;
   endfunction
 
+  // The choice follows the burst's 512-byte window, so a job's bus timing repeats when it runs
+  // again at the same addresses, as the abort sweep expects.
+  function automatic bit aw_waits(logic [AXI_ADDR_W-1:0] addr, int unsigned percent);
+    longint unsigned hash = 64'(addr >> 9) * 64'h9E37_79B9_7F4A_7C15;
+    return (hash >> 40) % 100 < 64'(percent);
+  endfunction
+
+  // READY
+  // AWREADY of a waiting burst rises only after WVALID of that burst was seen on an earlier
+  // edge. The top-level testbench pairs WLAST with AW in handshake order, so WLAST is held
+  // until its AW is accepted, in this cycle or before.
+  assign awready_o = aw_ready_q &&
+                     (!aw_waits(awaddr_i, aw_wait_percent) || w_seen_q > aw_accepted_q);
+  assign wready_o = w_ready_q && !(wlast_after_aw && wlast_i &&
+                                   w_done_q >= aw_accepted_q + 32'(awvalid_i && awready_o));
+
   initial begin
+    void'($value$plusargs("AW_WAIT_PERCENT=%d", aw_wait_percent));
     clear_error_log();
     rd_current = -1;
     b_current = -1;
@@ -229,8 +263,11 @@ module tb_buffer_mem
     if (!rst_ni) begin
       drop_transactions();
       arready_o <= 1'b0;
-      awready_o <= 1'b0;
-      wready_o <= 1'b0;
+      aw_ready_q <= 1'b0;
+      w_ready_q <= 1'b0;
+      aw_accepted_q <= 0;
+      w_done_q <= 0;
+      w_seen_q <= 0;
       rvalid_o <= 1'b0;
       bvalid_o <= 1'b0;
       rid_o <= '0;
@@ -309,6 +346,12 @@ module tb_buffer_mem
         end
       end
 
+      // W may lead its AW, but only for bursts granted: AWs accepted and the one presented
+      if (wvalid_i && w_done >= aw_accepted + 32'(awvalid_i))
+        fail($sformatf("W burst %0d offered with %0d AW bursts accepted and AWVALID %0d",
+                       w_done + 1, aw_accepted, awvalid_i));
+      if (wvalid_i || w_in_burst) w_seen = w_done + 1;
+
       // WRITE ADDRESS
       if (awvalid_i && awready_o) begin
         burst_t burst;
@@ -322,20 +365,27 @@ module tb_buffer_mem
         burst.resp = AXI_RESP_OKAY;
         burst.failed = 1'b0;
         aw_q.push_back(burst);
+        aw_accepted++;
         wr_outstanding++;
         if (wr_outstanding > 16) fail($sformatf("%0d write bursts outstanding", wr_outstanding));
         if (wr_outstanding > wr_outstanding_max) wr_outstanding_max = wr_outstanding;
       end
-      awready_o <= chance(ready_percent);
+      aw_ready_q <= chance(ready_percent);
 
       // WRITE DATA
+      // Beats are kept in order and paired with AW bursts in order, before or after their AW.
       if (wvalid_i && wready_o) begin
         wbeat_t beat;
         beat.data = wdata_i;
         beat.strb = wstrb_i;
         beat.last = wlast_i;
         w_q.push_back(beat);
+        w_in_burst = !wlast_i;
+        if (wlast_i) w_done++;
       end
+      aw_accepted_q <= aw_accepted;
+      w_done_q <= w_done;
+      w_seen_q <= w_seen;
       while (aw_q.size() > 0 && w_q.size() > 0) begin
         automatic wbeat_t beat = w_q.pop_front();
         automatic longint unsigned addr = aw_q[0].addr + 32 * aw_q[0].sent;
@@ -359,7 +409,7 @@ module tb_buffer_mem
           b_q.push_back(done);
         end
       end
-      wready_o <= chance(ready_percent);
+      w_ready_q <= chance(ready_percent);
 
       // WRITE RESPONSE
       if (bvalid_o && bready_i) begin

@@ -59,16 +59,26 @@ module tb_axi_mem
     logic [63:0] due;
   } burst_t;
 
+  typedef struct packed {
+    line_t data;
+    mask_t strb;
+    logic  last;
+  } wbeat_t;
+
   longint unsigned                             cycle;
   burst_t                                      rd_queue   [IDS] [$];
   burst_t                                      b_queue    [IDS] [$];
   burst_t                                      aw_queue   [  $];
   logic            [             AXI_ID_W-1:0] aw_id_queue[  $];
+  wbeat_t                                      w_queue    [  $];
   int unsigned                                 rd_open;
   int unsigned                                 wr_open;
   int unsigned                                 ms_open;
   int unsigned                                 aw_count;
-  int unsigned                                 w_bursts;
+  int unsigned                                 w_started;
+  bit                                          w_in_burst;
+  bit                                          aw_waits;
+  int unsigned                                 w_early;
   int                                          r_current;
 
   // Previous-cycle view for the stability checks
@@ -82,6 +92,10 @@ module tb_axi_mem
   function automatic bit chance(input int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
+
+  initial begin
+    void'($value$plusargs("AW_WAIT_PERCENT=%d", aw_wait_pct));
+  end
 
   function automatic void check_address(
       input string channel, input logic [AXI_ID_W-1:0] id, input addr_t addr, input logic [7:0] len,
@@ -216,24 +230,38 @@ module tb_axi_mem
       foreach (b_queue[i]) b_queue[i].delete();
       aw_queue.delete();
       aw_id_queue.delete();
-      wr_open  = 0;
-      aw_count = 0;
-      w_bursts = 0;
+      w_queue.delete();
+      wr_open    = 0;
+      aw_count   = 0;
+      w_started  = 0;
+      w_in_burst = 1'b0;
+      w_early    = 0;
+      aw_waits   = chance(aw_wait_pct);
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
       bvalid_o  <= 1'b0;
       bid_o     <= '0;
       bresp_o   <= '0;
     end else begin
-      burst_t burst;
-      int     pick;
-      int     ready_ids  [$];
-      logic   next_valid;
-      addr_t  addr;
-      addr_t  line;
+      burst_t      burst;
+      int          pick;
+      int          ready_ids  [$];
+      logic        next_valid;
+      addr_t       addr;
+      addr_t       line;
+      wbeat_t      beat;
+      int unsigned w_seen;
 
-      // W must never lead its address
-      if (wvalid_i && (aw_count == w_bursts)) fail("W beat before its AW was accepted");
+      // W may lead its AW, but only for bursts granted: AWs accepted and the one presented
+      w_seen = w_started + 32'(wvalid_i && !w_in_burst);
+      if (w_seen > aw_count + 32'(awvalid_i)) begin
+        fail($sformatf(
+             "W burst %0d offered with %0d AW bursts accepted and AWVALID %0d",
+             w_seen,
+             aw_count,
+             awvalid_i
+             ));
+      end
 
       // Address accept
       if (awvalid_i && awready_o) begin
@@ -256,37 +284,46 @@ module tb_axi_mem
         wr_open++;
         if (wr_open > AXI_MAX_OUTSTANDING) fail($sformatf("%0d write bursts outstanding", wr_open));
         if (wr_open > wr_outstanding_max) wr_outstanding_max = wr_open;
+        aw_waits = chance(aw_wait_pct);
       end
-      awready_o <= chance(aw_ready_pct);
+      awready_o <= chance(aw_ready_pct) && (!aw_waits || (w_seen > aw_count));
 
-      // Data accept
-      if (wvalid_i && wready_o && (aw_queue.size() != 0)) begin
+      // Data accept, before or after the burst's AW
+      if (wvalid_i && wready_o) begin
+        w_queue.push_back('{data: wdata_i, strb: wstrb_i, last: wlast_i});
+        if (!w_in_burst) w_started++;
+        if (!w_in_burst && (aw_queue.size() == 0)) w_early++;
+        w_in_burst = !wlast_i;
+      end
+      wready_o <= chance(w_ready_pct);
+
+      // W beats paired with AW bursts in order
+      while ((aw_queue.size() != 0) && (w_queue.size() != 0)) begin
+        beat  = w_queue.pop_front();
         burst = aw_queue[0];
         addr  = burst.addr + addr_t'(burst.beat) * BEAT_BYTES;
         line  = addr / BEAT_BYTES;
-        if (wlast_i != (burst.beat == burst.len)) begin
+        if (beat.last != (burst.beat == burst.len)) begin
           fail($sformatf(
-               "WLAST %0d on beat %0d of a %0d-beat burst", wlast_i, burst.beat, burst.len + 1));
+               "WLAST %0d on beat %0d of a %0d-beat burst", beat.last, burst.beat, burst.len + 1));
         end
-        if ((burst.resp == AXI_RESP_OKAY) && (wstrb_i != '0)) begin
+        if ((burst.resp == AXI_RESP_OKAY) && (beat.strb != '0)) begin
           if (!mem_data.exists(line)) begin
             mem_data[line] = '0;
             mem_mask[line] = '0;
           end
-          mem_data[line] = merge(mem_data[line], wdata_i, wstrb_i);
-          mem_mask[line] = mem_mask[line] | wstrb_i;
+          mem_data[line] = merge(mem_data[line], beat.data, beat.strb);
+          mem_mask[line] = mem_mask[line] | beat.strb;
         end
         if (burst.beat == burst.len) begin
           burst.due = cycle + 64'(write_latency) + 64'($urandom_range(write_jitter));
           b_queue[aw_id_queue[0]].push_back(burst);
           void'(aw_queue.pop_front());
           void'(aw_id_queue.pop_front());
-          w_bursts++;
         end else begin
           aw_queue[0].beat++;
         end
       end
-      wready_o <= chance(w_ready_pct);
 
       // Response accepted
       next_valid = bvalid_o;

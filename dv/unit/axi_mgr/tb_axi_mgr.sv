@@ -645,6 +645,9 @@ module tb_axi_mgr;
     if (u_mem.rd_open != 0 || u_mem.wr_open != 0) begin
       fail($sformatf("phase %s: bursts still open at the memory while idle_o is high", name));
     end
+    if (u_mem.w_queue.size() != 0) begin
+      fail($sformatf("phase %s: %0d W beats left without an AW", name, u_mem.w_queue.size()));
+    end
     for (int w = 0; w < 2; w++) begin
       for (int c = 0; c < RD_CLIENTS; c++) begin
         if (err_expected[w][c].size() != 0) begin
@@ -688,6 +691,55 @@ module tb_axi_mgr;
       for (int i = 0; i < 6; i++) queue_write(c, alloc_write(c, 1, 1'b0), 1, i % 3);
     end
     drain("single");
+  endtask
+
+  // Every AWREADY waits for the WVALID of its burst, as AXI4 allows a subordinate to do
+  task automatic phase_aw_waits();
+    int unsigned saved  [6];
+    int unsigned early;
+    int unsigned bursts;
+    saved = '{aw_wait_pct, ar_ready_pct, aw_ready_pct, w_ready_pct, r_valid_pct, b_valid_pct};
+    aw_wait_pct = 100;
+    u_mem.aw_waits = 1'b1;
+    set_bus_knobs(100, 100);
+    early  = u_mem.w_early;
+    bursts = 0;
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      for (int i = 0; i < 3; i++) begin
+        int unsigned n;
+        int unsigned left;
+        addr_t       a;
+        n = (i == 0) ? 1 : (i == 1) ? 40 : 16;
+        a = alloc_write(c, n, i == 2);
+        queue_write(c, a, n, i);
+        left = n;
+        while (left != 0) begin
+          left -= burst_beats(a + addr_t'(n - left) * BEAT_BYTES, left);
+          bursts++;
+        end
+      end
+    end
+    drain("aw-waits-for-w");
+
+    // With W always ready, every burst starts on W before its AW is accepted.
+    if (u_mem.w_early - early != bursts) begin
+      fail($sformatf("%0d of %0d W bursts started before their AW", u_mem.w_early - early, bursts));
+    end
+
+    set_bus_knobs(40, 70);
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      int unsigned n;
+      n = random_beats();
+      queue_write(c, alloc_write(c, n, 1'b0), n, $urandom_range(2));
+    end
+    for (int c = 0; c < RD_CLIENTS; c++) queue_read(c, random_read_addr(c), random_beats());
+    drain("aw-waits-for-w-slow");
+    aw_wait_pct  = saved[0];
+    ar_ready_pct = saved[1];
+    aw_ready_pct = saved[2];
+    w_ready_pct  = saved[3];
+    r_valid_pct  = saved[4];
+    b_valid_pct  = saved[5];
   endtask
 
   task automatic phase_4k();
@@ -970,6 +1022,7 @@ module tb_axi_mgr;
     rst_n = 1'b1;
 
     phase_single();
+    phase_aw_waits();
     phase_4k();
     phase_long();
     phase_strobes();

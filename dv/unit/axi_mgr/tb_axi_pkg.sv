@@ -17,6 +17,7 @@ package tb_axi_pkg;
   int unsigned write_jitter = 24;
   int unsigned ar_ready_pct = 70;
   int unsigned aw_ready_pct = 70;
+  int unsigned aw_wait_pct = 50;  // write bursts whose AWREADY waits for their WVALID
   int unsigned w_ready_pct = 75;
   int unsigned r_valid_pct = 80;
   int unsigned b_valid_pct = 70;
