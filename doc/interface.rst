@@ -619,8 +619,10 @@ Ordering and limits:
 
 * at most 16 read bursts (AR issued, last R beat not yet received) and at most 16
   write bursts (AW issued, B not yet received) are outstanding,
-* a write burst's AW is issued only when all of its data is buffered in the block, and
-  its W beats follow in AW order with no beats of another burst in between,
+* a write burst's AW is issued only when all of its data is buffered in the block. Its
+  W beats may go out before, with or after its AW handshake, and never wait for
+  ``m_axi_awready_i``. W bursts keep the order of their AW addresses, with no beats of
+  another burst in between,
 * read arbitration is loader, ring fetch, encoder, min-sum in that priority, with at most
   two min-sum bursts outstanding,
 * write arbitration is per burst, fast path, completion, encoder, min-sum in that

@@ -391,8 +391,9 @@ task automatic test_slot();
   slot_enable(3, 1'b0);
   reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h14, "MB and m rejected");
 
-  // slot 3 rewritten while slot 1 decodes
-  for (int n = 0; n < 8; n++) submit(make_decode(1, 7, 8, 0, BER_1E3));
+  // slot 3 rewritten while slot 1 decodes. Sixteen jobs keep slot 1 busy for about twice
+  // as long as the rewrite takes.
+  for (int n = 0; n < 16; n++) submit(make_decode(1, 7, 8, 0, BER_1E3));
   slot_program(3, 12, 5, 77, 32'h5A, -1);
   if (dgn_dpi_code_check(3) != 0) fail("the rewritten slot 3 matrix is not valid in the model");
   begin
