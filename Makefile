@@ -36,7 +36,7 @@ help:
 CI_JOBS ?= $(JOBS)
 
 ci:
-	$(MAKE) -j$(CI_JOBS) coverage formal elab lint test
+	$(MAKE) -j$(CI_JOBS) VL_JOBS=2 coverage formal elab lint test
 	$(MAKE) mutants MUTANT_FLAGS="--no-baseline --jobs $(CI_JOBS)"
 
 # LINT
@@ -211,8 +211,10 @@ test_pass = '$(if $($(1)_PASS),$($(1)_PASS),^PASS)'
 
 
 # Verilator runs every testbench too, because coverage is measured there.
-VL_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-fatal -j $(JOBS) \
-  -CFLAGS -O1
+# VL_JOBS is the compile jobs of one build; CI lowers it because its builds run side by side.
+VL_JOBS ?= $(JOBS)
+VL_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-fatal \
+  -j $(VL_JOBS) -CFLAGS -O1
 
 # Tests that name the same VLKEY share one Verilator build.
 vl_key = $(if $($(1)_VLKEY),$($(1)_VLKEY),$(1))
@@ -333,17 +335,17 @@ FORMAL_UNITS := burst_split fifo job_table
 
 .PHONY: formal formal-mutants
 
-formal:
+formal: $(addprefix formal-,$(FORMAL_UNITS))
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@for unit in $(FORMAL_UNITS); do \
-	  log=$(BUILD)/formal/$$unit.log; \
-	  echo "$(SBY) -f --prefix $(BUILD)/formal/$$unit formal/$$unit.sby"; \
-	  $(SBY) -f --prefix $(BUILD)/formal/$$unit formal/$$unit.sby > $$log 2>&1; rc=$$?; \
-	  grep -E '\] DONE \(' $$log; \
-	  if [ $$rc -ne 0 ]; then \
-	    grep -E 'failed assertion|ERROR' $$log | head -20; echo "FAIL formal $$unit (exit $$rc)"; exit 1; \
-	  fi; \
-	done
+	@log=$(BUILD)/formal/$*.log; \
+	echo "$(SBY) -f --prefix $(BUILD)/formal/$* formal/$*.sby"; \
+	$(SBY) -f --prefix $(BUILD)/formal/$* formal/$*.sby > $$log 2>&1; rc=$$?; \
+	grep -E '\] DONE \(' $$log; \
+	if [ $$rc -ne 0 ]; then \
+	  grep -E 'failed assertion|ERROR' $$log | head -20; echo "FAIL formal $* (exit $$rc)"; exit 1; \
+	fi
 
 # Deliberate bugs in copies, one a property, each caught by the proof and by the simulation
 formal-mutants:

@@ -781,11 +781,19 @@ task automatic test_reset();
   // mid-traffic, memory model reset with the block
   for (int n = 0; n < 12; n++) submit(make_decode($urandom_range(2), 7, 8, 0, BER_1E3));
   repeat (1500) @(posedge clk_i);
+  // The consumer stops before the model drops the unfinished jobs, because a completion can
+  // still land before the reset takes hold. Software restarts the rings after a reset, so
+  // such entries are cleared unread.
+  consumer_pause = 1'b1;
+  u_mem.check_writes = 1'b0;
   dgn_dpi_tlm_drop_unfinished();
   submitted = completed;
-  u_mem.check_writes = 1'b0;
   do_reset(5);
   u_mem.check_writes = 1'b1;
+  cq_clear();
+  cq_head = 0;
+  cq_phase = 1'b1;
+  consumer_pause = 1'b0;
   reset_values_check("reset in mid-traffic");
   for (int s = 0; s < 3; s++) slot_enable(s);
   rings_setup(256, 256);
