@@ -544,6 +544,17 @@ module tb_encoder;
     rsp_gap = 30;
     run_stream("back to back, random", 64, 1'b1);
 
+    // Smallest images with slow write responses, so finished jobs fill the response queue
+    // and the encoder has to refuse commands
+    rd_gap = 0;
+    wr_gap = 0;
+    rsp_gap = 0;
+    rd_latency = 10;
+    b_min = 300;
+    b_max = 400;
+    for (int n = 0; n < 12; n++) queue_job(n % DEFAULT_SLOTS, 0, 0, 0, 1'b0, 1'b0);
+    wait_done();
+
     $display("tb_encoder: %0d jobs, %0d errors, parity at most %0d cycles after the last read",
              rsp_count, errors, worst_parity);
     if (errors == 0) $display("1 passed, 0 failed");
