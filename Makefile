@@ -211,10 +211,15 @@ test_pass = '$(if $($(1)_PASS),$($(1)_PASS),^PASS)'
 
 
 # Verilator runs every testbench too, because coverage is measured there.
-# VL_JOBS is the compile jobs of one build; CI lowers it because its builds run side by side.
-VL_JOBS ?= $(JOBS)
+# Smaller C++ files let the long top-level build compile on every core.
 VL_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-fatal \
-  -j $(VL_JOBS) -CFLAGS -O1
+  --output-split 5000 -CFLAGS -O1
+
+# Compile jobs of one build. CI lowers VL_JOBS for the unit testbenches and runs their builds
+# at low priority, because the top-level build is the longest step and they run beside it.
+VL_JOBS ?= $(JOBS)
+vl_jobs = $(if $(filter tb_top,$(1)),-j $(JOBS),-j $(VL_JOBS))
+vl_nice = $(if $(filter tb_top,$(1))$(filter $(JOBS),$(VL_JOBS)),,nice -n 10)
 
 # Tests that name the same VLKEY share one Verilator build.
 vl_key = $(if $($(1)_VLKEY),$($(1)_VLKEY),$(1))
@@ -223,8 +228,8 @@ define vl_build
 	@test -n "$($(1)_FILES)" -a -n "$($(1)_TOP)" || \
 	  { echo "test $(1): NAME_FILES and NAME_TOP must be set"; exit 1; }
 	@rm -rf $(BUILD)/vl/$(2) && mkdir -p $(BUILD)/vl/$(2)
-	$(VERILATOR) $(VL_TB_FLAGS) $(addprefix -f ,$($(1)_FILES)) $($(1)_C) \
-	  --top-module $($(1)_TOP) -Mdir $(BUILD)/vl/$(2) -o V$(2) > $(BUILD)/vl/$(2)/build.log 2>&1 || \
+	$(call vl_nice,$(2)) $(VERILATOR) $(VL_TB_FLAGS) $(call vl_jobs,$(2)) $(addprefix -f ,$($(1)_FILES)) \
+	  $($(1)_C) --top-module $($(1)_TOP) -Mdir $(BUILD)/vl/$(2) -o V$(2) > $(BUILD)/vl/$(2)/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/vl/$(2)/build.log; echo "FAIL $(1): Verilator build"; exit 1; }
 endef
 
@@ -291,8 +296,9 @@ coverage-runs: $(addprefix cov-,$(COV_TESTS))
 
 define cov_build
 	@rm -rf $(COV_DIR)/vl/$(2) && mkdir -p $(COV_DIR)/vl/$(2)
-	$(VERILATOR) $(VL_TB_FLAGS) $(COV_FLAGS) $(addprefix -f ,$($(1)_FILES)) $($(1)_C) \
-	  --top-module $($(1)_TOP) -Mdir $(COV_DIR)/vl/$(2) -o V$(2) > $(COV_DIR)/vl/$(2)/build.log 2>&1 || \
+	$(call vl_nice,$(2)) $(VERILATOR) $(VL_TB_FLAGS) $(call vl_jobs,$(2)) $(COV_FLAGS) \
+	  $(addprefix -f ,$($(1)_FILES)) $($(1)_C) --top-module $($(1)_TOP) -Mdir $(COV_DIR)/vl/$(2) -o V$(2) \
+	  > $(COV_DIR)/vl/$(2)/build.log 2>&1 || \
 	  { tail -40 $(COV_DIR)/vl/$(2)/build.log; echo "FAIL $(1): Verilator coverage build"; exit 1; }
 endef
 
@@ -346,6 +352,25 @@ formal-%:
 	if [ $$rc -ne 0 ]; then \
 	  grep -E 'failed assertion|ERROR' $$log | head -20; echo "FAIL formal $* (exit $$rc)"; exit 1; \
 	fi
+
+# Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
+# that the harness must catch. It runs for about 20 minutes, so CI leaves it out.
+M30_OUT := $(BUILD)/formal/m30
+.PHONY: formal-m30
+formal-m30:
+	@rm -rf $(M30_OUT) && mkdir -p $(M30_OUT)
+	$(PYTHON) formal/m30_equiv_mutant.py --id M30 --out $(M30_OUT)/mutants/m30/dgn_bf_core_mutant.sv
+	$(PYTHON) formal/m30_equiv_mutant.py --line 208 --old "word_q <= word_q + BF_WORD_W'(1);" \
+	  --new "word_q <= word_q + BF_WORD_W'(2);" --out $(M30_OUT)/mutants/check/dgn_bf_core_mutant.sv
+	@M30_MUTANTS=$(abspath $(M30_OUT))/mutants $(SBY) -f --prefix $(M30_OUT)/run formal/m30_equiv.sby control \
+	  > $(M30_OUT)/control.log 2>&1 \
+	  || { grep -E 'failed assertion|ERROR|DONE' $(M30_OUT)/control.log; echo "FAIL formal-m30 control"; exit 1; }
+	@grep -E '\] DONE \(' $(M30_OUT)/control.log
+	@M30_MUTANTS=$(abspath $(M30_OUT))/mutants $(SBY) -f --prefix $(M30_OUT)/run formal/m30_equiv.sby check \
+	  > $(M30_OUT)/check.log 2>&1; \
+	  grep -q 'DONE (FAIL' $(M30_OUT)/check.log && grep -q 'failed assertion' $(M30_OUT)/check.log \
+	  || { grep -E 'DONE|ERROR' $(M30_OUT)/check.log; echo "FAIL formal-m30: planted change not caught"; exit 1; }
+	@echo "formal-m30: control proved, planted change caught"
 
 # Deliberate bugs in copies, one a property, each caught by the proof and by the simulation
 formal-mutants:
