@@ -177,6 +177,15 @@ parity columns follow, and the CRC is taken over the input data and metadata.
 The encoder keeps separate accumulators instead of sharing the loader's syndrome builder,
 so an encode job never stalls a decode load.
 
+Jobs overlap. The encoder holds one more command beside the job it encodes and requests
+that command's source once the current job has read all of its columns. Earlier would
+park the next job's beats at the head of the shared read data path for up to a whole
+sector and hold back the fast path. A job starts when the previous one has handed its
+last beat to the write client, so the beats of two jobs never interleave. A finished job
+waits in a two-entry queue (tag, CRC, read error) for its write response, and responses
+leave in job order. Back-to-back 4 KiB encodes at 80-cycle read latency take about 215
+cycles each for 130 input beats.
+
 Job engine
 ==========
 
@@ -313,7 +322,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
 
 These are planning figures for the whole block. The synthesis target (``make synth``)
 counts the bits of the synthesized netlist, flops plus macro capacity. Without the
-min-sum engine it counts 204,110 bits (117,966 flops, 8 macros of 128 x 64 and 14 of
+min-sum engine it counts 204,283 bits (118,139 flops, 8 macros of 128 x 64 and 14 of
 32 x 46). Macro waste and pipeline growth must fit in the remaining 21 kbit of the plan,
 and the table is recounted when the min-sum engine lands.
 

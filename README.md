@@ -53,12 +53,13 @@ tests that cover them. Software uses `sw/dgn_regs.h`.
 make ci
 ```
 
-`make ci` runs `make lint test elab coverage formal` (four jobs at a time) and then
+`make ci` runs `make coverage formal elab lint test` side by side on every core, and then
 `make mutants`. Each target also runs alone. `make test` runs every test in the simulator,
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. The tools behind each step, with their versions, are listed in
+CI runs `.ci/run`. On a clean clone with an empty home folder it took 10 min 20 s on
+8 cores. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
 
@@ -68,17 +69,18 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.35 GB/s (seeds 1 and 2, simulator), 5.33 GB/s (Verilator) | `make test-top_throughput` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.41 GB/s (seeds 1 and 2, simulator), 5.35 and 5.37 GB/s (Verilator) | `make test-top_throughput` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +319.7 ps, total negative slack 0 | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 204,110 bits (117,966 flops, 8 macros of 128 x 64, 14 of 32 x 46), 5.3 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 121,473 um2, macros included | `make synth` |
+| Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +264.0 ps, total negative slack 0 | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 204,283 bits (118,139 flops, 8 macros of 128 x 64, 14 of 32 x 46), 5.3 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 121,406 um2, macros included | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
-| Mutants killed | 30, at most two waived | 29 killed, 1 waived (M30) | `make mutants` |
+| Mutants killed | 30, at most two waived | 29 killed, 1 waived (M30, partly proved by `make formal-m30`) | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.4% of branches after 7 listed exclusions (96.6% and 98.3% before), 75 of 75 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.8% of branches after 7 listed exclusions (96.5% and 98.6% before), 79 of 79 cover points | `make coverage` |
 
 The storage and area figures cover the block as built, without the min-sum engine, whose
 stores dominate the budget in `doc/architecture.rst`.
@@ -165,9 +167,18 @@ Weaknesses and open checks:
 - The code table keeps its four slots in flops behind four full read ports (window and
   enable check, core word, loader column, encoder column), whose multiplexers dominate
   its area.
-- Mutant M30 (the reset value of the core's word register) is waived on an argument, not
-  on an equivalence proof.
+- Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
+  proves the core's control half equal to the mutant with the lanes cut out. The task
+  with the lanes ran 19 minutes without an answer.
 - The layout flow, equivalence of the netlist and gate-level simulation are not written
   yet. The timing and storage figures
   come from synthesis before placement, with the reset path set false until placement.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
+- The encoder requests the next job's source only after the current job has read all of
+  its columns, so back-to-back encodes at 80-cycle read latency take 215 cycles for 130
+  input beats. Requesting earlier would park the next job's beats at the head of the
+  shared read data path and hold back the fast path's loads.
+- When the read latency is shorter than the parity phase (MB + 8 cycles), the encoder's
+  first beats can still hold the shared read data path for that long.
+- The top-level memory model takes a burst's last W beat only after its AW. W bursts that
+  finish before their AW are exercised in the AXI manager's unit test only.
