@@ -349,7 +349,8 @@ Completion ring
 
 Completion entries are 16 bytes, entry i at ``CQ_BASE + 16 * i`` in a ring of
 ``CQ_SIZE`` + 1 entries. The engine writes each completion at its internal tail
-(``CQ_TAIL``) and advances the tail. The phase bit written in the entries starts at 1
+(``CQ_TAIL``) and advances the tail when the write's response returns, so ``CQ_TAIL``
+can lag an entry that software already sees in memory. The phase bit written in the entries starts at 1
 and inverts each time the tail wraps to 0. Software consumes entries and writes the
 index of the next entry it will read to the ``CQ_HEAD`` doorbell.
 

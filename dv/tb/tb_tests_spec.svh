@@ -251,6 +251,8 @@ task automatic test_spec();
   if (cq_phase != 1'b0 || cq_head != 3)
     fail($sformatf("ring rounds end at CQ index %0d phase %0d, expected 3 and 0", cq_head, cq_phase
          ));
+  // CQ_TAIL moves on the write response, which can come after the entry is seen in memory
+  reg_poll(REG_STATUS, 32'h1, 32'h1, 20000, "idle after the wraps");
   reg_expect(REG_CQ_TAIL, 32'h1_0FFF, {15'd0, cq_phase, 4'd0, 12'(cq_head)},
              "CQ_TAIL after the wraps");
 
