@@ -354,7 +354,7 @@ formal-%:
 	fi
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
-# that the harness must catch. It runs for about 20 minutes, so CI leaves it out.
+# that the harness must catch. It runs for about 35 minutes, so CI leaves it out.
 M30_OUT := $(BUILD)/formal/m30
 .PHONY: formal-m30
 formal-m30:

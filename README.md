@@ -58,8 +58,8 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder it took 10 min 20 s on
-8 cores. The tools behind each step, with their versions, are listed in
+CI runs `.ci/run`. On a clean clone with an empty home folder it took 6 min 53 s on
+8 cores, and 10 min 20 s in an earlier run with other jobs on the machine. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
 
