@@ -9,9 +9,6 @@ manager port, and reports through a 32-bit APB4 register port and one interrupt 
 Everything runs on one clock (``clk_i``, 400 MHz target) with one active-low reset
 (``rst_ni``), and APB is synchronous to ``clk_i``.
 
-This version decodes with bit flipping only. The min-sum decoder and the soft combiner
-are specified as far as they are known in `Min-sum path`_ and are not built yet.
-
 Ports
 =====
 
@@ -341,8 +338,8 @@ fetch completes at once as ``BAD_SLOT``, with no data access and no use count.
 
 Otherwise the engine takes a use count on the slot and captures with the job the slot
 values MB, m and x, ``BF_ITER_CAP`` and the schedule selected by SCHED. Later register
-writes never change a job already fetched. ``MS_ITER_CAP`` and ``MS_OFFSET`` will be
-captured the same way by the min-sum engine, which is not built.
+writes never change a job already fetched. ``MS_ITER_CAP`` and ``MS_OFFSET`` are
+captured the same way.
 
 Completion ring
 ---------------
@@ -410,7 +407,7 @@ Completion entry
      - 
      - Written as 0
 
-STAGE is 0 in all completions of this version.
+STAGE is 0 for encodes and for jobs that complete at fetch.
 
 Job statuses
 ------------
@@ -463,10 +460,6 @@ and CRC not named in the table are 0.
      - Untouched, nothing read
      - None
 
-A decode whose FIRST stage is min-sum completes at once as ``UNCORRECTABLE`` with no
-data access and all counts 0 (see `Decoding stages`_). A decode that fails bit flipping
-completes as ``UNCORRECTABLE`` whatever its LAST stage.
-
 Decoding stages
 ===============
 
@@ -477,12 +470,23 @@ until a stage succeeds or the last stage fails:
 * stage 1, hard min-sum on image 0,
 * stage 2, soft min-sum on images 0 to NIMG - 1.
 
-In this version only stage 0 is built:
+A job runs its stages from FIRST to LAST in order, with one tag and one slot use count
+throughout, and is fetched once. Each min-sum stage reads its images again from memory.
 
-* FIRST = 0 runs bit flipping. A failure completes as ``UNCORRECTABLE`` even when LAST
-  is 1 or 2, because escalation is not built.
-* FIRST = 1 or 2 completes at once as ``UNCORRECTABLE`` with STAGE, ITERATIONS, counts
-  and CRC all 0, no data access and no slot use count.
+* A stage that fails (``UNCORRECTABLE`` at its cap) below LAST hands the job to the next
+  stage. A failing stage writes nothing, so the destination stays untouched until a
+  stage converges.
+* Every other outcome ends the job at that stage. A stage that converges with a CRC
+  mismatch ends the job as ``CRC_MISMATCH``, with the decoded bytes of that stage in the
+  destination, because a further stage would start from the same reads.
+* The completion gives in STAGE the last stage run, and ITERATIONS, CORRECTED and
+  SYNDROME of that stage.
+* Bit flipping uses ``BF_ITER_CAP`` and the schedule selected by SCHED, and min-sum
+  uses ``MS_ITER_CAP`` and ``MS_OFFSET``, all as captured at fetch.
+* The min-sum engine builds its view of the code from the code table at the start of
+  every min-sum stage, never at slot enable. The slot cannot change while the job holds
+  its use count, so every stage sees the same matrix.
+* An abort that reaches a job between two stages completes it as ``ABORTED``.
 
 Bit-flipping decoder
 --------------------
@@ -542,31 +546,108 @@ The threshold schedules are ``BF_SCHED0`` to ``BF_SCHED3`` and the cap is
 Min-sum path
 ------------
 
-Not built in this version. The rules below are fixed so that the descriptor format,
-the reference model and the tests do not change when it is built.
+The min-sum engine decodes one job stage at a time. The rules below are bit-exact and
+the reference model follows them.
 
-* Images. Image 0 is at IMG0, and images 1 to NIMG - 1 are the first entries of the
-  list at IMGLIST (64-bit little-endian addresses, unused entries ignored). All images
-  have the stored image layout of `Codeword layout`_.
-* LLR table. Each of the eight 4-bit entries holds a soft-bit code. The soft stage
-  counts for each bit the images that read it as 1, giving a region 0 to NIMG, and uses
-  entries 0 to 5 for regions 0 to 5. The hard stage reads image 0 alone and uses entry 6
-  for a bit read as 0 and entry 7 for a bit read as 1. One table therefore serves a job
-  that escalates from hard to soft.
-* Parameters. ``MS_ITER_CAP`` and ``MS_OFFSET`` as captured at fetch.
-* Code views. The min-sum engine builds its views of the code from the code table at the
-  start of every min-sum job, never at slot enable, so enabling or rewriting another
-  slot does not disturb a running job.
+Images and channel values:
+
+* Image 0 is at IMG0, and images 1 to NIMG - 1 are the first entries of the list at
+  IMGLIST (64-bit little-endian addresses, unused entries ignored). All images have the
+  stored image layout of `Codeword layout`_.
+* The hard stage (1) reads image 0 alone. A stored bit read as b takes LLR table entry
+  6 + b.
+* The soft stage (2) reads images 0 to NIMG - 1. The region of a stored bit is the
+  number of images that read it as 1 (0 to NIMG), and the bit takes LLR table entry
+  equal to its region.
+* An LLR table entry is a 4-bit channel code. Bit 3 is the sign (1 toward a stored 1)
+  and bits 2:0 a magnitude index j. Its value is ``LLR_MAG[j]``, negated when the sign is
+  1, in APP units.
+* Shortened bits of the partial column n_info - 1 start at +63. Punctured bits start at
+  0. Wholly shortened columns take no part in the decode.
 * Destination overlap. The destination must not overlap any image of the job. Image 0
-  is checked at fetch (`Descriptor checks`_). Images 1 to 4 are checked when the
-  min-sum engine reads the list, together with the same alignment and 40-bit rules as
+  is checked at fetch (`Descriptor checks`_). Images 1 to NIMG - 1 are checked when the
+  soft stage reads the list, together with the same alignment and 40-bit rules as
   IMG0. A failure completes the job as ``BAD_DESC`` without any write to the
   destination.
-* Completion. STAGE gives the last stage run, and ITERATIONS counts the iterations of
-  that stage.
 
-The fixed-point rules known so far are in *Dungun-LDPC microarchitecture*, section
-*Min-sum engine*.
+Tables in APP units, 8 units per unit of LLR (index 0 first):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Table
+     - Values
+   * - ``LLR_MAG[j]``
+     - 1, 3, 5, 8, 10, 13, 18, 27
+   * - ``DEQUANT[i]``
+     - 1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 14, 17, 20, 24, 33
+   * - ``QUANT_EDGE[i]``
+     - 0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 13, 16, 18, 22, 27
+
+``LLR_MAG[j]`` is 2 atanh((2j + 1) / 16), ``DEQUANT[i]`` is 2 atanh((2i + 1) / 32) and
+``QUANT_EDGE[i]`` is 2 atanh(i / 16), each times 8 and rounded half up. These are the
+bin values and bin edges of the soft-bit quantizer of S. L. Howard, V. C. Gaudet and
+C. Schlegel, "Soft-Bit Decoding of Regular Low-Density Parity-Check Codes", section IV,
+with 4-bit sign-magnitude channel codes and 4-bit magnitude codes for the minima. The
+code of a magnitude a (0 to 63) is the largest i with ``QUANT_EDGE[i]`` <= a.
+
+Code view. Row r of the job's matrix has an edge for every circulant (c, s) at row r
+whose column c is active (c < n_info or c >= 130). The static position p of an edge is
+its rank in increasing column order among the edges of its row, from 0.
+
+State. ``sat(v)`` clamps v to -63..63.
+
+* Q[c], one 7-bit value per bit of each active column, held in the rotation of the
+  column's last writer w(c). After the input passes Q[c] is the channel value and c has
+  no last writer.
+* Per row r and check bit i: ``MIN1``, ``MIN2`` (message codes), ``POS`` (a position)
+  and ``SIGN`` (the sign product), and per edge and check bit the edge sign ``ES``.
+* A fresh mark per row, set at the start of every stage.
+
+Message of row r to its edge k at check bit i, from the row's committed state: the
+magnitude is ``DEQUANT[POS == p_k ? MIN2 : MIN1] - MS_OFFSET``, or 0 when that is
+negative, and the sign is ``SIGN XOR ES[k]``. A negative sign negates the magnitude.
+
+Decode. Iterations t = 1 to the cap. Each iteration takes the rows group by group
+(group 0 first), and each row processes all its edges. For the edge k of row r at
+column c with shift s, and each check bit i:
+
+#. L = ``sat(Q[c] + R_w)``, where R_w is the message of the last writer w(c) to its
+   edge at c, with ``ES`` taken as the sign of Q[c] itself. A column without a last
+   writer has R_w = 0 and shift 0.
+#. L is rotated from the writer's rotation into row r's: ``rotr(L, s - s_w)``.
+#. The read-time check of row r XORs the hard decisions (1 when L < 0) of all its
+   edges.
+#. R_old is row r's message to edge k from its state before this row started, or 0 when
+   the row is fresh. Q' = ``sat(L - R_old)`` goes to the row's new state with code
+   ``code(|Q'|)`` and sign (Q' < 0), and ``ES[k]`` becomes that sign.
+#. Q[c] becomes Q' in row r's rotation, and w(c) becomes r.
+
+When all edges of the row are in, the new state replaces the old, and the fresh mark
+clears. ``MIN1`` is the smallest code, ``POS`` the lowest position that has it, ``MIN2``
+the smallest code of the other edges and ``SIGN`` the XOR of all the signs. The result
+does not depend on the order of the edges within the row, nor on the order of the rows
+within a group, because rows of a group share no column.
+
+Termination. When every read-time check of iteration t was zero, or t is the cap, a
+check pass follows. It computes the syndrome of the hard decisions of
+``sat(Q[c] + R_w)`` over all rows and changes nothing. A zero syndrome ends the stage
+as converged with ITERATIONS = t. Otherwise, at the cap the stage fails with
+ITERATIONS = cap and SYNDROME = the weight found, and below the cap the next iteration
+starts.
+
+Results. The hard decision of a bit is 1 when ``sat(Q[c] + R_w)`` of its column,
+rotated back to the column's own order, is negative. A converged stage writes the S + M
+decoded bytes and completes as ``OK`` or ``CRC_MISMATCH`` with SYNDROME = 0. CORRECTED
+is the number of stored bits (neither shortened nor punctured) whose hard decision
+differs from image 0. A failed stage writes nothing.
+
+Release bound. Let E be the number of edges of the job's code view. A stage that fails
+at the cap takes at most cap x 2 x (E + 16 x MB) + 256 cycles from the end of its
+input passes to its response. Input passes and the output and count passes are paced by
+memory. The code view is built while image 0 is read, and any part of that build that
+is not hidden there adds at most 2 x (n_info + MB) + 16 cycles.
 
 AXI usage
 =========
@@ -608,9 +689,9 @@ contains the entry, with ``WSTRB`` set for the entry's 16 bytes only.
      - Fast-path result writer
    * - 1
      - Fast-path loader
-     - Min-sum output (not built)
+     - Min-sum output
    * - 2
-     - Min-sum reader (not built)
+     - Min-sum reader
      - Encoder output
    * - 3
      - Encoder input
@@ -780,7 +861,7 @@ Registers not given a reset value reset to 0.
    * - ``0x100``
      - ``STAT_DECODES``
      - RO
-     - Fast-path decodes completed
+     - Decode stage results
    * - ``0x104``
      - ``STAT_CORRECTED``
      - RO
@@ -968,13 +1049,15 @@ Statistics
 ----------
 
 The ``STAT_*`` counters are 32 bits, saturate at ``0xFFFF_FFFF`` and clear on
-``CTRL.STAT_CLR``. They count the results of the fast path as the result writer hands
-them to the engine, except a result that the fast path itself returns as ``ABORTED``
-(the abort reached the decoder before it decoded). A job whose completion the engine
-turns into ``ABORTED`` because the abort came before the commit is still counted.
-``STAT_CORRECTED``, ``STAT_UNCORR`` and ``STAT_CRC_FAIL`` count the results with status
-``OK``, ``UNCORRECTABLE`` and ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up
-their CORRECTED and ITERATIONS fields. Jobs that complete at fetch are not counted.
+``CTRL.STAT_CLR``. They count stage results, as the fast path and the min-sum engine hand
+them to the job engine, so a job that escalates counts once per stage it ran. A result
+that a decoder itself returns as ``ABORTED`` (the abort reached it before it decoded)
+is not counted. A job whose completion the engine turns into ``ABORTED`` because the
+abort came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR`` and
+``STAT_CRC_FAIL`` count the results with status ``OK``, ``UNCORRECTABLE`` and
+``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up their CORRECTED and
+ITERATIONS fields. When both decoders hand over a result in the same cycle, both are
+counted. Jobs that complete at fetch are not counted.
 
 ERR_INFO
 --------
@@ -1165,7 +1248,7 @@ tags at once.
 * Each matching tag whose result is not yet committed is marked aborted, and the status
   becomes FOUND. A result is committed in the cycle the engine accepts the unit's
   response handshake for the tag. Jobs that complete at fetch (``BAD_DESC``,
-  ``BAD_SLOT``, min-sum first stage, pending abort) are committed at fetch.
+  ``BAD_SLOT``, pending abort) are committed at fetch.
 * If tags matched but all were committed, the status becomes LATE and the jobs complete
   normally.
 * If no tag matched, PENDING is set and the current ``SQ_TAIL`` is latched. The first

@@ -44,6 +44,40 @@ package dgn_pkg;
   localparam int unsigned BF_RD_LAT = 2;  // plane read latency seen by the result writer
   localparam int unsigned CRC_LAT = 2;  // crc32 output follows its last input by this
 
+  // Min-sum engine
+  localparam int unsigned APP_W = 7;  // posterior, Q and initial values
+  localparam int unsigned APP_MAG_W = APP_W - 1;
+  localparam int unsigned APP_MAX = 63;  // saturation is symmetric
+  localparam int unsigned MSG_CODE_W = 4;  // stored minimum, soft-bit magnitude code
+  localparam int unsigned MSG_CODES = 16;
+  localparam int unsigned LLR_CODE_W = 4;  // channel code, sign in bit 3
+  localparam int unsigned LLR_ENTRIES = 8;
+  localparam int unsigned LLR_HARD_ENTRY = 6;  // hard stage: entry 6 for a 0, 7 for a 1
+  localparam int unsigned MS_OFFSET_W = 4;
+  localparam int unsigned POS_W = 6;  // static position of an edge in its row
+  localparam int unsigned EDGES_MAX = KB * GROUPS + 3 + 2 * (MB_MAX - 1);  // 561
+  localparam int unsigned EDGE_W = 10;
+  localparam int unsigned IMAGES_MAX = 5;
+  localparam int unsigned NIMG_W = 3;
+  localparam int unsigned REGION_W = 3;  // reads that returned 1, 0..5
+  localparam int unsigned ROW_SYND_W = 9;  // unsatisfied checks of one row, 0..256
+  localparam int unsigned MS_ROW_BOUND = 16;  // cycles a row may add to a pass in the release bound
+
+  // Soft-bit tables in APP units (8 units per unit of LLR). Message code i stands for
+  // 2 atanh((2i + 1) / 32), and |Q| takes code i when it reaches MS_QUANT_EDGE[i], the
+  // rounded 2 atanh(i / 16). Channel magnitude j stands for 2 atanh((2j + 1) / 16).
+  localparam logic [MSG_CODES-1:0][APP_MAG_W-1:0] MS_DEQUANT = {
+    6'd33, 6'd24, 6'd20, 6'd17, 6'd14, 6'd13, 6'd11, 6'd9,
+    6'd8, 6'd7, 6'd6, 6'd5, 6'd4, 6'd3, 6'd2, 6'd1
+  };
+  localparam logic [MSG_CODES-1:0][APP_MAG_W-1:0] MS_QUANT_EDGE = {
+    6'd27, 6'd22, 6'd18, 6'd16, 6'd13, 6'd12, 6'd10, 6'd9,
+    6'd8, 6'd6, 6'd5, 6'd4, 6'd3, 6'd2, 6'd1, 6'd0
+  };
+  localparam logic [LLR_ENTRIES-1:0][APP_MAG_W-1:0] LLR_MAG = {
+    6'd27, 6'd18, 6'd13, 6'd10, 6'd8, 6'd5, 6'd3, 6'd1
+  };
+
   // Job engine
   localparam int unsigned TAGS = 64;
   localparam int unsigned TAG_W = 6;
@@ -355,6 +389,67 @@ package dgn_pkg;
     logic [AXI_ADDR_W-1:0] src;
     logic [AXI_ADDR_W-1:0] dst;
   } dgn_enc_cmd_t;
+
+  // Min-sum job, one stage
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [SLOT_W-1:0] slot;
+    dgn_slot_cfg_t code;
+    dgn_geom_t geom;
+    dgn_stage_e stage;  // STAGE_HARD or STAGE_SOFT
+    logic [NIMG_W-1:0] nimg;
+    logic [AXI_ADDR_W-1:0] img0;
+    logic [AXI_ADDR_W-1:0] imglist;
+    logic [AXI_ADDR_W-1:0] dst;
+    logic [31:0] crc;
+    logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr;
+    logic [ITER_W-1:0] cap;
+    logic [MS_OFFSET_W-1:0] offset;
+  } dgn_ms_cmd_t;
+
+  // Passes of the min-sum datapath
+  typedef enum logic [1:0] {
+    MS_OP_ITER  = 2'd0,  // decode update, writes Q and row state
+    MS_OP_CHECK = 2'd1,  // syndrome only, no writes
+    MS_OP_OUT   = 2'd2   // hard decisions of a column in its natural order
+  } dgn_ms_op_e;
+
+  // Last row that wrote a column
+  typedef struct packed {
+    logic valid;  // 0 after the input passes: message 0, shift 0
+    logic [ROW_W-1:0] row;
+    logic [SHIFT_W-1:0] shift;
+    logic [POS_W-1:0] pos;
+  } dgn_ms_writer_t;
+
+  // One circulant of a pass, from the sequencer to the datapath
+  typedef struct packed {
+    dgn_ms_op_e kind;
+    logic [COL_W-1:0] col;
+    logic [ROW_W-1:0] row;
+    logic [SHIFT_W-1:0] shift;  // 0 for MS_OP_OUT
+    logic [POS_W-1:0] pos;
+    logic [EDGE_W-1:0] edge_idx;  // edge-sign address
+    logic fresh;  // first use of the row in this job: old message 0
+    logic row_first;
+    logic row_last;
+    dgn_ms_writer_t writer;
+  } dgn_ms_op_t;
+
+  // End of a row in a pass, from the datapath to the sequencer
+  typedef struct packed {
+    dgn_ms_op_e kind;
+    logic [ROW_W-1:0] row;
+    logic [ROW_SYND_W-1:0] synd_weight;  // read-time checks (ITER) or exact (CHECK)
+  } dgn_ms_row_done_t;
+
+  // Outcome of the decode phase, from the sequencer
+  typedef struct packed {
+    logic converged;
+    logic aborted;
+    logic [ITER_COUNT_W-1:0] iterations;
+    logic [SYND_WEIGHT_W-1:0] synd_weight;
+  } dgn_ms_result_t;
 
   // Decoder to result writer
   typedef struct packed {

@@ -46,7 +46,6 @@ module dgn_sq_fetch
     output logic                  busy_o
 );
 
-  localparam int unsigned IMAGES_MAX = 5;
   localparam int unsigned BEATS_PER_ENTRY = SQE_BYTES / AXI_STRB_W;
   localparam int unsigned COUNT_W = $clog2(MAX_ENTRIES + 1);
   localparam int unsigned GAP_W = AXI_ADDR_W + 1;  // signed distance of two addresses
