@@ -169,14 +169,21 @@ module dgn_ram_1r1w #(
       logic [TailRows-1:0][WIDTH-1:0] mem_q;  // packed, so synthesis keeps it as flops
       logic [WIDTH-1:0] tail_rdata_q;
 
+      logic tail_wrow_valid;
+      logic tail_rrow_valid;
+
+      // The row index is wider than the tail, so rows past it are never addressed.
+      assign tail_wrow_valid = 32'(tail_waddr) < TailRows;
+      assign tail_rrow_valid = 32'(tail_raddr) < TailRows;
+
       always_ff @(posedge clk_i) begin
-        if (tail_we) begin
+        if (tail_we && tail_wrow_valid) begin
           mem_q[tail_waddr] <= wdata_i;
         end
       end
 
       always_ff @(posedge clk_i) begin
-        if (tail_re) begin
+        if (tail_re && tail_rrow_valid) begin
           tail_rdata_q <= mem_q[tail_raddr];
         end
       end
@@ -195,9 +202,9 @@ module dgn_ram_1r1w #(
   assign rst_ni = 1'b1;
 `endif
 
-  `DGN_ASSERT(ReadAddrInRange, re_i |-> (32'(raddr_i) < DEPTH))
-  `DGN_ASSERT(WriteAddrInRange, we_i |-> (32'(waddr_i) < DEPTH))
-  `DGN_COVER(ReadWriteSameRow, re_i && we_i && (raddr_i == waddr_i))
+  `DGN_ASSERT(ReadAddrInRange_A, re_i |-> (32'(raddr_i) < DEPTH))
+  `DGN_ASSERT(WriteAddrInRange_A, we_i |-> (32'(waddr_i) < DEPTH))
+  `DGN_COVER(ReadWriteSameRow_C, re_i && we_i && (raddr_i == waddr_i))
 
 `ifndef SYNTHESIS
   initial begin

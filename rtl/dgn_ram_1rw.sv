@@ -41,7 +41,7 @@ module dgn_ram_1rw #(
   assign rst_ni = 1'b1;
 `endif
 
-  `DGN_ASSERT(AddrInRange, en_i |-> (32'(addr_i) < DEPTH))
-  `DGN_COVER(ReadAfterWrite, write ##1 read)
+  `DGN_ASSERT(AddrInRange_A, en_i |-> (32'(addr_i) < DEPTH))
+  `DGN_COVER(ReadAfterWrite_C, write ##1 read)
 
 endmodule
