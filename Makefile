@@ -171,9 +171,9 @@ BP_TABLE_FRAMES ?= 2
 MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
-.PHONY: model-tests test-model test-bp test-reg-header bp-table
+.PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model
 
-model-tests: test-model test-bp test-reg-header
+model-tests: test-model test-bp test-ms-model test-reg-header
 
 # Encoder and decoder model self-test, then an independent check of its codewords and CRCs
 test-model:
@@ -196,6 +196,16 @@ test-bp: $(BUILD)/model/bp_selftest
 # Full frame-error table of the README, outside CI
 bp-table: $(BUILD)/model/bp_selftest
 	$< 40 150
+
+# Bit-exact min-sum model, with a short comparison against BP
+MS_SRC := $(MODEL_DIR)/dgn_ms_model.c $(MODEL_DIR)/dgn_bp.c $(MODEL_DIR)/dgn_channel.c $(MODEL_DIR)/dgn_model.c
+
+$(BUILD)/model/ms_selftest: $(MODEL_DIR)/ms_selftest.c $(MS_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_selftest.c $(MS_SRC) -lm
+
+test-ms-model: $(BUILD)/model/ms_selftest
+	$<
 
 test-reg-header:
 	$(PYTHON) scripts/check_reg_header.py --build-dir $(BUILD)/reg_header

@@ -92,3 +92,45 @@ void dgn_vt_channel_llr(const dgn_vt_t *vt, const uint8_t *region, int len, doub
   dgn_vt_region_llr(vt, table);
   for (int i = 0; i < 8 * len; i++) llr[i] = table[region[i]];
 }
+
+/* NOISE LEVELS */
+void dgn_vt_init(dgn_vt_t *vt, double sigma, int reads) {
+  vt->sigma = sigma;
+  vt->step = DGN_VT_STEP_PER_SIGMA * sigma;
+  vt->reads = reads;
+}
+
+double dgn_vt_ebn0(double sigma, double rate) { return 10.0 * log10(1.0 / (2.0 * rate * sigma * sigma)); }
+
+double dgn_vt_sigma(double ebn0_db, double rate) {
+  return sqrt(1.0 / (2.0 * rate * pow(10.0, ebn0_db / 10.0)));
+}
+
+/* LLR TABLE */
+unsigned dgn_llr_code(double value, const int mag[8]) {
+  unsigned best = 0;
+  double best_error = INFINITY;
+  for (unsigned j = 0; j < 8; j++) {
+    double error = fabs(fabs(value) - mag[j]);
+    if (error < best_error) {
+      best_error = error;
+      best = j;
+    }
+  }
+  return value < 0 ? best | 8u : best;
+}
+
+uint32_t dgn_vt_llr_table(const dgn_vt_t *vt, double scale, const int mag[8]) {
+  double llr[DGN_REGIONS_MAX];
+  dgn_vt_t single = *vt;
+  uint32_t table = 0;
+
+  dgn_vt_region_llr(vt, llr);
+  for (int r = 0; r <= vt->reads; r++) table |= dgn_llr_code(scale * llr[r], mag) << (4 * r);
+
+  single.reads = 1;
+  dgn_vt_region_llr(&single, llr);
+  table |= dgn_llr_code(scale * llr[0], mag) << 24;
+  table |= dgn_llr_code(scale * llr[1], mag) << 28;
+  return table;
+}

@@ -11,6 +11,7 @@ extern "C" {
 
 #define DGN_READS_MAX 5
 #define DGN_REGIONS_MAX (DGN_READS_MAX + 1)
+#define DGN_VT_STEP_PER_SIGMA 0.5
 
 /* A cell storing 0 sits at +1 and a cell storing 1 at -1 (erased cells read 1). A read
    returns 1 when the cell lies below its threshold. Reads 0 to 4 use thresholds 0, -d, +d,
@@ -40,6 +41,21 @@ void dgn_vt_regions(const uint8_t *const images[], int count, int len, uint8_t *
 
 /* Channel LLR of every stored bit from its region */
 void dgn_vt_channel_llr(const dgn_vt_t *vt, const uint8_t *region, int len, double *llr);
+
+/* Channel of a noise level with the threshold step at DGN_VT_STEP_PER_SIGMA */
+void dgn_vt_init(dgn_vt_t *vt, double sigma, int reads);
+
+/* Eb/N0 in dB of a noise level at a code rate, and back */
+double dgn_vt_ebn0(double sigma, double rate);
+double dgn_vt_sigma(double ebn0_db, double rate);
+
+/* 4-bit channel code (sign in bit 3, magnitude index in bits 2:0) whose value
+   mag[index], negated for sign 1, lies nearest to value; ties take the smaller magnitude */
+unsigned dgn_llr_code(double value, const int mag[8]);
+
+/* LLR table of a noise level: entry r is the code of region r's exact LLR times scale for
+   r = 0 to vt->reads, and entries 6 and 7 those of a single read at threshold 0 */
+uint32_t dgn_vt_llr_table(const dgn_vt_t *vt, double scale, const int mag[8]);
 
 #ifdef __cplusplus
 }

@@ -12,6 +12,13 @@ extern "C" {
 #define DGN_MS_STAGE_HARD 1
 #define DGN_MS_STAGE_SOFT 2
 #define DGN_MS_LLR_ENTRIES 8
+#define DGN_MS_CODES 16
+
+/* Values of the specification */
+#define DGN_MS_APP_BITS 7
+#define DGN_MS_SCALE 8.0
+#define DGN_MS_OFFSET_RESET 2
+#define DGN_MS_CAP_RESET 30
 
 typedef struct {
   int converged;   /* 1 when the check pass found a zero syndrome */
@@ -30,6 +37,56 @@ typedef struct {
 void dgn_ms_decode(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
                    const uint8_t *const images[], uint32_t llr, int cap, int offset,
                    uint8_t *out, dgn_ms_result_t *res);
+
+/* PARAMETRIC DECODER */
+/* The specified decoder is the instance with app_bits 7, scale 8 and soft-bit minima. A
+   linear minima code spaces its 15 bin edges evenly up to the top soft-bit edge and keeps
+   the top soft-bit value, as the linear LLR quantizer of the soft-bit paper does. */
+typedef struct {
+  int app_bits;                          /* APP width with sign, saturation at 2^(app_bits-1) - 1 */
+  double scale;                          /* APP units per unit of LLR */
+  int linear_minima;                     /* 0: soft-bit minima code, 1: linear */
+  int app_max;
+  int llr_mag[DGN_MS_LLR_ENTRIES];       /* channel magnitude of index j */
+  int dequant[DGN_MS_CODES];             /* value of minima code i */
+  int quant_edge[DGN_MS_CODES];          /* smallest magnitude of minima code i */
+  uint64_t order_seed;                   /* 0: natural order, else shuffled rows and edges */
+} dgn_ms_params_t;
+
+/* Tables from the formulas of the specification, rounded half up and clipped at app_max */
+void dgn_ms_params_init(dgn_ms_params_t *par, int app_bits, double scale, int linear_minima);
+
+/* The specified instance */
+void dgn_ms_params_spec(dgn_ms_params_t *par);
+
+/* Magnitude code: the largest i with quant_edge[i] <= magnitude */
+int dgn_ms_code(const dgn_ms_params_t *par, int magnitude);
+
+/* Value of a 4-bit channel code in APP units */
+int dgn_ms_llr_value(const dgn_ms_params_t *par, unsigned code);
+
+/* Channel value of every stored bit (index 8b+k of the image) after the input passes */
+void dgn_ms_channel(const dgn_ms_params_t *par, int len, int stage, int nimg,
+                    const uint8_t *const images[], uint32_t llr, int8_t *value);
+
+/* dgn_ms_decode with a parameter set. hard, when not NULL, receives the final decisions
+   of the stored image (dgn_image_bytes bytes) whether or not the stage converged. */
+void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, int s, int m,
+                          int p, int stage, int nimg, const uint8_t *const images[],
+                          uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
+                          dgn_ms_result_t *res);
+
+/* CHECK-NODE FOLD */
+/* New row state of one check bit, built edge by edge in any order */
+typedef struct {
+  int min1, min2, pos, sign;
+} dgn_ms_fold_t;
+
+void dgn_ms_fold_init(dgn_ms_fold_t *fold);
+void dgn_ms_fold_edge(dgn_ms_fold_t *fold, int code, int position, int sign);
+
+/* Row states with MIN1 equal to MIN2 seen by the last decode, over all commits */
+long dgn_ms_last_ties(void);
 
 #ifdef __cplusplus
 }

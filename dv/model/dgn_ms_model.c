@@ -1,0 +1,371 @@
+#include "dgn_ms_model.h"
+
+#include <math.h>
+#include <string.h>
+
+#define ROWS_MAX DGN_MB_MAX
+#define ROW_EDGES_MAX 64
+#define MASK (DGN_Z - 1)
+
+/* TABLES */
+static int round_half_up(double v) { return (int)floor(v + 0.5); }
+
+static int clip_max(int v, int max) { return v > max ? max : v; }
+
+void dgn_ms_params_init(dgn_ms_params_t *par, int app_bits, double scale, int linear_minima) {
+  double top_edge = 2.0 * atanh(15.0 / 16.0);
+
+  memset(par, 0, sizeof(*par));
+  par->app_bits = app_bits;
+  par->scale = scale;
+  par->linear_minima = linear_minima;
+  par->app_max = (1 << (app_bits - 1)) - 1;
+
+  for (int j = 0; j < DGN_MS_LLR_ENTRIES; j++)
+    par->llr_mag[j] = clip_max(round_half_up(scale * 2.0 * atanh((2 * j + 1) / 16.0)), par->app_max);
+
+  for (int i = 0; i < DGN_MS_CODES; i++) {
+    double edge, value;
+    if (linear_minima) {
+      edge = i * top_edge / 15.0;
+      value = i < 15 ? (i + 0.5) * top_edge / 15.0 : 2.0 * atanh(31.0 / 32.0);
+    } else {
+      edge = 2.0 * atanh(i / 16.0);
+      value = 2.0 * atanh((2 * i + 1) / 32.0);
+    }
+    par->quant_edge[i] = round_half_up(scale * edge);
+    par->dequant[i] = clip_max(round_half_up(scale * value), par->app_max);
+  }
+}
+
+void dgn_ms_params_spec(dgn_ms_params_t *par) {
+  dgn_ms_params_init(par, DGN_MS_APP_BITS, DGN_MS_SCALE, 0);
+}
+
+int dgn_ms_code(const dgn_ms_params_t *par, int magnitude) {
+  int code = 0;
+  for (int i = 1; i < DGN_MS_CODES; i++)
+    if (par->quant_edge[i] <= magnitude) code = i;
+  return code;
+}
+
+int dgn_ms_llr_value(const dgn_ms_params_t *par, unsigned code) {
+  int magnitude = par->llr_mag[code & 7];
+  return code & 8 ? -magnitude : magnitude;
+}
+
+/* CHECK-NODE FOLD */
+void dgn_ms_fold_init(dgn_ms_fold_t *fold) {
+  fold->min1 = DGN_MS_CODES - 1;
+  fold->min2 = DGN_MS_CODES - 1;
+  fold->pos = ROW_EDGES_MAX - 1;
+  fold->sign = 0;
+}
+
+void dgn_ms_fold_edge(dgn_ms_fold_t *fold, int code, int position, int sign) {
+  fold->sign ^= sign;
+  if (code < fold->min1 || (code == fold->min1 && position < fold->pos)) {
+    fold->min2 = fold->min1;
+    fold->min1 = code;
+    fold->pos = position;
+  } else if (code < fold->min2) {
+    fold->min2 = code;
+  }
+}
+
+/* CHANNEL VALUES */
+void dgn_ms_channel(const dgn_ms_params_t *par, int len, int stage, int nimg,
+                    const uint8_t *const images[], uint32_t llr, int8_t *value) {
+  int entry_value[DGN_MS_LLR_ENTRIES];
+
+  for (int e = 0; e < DGN_MS_LLR_ENTRIES; e++)
+    entry_value[e] = dgn_ms_llr_value(par, (llr >> (4 * e)) & 0xF);
+  if (stage == DGN_MS_STAGE_HARD) nimg = 1;
+
+  for (int b = 0; b < len; b++)
+    for (int k = 0; k < 8; k++) {
+      int entry;
+      if (stage == DGN_MS_STAGE_HARD) {
+        entry = 6 + ((images[0][b] >> k) & 1);
+      } else {
+        entry = 0;
+        for (int n = 0; n < nimg; n++) entry += (images[n][b] >> k) & 1;
+      }
+      value[8 * b + k] = (int8_t)entry_value[entry];
+    }
+}
+
+/* CODE VIEW */
+typedef struct {
+  int mb, n_info, rows, edges;
+  int row_edges[ROWS_MAX];
+  int col[ROWS_MAX][ROW_EDGES_MAX];   /* increasing, so the index is the static position */
+  int shift[ROWS_MAX][ROW_EDGES_MAX];
+} view_t;
+
+static int column_active(const view_t *v, int c) {
+  return c < v->n_info || (c >= DGN_KB && c < DGN_KB + v->mb);
+}
+
+static void view_add(view_t *v, int row, int c, int shift) {
+  int k = v->row_edges[row]++;
+  v->col[row][k] = c;
+  v->shift[row][k] = shift & MASK;
+  v->edges++;
+}
+
+static void view_build(view_t *v, const dgn_code_t *code, int s, int m) {
+  int mb = code->mb;
+
+  memset(v, 0, sizeof(*v));
+  v->mb = mb;
+  v->rows = mb;
+  v->n_info = dgn_info_cols(s, m);
+
+  /* columns in increasing order give the static positions */
+  for (int c = 0; c < DGN_KB + mb; c++) {
+    if (!column_active(v, c)) continue;
+    if (c < DGN_KB) {
+      for (int g = 0; g < DGN_GROUPS; g++) view_add(v, 4 * code->row_idx[c][g] + g, c, code->shift[c][g]);
+    } else if (c == DGN_KB) {
+      int rows[3] = {0, code->m, mb - 1};
+      int shifts[3] = {code->x, 0, code->x};
+      for (int k = 0; k < 3; k++) view_add(v, rows[k], c, shifts[k]);
+    } else {
+      view_add(v, c - DGN_KB - 1, c, 0);
+      view_add(v, c - DGN_KB, c, 0);
+    }
+  }
+}
+
+/* DECODER STATE */
+typedef struct {
+  const dgn_ms_params_t *par;
+  int offset;
+  view_t view;
+  int8_t code_of[128];                    /* magnitude to minima code */
+  int8_t q[DGN_NB_MAX][DGN_Z];            /* in the rotation of the last writer */
+  int writer[DGN_NB_MAX], writer_pos[DGN_NB_MAX], writer_shift[DGN_NB_MAX];
+  uint8_t min1[ROWS_MAX][DGN_Z], min2[ROWS_MAX][DGN_Z], pos[ROWS_MAX][DGN_Z], sign[ROWS_MAX][DGN_Z];
+  uint8_t edge_sign[ROWS_MAX][ROW_EDGES_MAX][DGN_Z];
+  int fresh[ROWS_MAX];
+  long ties;
+  dgn_rng_t order_rng;
+} state_t;
+
+static state_t st;
+static long last_ties;
+
+long dgn_ms_last_ties(void) { return last_ties; }
+
+static int sat(int v, int max) { return v > max ? max : v < -max ? -max : v; }
+
+/* Magnitude of the message of row r to its edge at position k, check bit i */
+static int message_magnitude(int r, int k, int i) {
+  int code = st.pos[r][i] == k ? st.min2[r][i] : st.min1[r][i];
+  int magnitude = st.par->dequant[code] - st.offset;
+  return magnitude < 0 ? 0 : magnitude;
+}
+
+/* sat(Q[c] + R_w) in the writer's rotation, with the writer's edge sign read from Q */
+static void column_posterior(int c, int8_t *out) {
+  int r = st.writer[c], k = st.writer_pos[c], max = st.par->app_max;
+
+  if (r < 0) {
+    memcpy(out, st.q[c], DGN_Z);
+    return;
+  }
+  for (int i = 0; i < DGN_Z; i++) {
+    int q = st.q[c][i];
+    int magnitude = message_magnitude(r, k, i);
+    int negative = st.sign[r][i] ^ (q < 0);
+    out[i] = (int8_t)sat(q + (negative ? -magnitude : magnitude), max);
+  }
+}
+
+static void shuffle(int *list, int n) {
+  for (int k = n - 1; k > 0; k--) {
+    int j = (int)(dgn_rng_next(&st.order_rng) % (uint64_t)(k + 1));
+    int swap = list[k];
+    list[k] = list[j];
+    list[j] = swap;
+  }
+}
+
+/* One row of an iteration; returns 1 when its read-time check is not zero */
+static int row_update(int r) {
+  static dgn_ms_fold_t fold[DGN_Z];
+  int8_t posterior[DGN_Z];
+  uint8_t check[DGN_Z];
+  int order[ROW_EDGES_MAX];
+  int n = st.view.row_edges[r], max = st.par->app_max, any = 0;
+
+  for (int i = 0; i < DGN_Z; i++) dgn_ms_fold_init(&fold[i]);
+  memset(check, 0, sizeof(check));
+  for (int k = 0; k < n; k++) order[k] = k;
+  if (st.par->order_seed) shuffle(order, n);
+
+  for (int e = 0; e < n; e++) {
+    int k = order[e];
+    int c = st.view.col[r][k], s = st.view.shift[r][k];
+    int d = (s - st.writer_shift[c]) & MASK;
+
+    column_posterior(c, posterior);
+    for (int i = 0; i < DGN_Z; i++) {
+      int l = posterior[(i + d) & MASK];
+      int old = 0, updated, negative;
+      check[i] ^= l < 0;
+      if (!st.fresh[r]) {
+        old = message_magnitude(r, k, i);
+        if (st.sign[r][i] ^ st.edge_sign[r][k][i]) old = -old;
+      }
+      updated = sat(l - old, max);
+      negative = updated < 0;
+      st.q[c][i] = (int8_t)updated;
+      st.edge_sign[r][k][i] = (uint8_t)negative;
+      dgn_ms_fold_edge(&fold[i], st.code_of[negative ? -updated : updated], k, negative);
+    }
+    st.writer[c] = r;
+    st.writer_pos[c] = k;
+    st.writer_shift[c] = s;
+  }
+
+  /* commit */
+  for (int i = 0; i < DGN_Z; i++) {
+    st.min1[r][i] = (uint8_t)fold[i].min1;
+    st.min2[r][i] = (uint8_t)fold[i].min2;
+    st.pos[r][i] = (uint8_t)fold[i].pos;
+    st.sign[r][i] = (uint8_t)fold[i].sign;
+    st.ties += fold[i].min1 == fold[i].min2;
+    any |= check[i];
+  }
+  st.fresh[r] = 0;
+  return any;
+}
+
+/* Exact syndrome weight from every column's posterior, no state change */
+static int check_pass(void) {
+  static int8_t posterior[DGN_NB_MAX][DGN_Z];
+  int weight = 0;
+
+  for (int c = 0; c < DGN_KB + st.view.mb; c++)
+    if (column_active(&st.view, c)) column_posterior(c, posterior[c]);
+  for (int r = 0; r < st.view.rows; r++) {
+    uint8_t check[DGN_Z];
+    memset(check, 0, sizeof(check));
+    for (int k = 0; k < st.view.row_edges[r]; k++) {
+      int c = st.view.col[r][k];
+      int d = (st.view.shift[r][k] - st.writer_shift[c]) & MASK;
+      for (int i = 0; i < DGN_Z; i++) check[i] ^= posterior[c][(i + d) & MASK] < 0;
+    }
+    for (int i = 0; i < DGN_Z; i++) weight += check[i];
+  }
+  return weight;
+}
+
+/* DECODE */
+void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, int s, int m,
+                          int p, int stage, int nimg, const uint8_t *const images[],
+                          uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
+                          dgn_ms_result_t *res) {
+  static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
+  static int8_t posterior[DGN_Z];
+  int len = dgn_image_bytes(code, s, m, p);
+  int info_bits = 8 * (s + m), parity_bits = DGN_Z * code->mb - p;
+  int converged = 0, t = 0, weight = 0;
+  int group_rows[DGN_GROUPS][ROWS_MAX / DGN_GROUPS];
+
+  st.par = par;
+  st.offset = offset;
+  st.ties = 0;
+  dgn_rng_seed(&st.order_rng, par->order_seed);
+  for (int a = 0; a <= par->app_max; a++) st.code_of[a] = (int8_t)dgn_ms_code(par, a);
+  view_build(&st.view, code, s, m);
+  memset(res, 0, sizeof(*res));
+  res->edges = st.view.edges;
+
+  /* input passes */
+  dgn_ms_channel(par, len, stage, nimg, images, llr, channel);
+  for (int c = 0; c < DGN_KB + code->mb; c++) {
+    st.writer[c] = -1;
+    st.writer_pos[c] = 0;
+    st.writer_shift[c] = 0;
+    for (int j = 0; j < DGN_Z; j++) {
+      int v;
+      if (c < DGN_KB) {
+        int bit = DGN_Z * c + j;
+        v = bit < info_bits ? channel[bit] : par->app_max;
+      } else {
+        int bit = DGN_Z * (c - DGN_KB) + j;
+        v = bit < parity_bits ? channel[info_bits + bit] : 0;
+      }
+      st.q[c][j] = (int8_t)v;
+    }
+  }
+  for (int r = 0; r < st.view.rows; r++) st.fresh[r] = 1;
+  for (int r = 0; r < st.view.rows; r++) group_rows[r % DGN_GROUPS][r / DGN_GROUPS] = r;
+
+  /* iterations */
+  if (cap < 1) cap = 1;
+  for (t = 1; t <= cap; t++) {
+    int unsatisfied = 0;
+    for (int g = 0; g < DGN_GROUPS; g++) {
+      int n = st.view.rows / DGN_GROUPS;
+      if (par->order_seed) shuffle(group_rows[g], n);
+      for (int k = 0; k < n; k++) unsatisfied |= row_update(group_rows[g][k]);
+    }
+    if (unsatisfied && t < cap) continue;
+    res->check_passes++;
+    weight = check_pass();
+    if (weight == 0) {
+      converged = 1;
+      break;
+    }
+    if (t == cap) break;
+  }
+  if (t > cap) t = cap;
+
+  /* decisions in natural column order */
+  if (hard) memset(hard, 0, (size_t)len);
+  for (int c = 0; c < DGN_KB + code->mb; c++) {
+    if (!column_active(&st.view, c)) continue;
+    column_posterior(c, posterior);
+    for (int j = 0; j < DGN_Z; j++) {
+      int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
+      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
+      int index;
+      if (c < DGN_KB) {
+        if (bit >= info_bits) continue;
+        index = bit;
+      } else {
+        if (bit >= parity_bits) continue;
+        index = info_bits + bit;
+      }
+      if (hard && decision) hard[index / 8] |= (uint8_t)(1u << (index % 8));
+      if (converged && decision != ((images[0][index / 8] >> (index % 8)) & 1)) res->corrected++;
+      if (converged && c < DGN_KB) {
+        if (decision)
+          out[index / 8] |= (uint8_t)(1u << (index % 8));
+        else
+          out[index / 8] &= (uint8_t)~(1u << (index % 8));
+      }
+    }
+  }
+
+  res->converged = converged;
+  res->iterations = t;
+  res->synd_weight = converged ? 0 : weight;
+  last_ties = st.ties;
+}
+
+void dgn_ms_decode(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
+                   const uint8_t *const images[], uint32_t llr, int cap, int offset,
+                   uint8_t *out, dgn_ms_result_t *res) {
+  static dgn_ms_params_t spec;
+  static int ready;
+  if (!ready) {
+    dgn_ms_params_spec(&spec);
+    ready = 1;
+  }
+  dgn_ms_decode_params(&spec, code, s, m, p, stage, nimg, images, llr, cap, offset, out, NULL, res);
+}
