@@ -109,6 +109,17 @@ bf_decoder_reset_C := $(bf_decoder_C)
 bf_decoder_reset_DUT := dgn_bf_decoder
 bf_decoder_reset_ARGS := +test=reset
 
+# Min-sum decoder behind the AXI manager against the C model. +report runs the cycle table.
+UNIT_TESTS += ms_decoder
+ms_decoder_FILES := dv/unit/ms_decoder/tb_ms_decoder.f
+ms_decoder_TOP := tb_ms_decoder
+ms_decoder_C := dv/model/dgn_ms_model.c dv/model/dgn_model.c dv/model/dgn_channel.c \
+  dv/unit/ms_decoder/tb_ms_decoder_dpi.c
+ms_decoder_DUT := dgn_ms_decoder
+ms_decoder_SEEDS := 1 2
+ms_decoder_ARGS := +test=all
+ms_decoder_PASS := ^PASS tb_ms_decoder$$
+
 # The formal properties again, as concurrent assertions under random stimulus
 UNIT_TESTS += formal_sva
 formal_sva_FILES := formal/formal_sim.f
@@ -171,7 +182,7 @@ BP_TABLE_FRAMES ?= 2
 MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
-.PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model
+.PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target
 
 model-tests: test-model test-bp test-ms-model test-reg-header
 
@@ -204,8 +215,22 @@ $(BUILD)/model/ms_selftest: $(MODEL_DIR)/ms_selftest.c $(MS_SRC) $(wildcard $(MO
 	@mkdir -p $(dir $@)
 	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_selftest.c $(MS_SRC) -lm
 
-test-ms-model: $(BUILD)/model/ms_selftest
-	$<
+$(BUILD)/model/ms_sweep: $(MODEL_DIR)/ms_sweep.c $(MS_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_sweep.c $(MS_SRC) -lm
+
+test-ms-model: $(BUILD)/model/ms_selftest $(BUILD)/model/ms_sweep
+	$(BUILD)/model/ms_selftest
+	$(BUILD)/model/ms_sweep check
+
+# Precision sweep and soft-path target of the README, outside CI, on every core
+MS_SWEEP_FRAMES ?= 300
+
+ms-sweep: $(BUILD)/model/ms_sweep
+	$< sweep $(MS_SWEEP_FRAMES)
+
+soft-target: $(BUILD)/model/ms_sweep
+	$< target 3000
 
 test-reg-header:
 	$(PYTHON) scripts/check_reg_header.py --build-dir $(BUILD)/reg_header

@@ -1,0 +1,1282 @@
+// Unit testbench of the min-sum decoder behind the AXI manager, checked bit for bit against the C model.
+module tb_ms_decoder;
+  import dgn_pkg::*;
+  import tb_axi_pkg::*;
+
+  import "DPI-C" function int tb_ms_new_job(
+    input int id,
+    input int slot,
+    input int s,
+    input int m,
+    input int p,
+    input int stage,
+    input int nimg,
+    input int kind,
+    input int noise,
+    input int llr_mode,
+    input int cap,
+    input int offset,
+    input int seed
+  );
+  import "DPI-C" function int tb_ms_copy_job(
+    input int id,
+    input int source,
+    input int stage,
+    input int cap,
+    input int offset
+  );
+  import "DPI-C" function int tb_ms_image_word(
+    input int id,
+    input int k,
+    input int w
+  );
+  import "DPI-C" function int tb_ms_out_byte(
+    input int id,
+    input int b
+  );
+  import "DPI-C" function int tb_ms_llr(input int id);
+  import "DPI-C" function int tb_ms_expect(
+    input int id,
+    input int what
+  );
+
+  localparam int MaxJobs = 512;  // stages the C side holds
+  localparam int unsigned AddrJobShift = 20;
+  localparam longint unsigned ImageStride = 64'h2000;
+  localparam longint unsigned ListOffset = 64'hC000;
+  localparam longint unsigned DstOffset = 64'h1_0000;
+
+  localparam int KindHard = 0;
+  localparam int KindVt = 1;
+  localparam int KindErased = 2;
+
+  localparam int ExpConverged = 0;
+  localparam int ExpIterations = 1;
+  localparam int ExpCorrected = 2;
+  localparam int ExpWeight = 3;
+  localparam int ExpEdges = 4;
+  localparam int ExpCheckPasses = 5;
+  localparam int ExpCrcOut = 6;
+  localparam int ExpCrcInfo = 7;
+
+  typedef enum int {
+    FaultNone,
+    FaultReadError,  // arg: image with the failing beat
+    FaultWriteError,
+    FaultBadList,  // arg: 0 image over the destination, 1 misaligned, 2 above 40 bits
+    FaultAbortInput,
+    FaultAbortDecode,  // arg: cycles after the last image beat
+    FaultAbortOutput,
+    FaultReset  // arg: cycles after the last image beat
+  } fault_e;
+
+  typedef enum int {
+    BusFast,
+    BusRandom,
+    BusSlow
+  } bus_e;
+
+  typedef struct {
+    int id;
+    int addr_id;  // job whose images are used
+    string name;
+    int slot;
+    int s;
+    int m;
+    int p;
+    int stage;
+    int nimg;
+    int kind;
+    int noise;
+    int cap;
+    int offset;
+    int len;
+    int beats;
+    logic [31:0] crc;
+    logic [31:0] llr;
+    fault_e fault;
+    int arg;
+    int bad_image;
+    bus_e bus;
+    bit wait_idle;  // sent only once every earlier job has answered
+    bit no_gap;  // the next command follows at once
+    bit timed;  // goes into the release-bound check and the cycle report
+    logic [IMAGES_MAX-1:0][63:0] img;
+    longint unsigned list;
+    longint unsigned dst;
+  } job_t;
+
+  typedef struct {
+    bit sent;
+    int cmd_cycle;  // command presented
+    int accept_cycle;
+    int rd_beats_req;
+    int rd_beats_got;
+    int input_beats;
+    int first_rd_cycle;
+    int input_done_cycle;
+    int wr_xfers;
+    int wr_rsps;
+    int wr_beats_req;
+    int wr_beats_got;
+    int first_wr_cycle;
+    int rsp_cycle;
+    int abort_cycle;
+  } track_t;
+
+  typedef struct {
+    int id;
+    longint unsigned addr;
+    int beats;
+    int done;
+  } xfer_t;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT SIGNALS
+  logic           cmd_valid;
+  dgn_ms_cmd_t    cmd;
+  logic           cmd_ready;
+  logic           rsp_valid;
+  dgn_job_rsp_t   rsp;
+  logic           rsp_ready;
+  logic           abort_tag_valid;
+  logic [TAG_W-1:0] abort_tag;
+  logic           ct_ms_valid;
+  logic [SLOT_W-1:0] ct_ms_slot;
+  logic [COL_W-1:0] ct_ms_col;
+  logic           ct_ms_ready;
+  dgn_col_circs_t ct_ms_circs;
+  logic           busy;
+
+  // Client ports of the manager, min-sum in its own slots
+  logic [RD_CLIENTS-1:0] rd_req_valid;
+  dgn_xfer_t [RD_CLIENTS-1:0] rd_req;
+  logic [RD_CLIENTS-1:0] rd_req_ready;
+  logic [RD_CLIENTS-1:0] rd_beat_valid;
+  dgn_rbeat_t rd_beat;
+  logic [RD_CLIENTS-1:0] rd_beat_ready;
+  logic [WR_CLIENTS-1:0] wr_req_valid;
+  dgn_xfer_t [WR_CLIENTS-1:0] wr_req;
+  logic [WR_CLIENTS-1:0] wr_req_ready;
+  logic [WR_CLIENTS-1:0] wr_beat_valid;
+  dgn_wbeat_t [WR_CLIENTS-1:0] wr_beat;
+  logic [WR_CLIENTS-1:0] wr_beat_ready;
+  logic [WR_CLIENTS-1:0] wr_rsp_valid;
+  logic [WR_CLIENTS-1:0] wr_rsp_err;
+  logic [WR_CLIENTS-1:0] wr_rsp_ready;
+  dgn_axi_err_t axi_err;
+  logic axi_idle;
+
+  // AXI bus
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  // Code table
+  logic ct_req_valid;
+  dgn_ct_req_t ct_req;
+  logic ct_rsp_valid;
+  dgn_ct_rsp_t ct_rsp;
+  dgn_slot_cfg_t [SLOTS-1:0] slot_cfg;
+  dgn_slot_status_t [SLOTS-1:0] slot_status;
+  logic slot_event;
+  dgn_col_circs_t [BF_LANES-1:0] ct_bf_circs;
+  dgn_col_circs_t ct_ld_circs;
+  dgn_col_circs_t ct_enc_circs;
+  logic unused_outputs;
+
+  assign unused_outputs = ^{slot_status, ct_rsp, slot_event, ct_bf_circs, ct_ld_circs,
+                            ct_enc_circs, axi_err, axi_idle, busy};
+
+  // Other clients stay silent
+  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd_idle
+    if (c != RD_MS) begin : g_other
+      assign rd_req_valid[c]  = 1'b0;
+      assign rd_req[c]        = '0;
+      assign rd_beat_ready[c] = 1'b1;
+    end
+  end
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_idle
+    if (c != WR_MS) begin : g_other
+      assign wr_req_valid[c]  = 1'b0;
+      assign wr_req[c]        = '0;
+      assign wr_beat_valid[c] = 1'b0;
+      assign wr_beat[c]       = '0;
+      assign wr_rsp_ready[c]  = 1'b1;
+    end
+  end
+
+  // DUT
+  dgn_ms_decoder u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_i            (cmd),
+      .cmd_ready_o      (cmd_ready),
+      .rsp_valid_o      (rsp_valid),
+      .rsp_o            (rsp),
+      .rsp_ready_i      (rsp_ready),
+      .abort_tag_valid_i(abort_tag_valid),
+      .abort_tag_i      (abort_tag),
+      .ct_req_valid_o   (ct_ms_valid),
+      .ct_req_slot_o    (ct_ms_slot),
+      .ct_req_col_o     (ct_ms_col),
+      .ct_req_ready_i   (ct_ms_ready),
+      .ct_rsp_circs_i   (ct_ms_circs),
+      .rd_req_valid_o   (rd_req_valid[RD_MS]),
+      .rd_req_o         (rd_req[RD_MS]),
+      .rd_req_ready_i   (rd_req_ready[RD_MS]),
+      .rd_beat_valid_i  (rd_beat_valid[RD_MS]),
+      .rd_beat_i        (rd_beat),
+      .rd_beat_ready_o  (rd_beat_ready[RD_MS]),
+      .wr_req_valid_o   (wr_req_valid[WR_MS]),
+      .wr_req_o         (wr_req[WR_MS]),
+      .wr_req_ready_i   (wr_req_ready[WR_MS]),
+      .wr_beat_valid_o  (wr_beat_valid[WR_MS]),
+      .wr_beat_o        (wr_beat[WR_MS]),
+      .wr_beat_ready_i  (wr_beat_ready[WR_MS]),
+      .wr_rsp_valid_i   (wr_rsp_valid[WR_MS]),
+      .wr_rsp_err_i     (wr_rsp_err[WR_MS]),
+      .wr_rsp_ready_o   (wr_rsp_ready[WR_MS]),
+      .busy_o           (busy)
+  );
+
+  // CODE TABLE
+  dgn_code_table u_code_table (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ct_req_valid_i (ct_req_valid),
+      .ct_req_i       (ct_req),
+      .ct_rsp_valid_o (ct_rsp_valid),
+      .ct_rsp_o       (ct_rsp),
+      .slot_cfg_o     (slot_cfg),
+      .slot_status_o  (slot_status),
+      .slot_event_o   (slot_event),
+      .use_inc_valid_i(1'b0),
+      .use_inc_slot_i (2'd0),
+      .use_dec_valid_i(1'b0),
+      .use_dec_slot_i (2'd0),
+      .bf_slot_i      (2'd0),
+      .bf_word_i      ('0),
+      .bf_circs_o     (ct_bf_circs),
+      .ld_slot_i      (2'd0),
+      .ld_col_i       ('0),
+      .ld_circs_o     (ct_ld_circs),
+      .enc_slot_i     (2'd0),
+      .enc_col_i      ('0),
+      .enc_circs_o    (ct_enc_circs),
+      .ms_req_valid_i (ct_ms_valid),
+      .ms_slot_i      (ct_ms_slot),
+      .ms_col_i       (ct_ms_col),
+      .ms_req_ready_o (ct_ms_ready),
+      .ms_circs_o     (ct_ms_circs)
+  );
+
+  // AXI MANAGER AND MEMORY
+  dgn_axi_mgr u_axi_mgr (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_i       (rd_req),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_beat_valid_o(rd_beat_valid),
+      .rd_beat_o      (rd_beat),
+      .rd_beat_ready_i(rd_beat_ready),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_i       (wr_req),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_beat_valid_i(wr_beat_valid),
+      .wr_beat_i      (wr_beat),
+      .wr_beat_ready_o(wr_beat_ready),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_err_o   (wr_rsp_err),
+      .wr_rsp_ready_i (wr_rsp_ready),
+      .err_o          (axi_err),
+      .idle_o         (axi_idle),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awlock_o (awlock),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_awqos_o  (awqos),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arlock_o (arlock),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_arqos_o  (arqos),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready)
+  );
+
+  tb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awlock_i (awlock),
+      .awcache_i(awcache),
+      .awprot_i (awprot),
+      .awqos_i  (awqos),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arlock_i (arlock),
+      .arcache_i(arcache),
+      .arprot_i (arprot),
+      .arqos_i  (arqos),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  // SCOREBOARD STATE
+  job_t    plan          [$];
+  job_t    sent          [$];
+  job_t    jobs          [int];
+  track_t  track         [int];
+  int      active_by_addr[int];
+  xfer_t   rd_xfers      [$];
+  xfer_t   wr_xfers      [$];
+  string   report_rows   [$];
+  int      next_id;
+  int      planned;
+  int      answered;
+  int      cycles;
+  int      errors;
+  int      checks;
+  int      seed;
+  int      reset_epoch;
+  int      wr_rsp_owner  [$];
+  int      abort_id = -1;  // job to abort
+  int      abort_due;
+  int      reset_due = -1;
+  bit      reset_held;  // a stage that will be cut by reset is in flight
+  int      aborts_effective;
+  int      status_count  [8];
+  int      bound_checks;
+  int      gap_max;
+  int      timed_cap;
+  bit      report_only;
+  string   test_name;
+
+  function automatic int rand_range(input int lo, input int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  function automatic void check(input bit ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic longint unsigned job_base(input int addr_id);
+    return 64'(addr_id + 1) << AddrJobShift;
+  endfunction
+
+  function automatic int mb_of(input int slot);
+    return 12 + 4 * slot;
+  endfunction
+
+  // MEMORY IMAGES
+  function automatic void store_image(input int id, input int k, input longint unsigned addr,
+                                      input int beats);
+    for (int beat = 0; beat < beats; beat++) begin
+      line_t line;
+      for (int w = 0; w < AXI_DATA_W / 32; w++) begin
+        line[32*w+:32] = 32'(tb_ms_image_word(id, k, 8 * beat + w));
+      end
+      mem_data[addr_t'(addr/BEAT_BYTES)+addr_t'(beat)] = line;
+      mem_mask[addr_t'(addr/BEAT_BYTES)+addr_t'(beat)] = '1;
+    end
+  endfunction
+
+  // Image list: the unused entries hold addresses that would fail every check
+  function automatic void store_list(input job_t job);
+    line_t line;
+    for (int e = 0; e < 4; e++) begin
+      if (e + 1 < job.nimg) line[64*e+:64] = job.img[e+1];
+      else line[64*e+:64] = {32'hDEAD_0000 | 32'(e), 32'h0000_0013};
+    end
+    mem_data[addr_t'(job.list/BEAT_BYTES)] = line;
+    mem_mask[addr_t'(job.list/BEAT_BYTES)] = '1;
+  endfunction
+
+  // JOB PLANS
+  // Plans one stage and asks the model for its images and result.
+  function automatic int add_job(input string name, input int slot, input int s, input int m,
+                                 input int p, input int stage, input int nimg, input int kind,
+                                 input int noise, input int cap, input fault_e fault = FaultNone,
+                                 input int arg = 0, input bus_e bus = BusRandom,
+                                 input int llr_mode = 0, input int source = -1);
+    job_t job;
+    longint unsigned base;
+    if (next_id >= MaxJobs) $fatal(1, "more than %0d stages planned", MaxJobs);
+    job.id = next_id;
+    next_id++;
+    job.addr_id = (source >= 0) ? source : job.id;
+    job.name = name;
+    job.slot = slot;
+    job.s = s;
+    job.m = m;
+    job.p = p;
+    job.stage = stage;
+    job.nimg = nimg;
+    job.kind = kind;
+    job.noise = noise;
+    job.cap = cap;
+    job.offset = (rand_range(0, 3) == 0) ? rand_range(0, 4) : 2;
+    job.fault = fault;
+    job.arg = arg;
+    job.bus = bus;
+    job.wait_idle = (source >= 0) || (fault == FaultReset);
+    job.no_gap = (bus == BusFast);
+    job.timed = 1'b0;
+    job.bad_image = -1;
+    if (source >= 0) begin
+      job.len = tb_ms_copy_job(job.id, source, stage, cap, job.offset);
+    end else begin
+      job.len = tb_ms_new_job(job.id, slot, s, m, p, stage, nimg, kind, noise, llr_mode, cap,
+                              job.offset, seed);
+    end
+    job.beats = (job.len + 31) / 32;
+    job.llr = 32'(tb_ms_llr(job.id));
+    // Most jobs carry the CRC of the data, a few a wrong one
+    job.crc = 32'(tb_ms_expect(job.id, ExpCrcInfo));
+    if (rand_range(0, 9) == 0) job.crc = ~job.crc;
+
+    base = job_base(job.addr_id);
+    for (int k = 0; k < IMAGES_MAX; k++) job.img[k] = base + ImageStride * 64'(k);
+    job.list = base + ListOffset;
+    job.dst = job_base(job.id) + DstOffset;
+    if (source >= 0) job.crc = jobs[source].crc;
+
+    if (fault == FaultBadList) begin
+      job.bad_image = rand_range(1, nimg - 1);
+      case (arg)
+        0: job.img[job.bad_image] = job.dst + 64'(32 * rand_range(0, (s + m) / 32 - 1));
+        1: job.img[job.bad_image] = job.img[job.bad_image] + 64'(8 * rand_range(1, 3));
+        default: job.img[job.bad_image] = job.img[job.bad_image] | (64'h1 << rand_range(40, 63));
+      endcase
+    end
+    if (source < 0) begin
+      for (int k = 0; k < nimg; k++) begin
+        if (k != job.bad_image) store_image(job.id, k, job.img[k], job.beats);
+      end
+      store_list(job);
+    end
+    if (fault == FaultReadError) begin
+      longint unsigned at;
+      at = job.img[arg] + 64'(32 * rand_range(0, job.beats - 1));
+      err_ranges.push_back('{write: 1'b0, base: addr_t'(at), limit: addr_t'(at + 32),
+                             resp: (rand_range(0, 1) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
+    end
+    if (fault == FaultWriteError) begin
+      longint unsigned at;
+      at = job.dst + 64'(32 * rand_range(0, (s + m - 1) / 32));
+      err_ranges.push_back('{write: 1'b1, base: addr_t'(at), limit: addr_t'(at + 32),
+                             resp: AXI_RESP_SLVERR});
+    end
+    jobs[job.id] = job;
+    plan.push_back(job);
+    planned++;
+    return job.id;
+  endfunction
+
+  // Hard errors that min-sum corrects, and a rate it cannot
+  localparam int BerGood = 5000;
+  localparam int BerHigh = 6000;
+  localparam int BerBad = 40000;
+  // Threshold-voltage noise where the soft stage converges
+  localparam int SigmaSoft = 380000;
+  localparam int SigmaBad = 700000;
+
+  task automatic plan_rates();
+    for (int slot = 0; slot < 3; slot++) begin
+      void'(add_job("rate", slot, 4096, 64, 0, 1, 1, KindHard, BerGood, 30));
+      void'(add_job("rate", slot, 4096, 0, 8 * rand_range(1, 32), 1, rand_range(1, 5), KindHard,
+                    BerHigh, 30));
+      void'(add_job("rate fail", slot, 4096, 64, 0, 1, 1, KindHard, BerBad, rand_range(2, 4)));
+    end
+  endtask
+
+  task automatic plan_soft();
+    for (int nimg = 2; nimg <= 5; nimg++) begin
+      void'(add_job("soft", nimg % 3, 512 * rand_range(1, 8), 8 * rand_range(0, 8),
+                    8 * rand_range(0, 32), 2, nimg, KindVt, SigmaSoft, 30));
+    end
+    void'(add_job("soft table", 1, 2048, 16, 64, 2, 3, KindVt, SigmaSoft, 20, FaultNone, 0,
+                  BusRandom, 1));
+    void'(add_job("soft hard-errors", 2, 4096, 64, 0, 2, 5, KindHard, BerHigh, 30));
+    void'(add_job("soft fail", 0, 4096, 64, 0, 2, 4, KindVt, SigmaBad, 3));
+  endtask
+
+  task automatic plan_geometry();
+    for (int slot = 0; slot < 3; slot++) begin
+      void'(add_job("shortest", slot, 512, 0, 256, 1, 1, KindHard, BerGood, 30));
+      void'(add_job("partial", slot, 512 * rand_range(1, 8), 8 * (slot + 1), 8 * rand_range(0, 32),
+                    1 + slot % 2, 2, KindVt, SigmaSoft, 30));
+    end
+    void'(add_job("shortest soft", 1, 512, 0, 256, 2, 3, KindVt, SigmaSoft, 30));
+    void'(add_job("partial", 0, 1024, 24 + 32, 8, 1, 1, KindHard, BerGood, 30));
+  endtask
+
+  task automatic plan_erased();
+    void'(add_job("erased", 0, 4096, 64, 0, 1, 1, KindErased, 0, 4));
+    void'(add_job("erased soft", 2, 2048, 0, 128, 2, 3, KindErased, 0, 4));
+  endtask
+
+  // Stages follow each other without a gap, and one job escalates from hard to soft.
+  task automatic plan_back_to_back();
+    int first;
+    void'(add_job("b2b", 2, 512, 8, 0, 1, 1, KindHard, BerGood, 30, FaultNone, 0, BusFast));
+    void'(add_job("b2b", 0, 4096, 64, 256, 2, 2, KindVt, SigmaSoft, 30, FaultNone, 0, BusFast));
+    void'(add_job("b2b", 1, 1536, 40, 40, 1, 1, KindHard, BerGood, 30, FaultNone, 0, BusFast));
+    first = add_job("escalate hard", 1, 4096, 64, 0, 1, 3, KindVt, SigmaSoft, 3, FaultNone, 0,
+                    BusFast);
+    void'(add_job("escalate soft", 1, 4096, 64, 0, 2, 3, KindVt, SigmaSoft, 30, FaultNone, 0,
+                  BusFast, 0, first));
+  endtask
+
+  task automatic plan_bus();
+    void'(add_job("slow bus", 0, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultNone, 0, BusSlow));
+    void'(add_job("slow bus soft", 2, 2048, 32, 96, 2, 3, KindVt, SigmaSoft, 30, FaultNone, 0,
+                  BusSlow));
+    void'(add_job("fast bus", 1, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultNone, 0, BusFast));
+  endtask
+
+  task automatic plan_faults();
+    void'(add_job("read error", 1, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultReadError, 0));
+    void'(add_job("read error soft", 0, 2048, 16, 64, 2, 4, KindVt, SigmaSoft, 30, FaultReadError,
+                  rand_range(1, 3)));
+    void'(add_job("write error", 2, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultWriteError));
+    for (int variant = 0; variant < 3; variant++) begin
+      void'(add_job("bad list", variant, 2048, 64, 0, 2, 3 + variant, KindVt, SigmaSoft, 30,
+                    FaultBadList, variant));
+    end
+    void'(add_job("abort input", 0, 4096, 64, 0, 2, 3, KindVt, SigmaSoft, 30, FaultAbortInput, 0,
+                  BusSlow));
+    void'(add_job("abort decode", 1, 4096, 64, 0, 1, 1, KindHard, BerBad, 30, FaultAbortDecode,
+                  rand_range(50, 400)));
+    void'(add_job("abort output", 2, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultAbortOutput, 0,
+                  BusSlow));
+    void'(add_job("after aborts", 0, 512, 0, 0, 1, 1, KindHard, BerGood, 30));
+  endtask
+
+  task automatic plan_reset();
+    void'(add_job("reset", 1, 4096, 64, 0, 1, 1, KindHard, BerBad, 30, FaultReset,
+                  rand_range(20, 600)));
+    void'(add_job("after reset", 2, 2048, 24, 8, 2, 3, KindVt, SigmaSoft, 30));
+    void'(add_job("after reset", 0, 512, 0, 256, 1, 1, KindHard, BerGood, 30));
+  endtask
+
+  // Failing stages at every rate, full size and the shortest sector
+  task automatic plan_timed(input int cap);
+    for (int slot = 0; slot < 3; slot++) begin
+      int id;
+      id = add_job("timed", slot, 4096, 64, 0, 1, 1, KindHard, BerBad, cap, FaultNone, 0, BusFast);
+      jobs[id].timed = 1'b1;
+      plan[plan.size()-1].timed = 1'b1;
+      id = add_job("timed", slot, 512, 0, 256, 1, 1, KindHard, BerBad * 2, cap, FaultNone, 0,
+                   BusFast);
+      jobs[id].timed = 1'b1;
+      plan[plan.size()-1].timed = 1'b1;
+    end
+  endtask
+
+  task automatic plan_random(input int count);
+    for (int k = 0; k < count; k++) begin
+      int stage;
+      stage = rand_range(1, 2);
+      void'(add_job("random", rand_range(0, 2), 512 * rand_range(1, 8), 8 * rand_range(0, 8),
+                    8 * rand_range(0, 32), stage, (stage == 2) ? rand_range(2, 5) : rand_range(1, 5),
+                    (stage == 2) ? KindVt : KindHard, (stage == 2) ? SigmaSoft : BerGood, 30,
+                    FaultNone, 0, bus_e'(rand_range(0, 2))));
+    end
+  endtask
+
+  // BUS SETTINGS
+  function automatic void set_bus(input bus_e bus);
+    case (bus)
+      BusFast: begin
+        read_latency = 6;
+        read_jitter = 0;
+        write_latency = 2;
+        write_jitter = 0;
+        ar_ready_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        r_valid_pct = 100;
+        b_valid_pct = 100;
+      end
+      BusSlow: begin
+        read_latency = 150;
+        read_jitter = 60;
+        write_latency = 40;
+        write_jitter = 40;
+        ar_ready_pct = 40;
+        aw_ready_pct = 40;
+        w_ready_pct = 50;
+        r_valid_pct = 50;
+        b_valid_pct = 50;
+      end
+      default: begin
+        read_latency = 20;
+        read_jitter = 30;
+        write_latency = 4;
+        write_jitter = 20;
+        ar_ready_pct = 70;
+        aw_ready_pct = 70;
+        w_ready_pct = 75;
+        r_valid_pct = 80;
+        b_valid_pct = 70;
+      end
+    endcase
+  endfunction
+
+  // COMMAND DRIVER
+  // Every driver assigns its outputs once a cycle, after the clock edge.
+  function automatic dgn_ms_cmd_t make_cmd(input job_t job);
+    dgn_ms_cmd_t value;
+    value.tag = TAG_W'(job.addr_id);
+    value.slot = SLOT_W'(job.slot);
+    value.code = slot_cfg[job.slot];
+    value.geom.size = SIZE_W'(job.s / 512 - 1);
+    value.geom.mq = MQ_W'(job.m / 8);
+    value.geom.pq = PQ_W'(job.p / 8);
+    value.stage = dgn_stage_e'(job.stage);
+    value.nimg = NIMG_W'(job.nimg);
+    value.img0 = AXI_ADDR_W'(job.img[0]);
+    value.imglist = AXI_ADDR_W'(job.list);
+    value.dst = AXI_ADDR_W'(job.dst);
+    value.crc = job.crc;
+    value.llr = job.llr;
+    value.cap = ITER_W'(job.cap);
+    value.offset = MS_OFFSET_W'(job.offset);
+    return value;
+  endfunction
+
+  function automatic void mark_sent(input job_t job);
+    track_t entry;
+    entry = '{default: 0};
+    entry.sent = 1'b1;
+    entry.cmd_cycle = cycles;
+    entry.accept_cycle = -1;
+    entry.first_rd_cycle = -1;
+    entry.input_done_cycle = -1;
+    entry.first_wr_cycle = -1;
+    entry.rsp_cycle = -1;
+    entry.abort_cycle = -1;
+    entry.input_beats = job.beats * ((job.stage == 2) ? job.nimg : 1)
+        + ((job.stage == 2 && job.nimg > 1) ? 1 : 0);
+    track[job.id] = entry;
+    active_by_addr[job.addr_id] = job.id;
+    active_by_addr[job.id] = job.id;
+    if (job.fault == FaultReset) reset_held = 1'b1;
+    sent.push_back(job);
+    set_bus(job.bus);
+  endfunction
+
+  int presented_id = -1;  // job on the command port
+
+  initial begin
+    int gap;
+    cmd_valid = 1'b0;
+    cmd       = '0;
+    gap       = 0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        cmd_valid <= 1'b0;
+        gap = 0;
+      end else if (!(cmd_valid && !cmd_ready)) begin
+        logic send;
+        send = 1'b0;
+        if (cmd_valid && presented_id >= 0) begin
+          track[presented_id].accept_cycle = cycles;
+          presented_id = -1;
+        end
+        if (gap > 0) begin
+          gap--;
+        end else if (plan.size() != 0 && reset_due < 0 && !reset_held
+                     && !(plan[0].wait_idle && sent.size() != 0)) begin
+          job_t job;
+          job = plan.pop_front();
+          cmd <= make_cmd(job);
+          mark_sent(job);
+          presented_id = job.id;
+          send = 1'b1;
+          gap = job.no_gap ? 0 : rand_range(0, gap_max);
+        end
+        cmd_valid <= send;
+      end
+    end
+  end
+
+  // RESPONSE READY AND ABORTS
+  initial begin
+    rsp_ready       = 1'b0;
+    abort_tag_valid = 1'b0;
+    abort_tag       = '0;
+    forever begin
+      logic pulse;
+      @(posedge clk);
+      pulse = 1'b0;
+      if (!rst_n) begin
+        rsp_ready       <= 1'b0;
+        abort_tag_valid <= 1'b0;
+        continue;
+      end
+      if (abort_id >= 0 && cycles >= abort_due) begin
+        pulse = 1'b1;
+        abort_tag <= TAG_W'(jobs[abort_id].addr_id);
+        if (track.exists(abort_id) && track[abort_id].rsp_cycle < 0) begin
+          track[abort_id].abort_cycle = cycles;
+        end
+        abort_id = -1;
+      end else if (sent.size() != 0 && $urandom_range(63) == 0) begin
+        // A tag that no job in flight holds must change nothing
+        pulse = 1'b1;
+        abort_tag <= TAG_W'(sent[0].addr_id + TAGS / 2);
+      end
+      abort_tag_valid <= pulse;
+      rsp_ready <= ($urandom_range(3) != 0);
+    end
+  end
+
+  // CODE TABLE ENABLES
+  task automatic enable_slots();
+    ct_req_valid <= 1'b0;
+    for (int slot = 0; slot < 3; slot++) begin
+      @(posedge clk);
+      ct_req_valid <= 1'b1;
+      ct_req <= '{write: 1'b1, kind: CT_CTRL, slot: SLOT_W'(slot), col: '0, group: '0,
+                  wdata: 32'h1};
+      @(posedge clk);
+      ct_req_valid <= 1'b0;
+    end
+  endtask
+
+  // MONITOR
+  function automatic int job_at(input longint unsigned addr);
+    int addr_id;
+    addr_id = int'(addr >> AddrJobShift) - 1;
+    if (addr >> 40 != 0 || !active_by_addr.exists(addr_id)) return -1;
+    return active_by_addr[addr_id];
+  endfunction
+
+  function automatic bit inside_range(input longint unsigned lo, input longint unsigned hi,
+                                      input longint unsigned range_lo,
+                                      input longint unsigned range_hi);
+    return lo >= range_lo && hi <= range_hi;
+  endfunction
+
+  function automatic void on_rd_req(input dgn_xfer_t xfer);
+    int id;
+    longint unsigned lo;
+    longint unsigned hi;
+    bit ok;
+    lo = 64'(xfer.addr);
+    hi = lo + 64'(32 * int'(xfer.beats));
+    id = job_at(lo);
+    check(xfer.beats != 0 && xfer.addr[4:0] == 0,
+          $sformatf("read request at %h of %0d beats", xfer.addr, xfer.beats));
+    if (id < 0) begin
+      fail($sformatf("read request at %h outside every job", xfer.addr));
+      return;
+    end
+    ok = inside_range(lo, hi, jobs[id].img[0], jobs[id].img[0] + 64'(32 * jobs[id].beats));
+    if (jobs[id].stage == 2) begin
+      if (jobs[id].nimg > 1) ok |= inside_range(lo, hi, jobs[id].list, jobs[id].list + 32);
+      for (int k = 1; k < jobs[id].nimg; k++) begin
+        if (k != jobs[id].bad_image) begin
+          ok |= inside_range(lo, hi, jobs[id].img[k], jobs[id].img[k] + 64'(32 * jobs[id].beats));
+        end
+      end
+    end
+    check(ok, $sformatf("job %0d (%s, stage %0d): read of %0d beats at %h outside its images",
+                        id, jobs[id].name, jobs[id].stage, xfer.beats, xfer.addr));
+    track[id].rd_beats_req += int'(xfer.beats);
+    rd_xfers.push_back('{id: id, addr: lo, beats: int'(xfer.beats), done: 0});
+  endfunction
+
+  function automatic void on_rd_beat(input dgn_rbeat_t beat);
+    int id;
+    if (rd_xfers.size() == 0) begin
+      fail("read beat with no transfer outstanding");
+      return;
+    end
+    id = rd_xfers[0].id;
+    rd_xfers[0].done++;
+    check(beat.last == (rd_xfers[0].done == rd_xfers[0].beats),
+          $sformatf("job %0d: read beat %0d of %0d with last %0d", id, rd_xfers[0].done,
+                    rd_xfers[0].beats, beat.last));
+    if (rd_xfers[0].done == rd_xfers[0].beats) void'(rd_xfers.pop_front());
+    if (track[id].first_rd_cycle < 0) track[id].first_rd_cycle = cycles;
+    track[id].rd_beats_got++;
+    if (track[id].rd_beats_got == track[id].input_beats) begin
+      track[id].input_done_cycle = cycles;
+      if (jobs[id].fault == FaultAbortDecode) begin
+        abort_id  = id;
+        abort_due = cycles + jobs[id].arg;
+      end
+      if (jobs[id].fault == FaultReset) reset_due = cycles + jobs[id].arg;
+    end
+    if (jobs[id].fault == FaultAbortInput && track[id].rd_beats_got == 3) begin
+      abort_id  = id;
+      abort_due = cycles + rand_range(0, 20);
+    end
+  endfunction
+
+  function automatic void on_wr_req(input dgn_xfer_t xfer);
+    int id;
+    longint unsigned lo;
+    longint unsigned hi;
+    lo = 64'(xfer.addr);
+    hi = lo + 64'(32 * int'(xfer.beats));
+    id = job_at(lo);
+    if (id < 0 || lo < jobs[id].dst) begin
+      fail($sformatf("write request at %h outside every destination", xfer.addr));
+      return;
+    end
+    check(xfer.beats != 0 && xfer.addr[4:0] == 0 && inside_range(lo, hi, jobs[id].dst,
+          jobs[id].dst + 64'((jobs[id].s + jobs[id].m + 31) / 32 * 32)),
+          $sformatf("job %0d: write of %0d beats at %h outside its destination", id, xfer.beats,
+                    xfer.addr));
+    if (track[id].first_wr_cycle < 0) track[id].first_wr_cycle = cycles;
+    track[id].wr_xfers++;
+    wr_rsp_owner.push_back(id);
+    track[id].wr_beats_req += int'(xfer.beats);
+    wr_xfers.push_back('{id: id, addr: lo, beats: int'(xfer.beats), done: 0});
+    if (jobs[id].fault == FaultAbortOutput && track[id].wr_xfers == 1) begin
+      abort_id  = id;
+      abort_due = cycles;
+    end
+  endfunction
+
+  function automatic void on_wr_beat(input dgn_wbeat_t beat);
+    int id;
+    longint unsigned at;
+    longint unsigned end_at;
+    logic [AXI_STRB_W-1:0] strb;
+    if (wr_xfers.size() == 0) begin
+      fail("write beat with no transfer outstanding");
+      return;
+    end
+    id = wr_xfers[0].id;
+    at = wr_xfers[0].addr + 64'(32 * wr_xfers[0].done);
+    end_at = jobs[id].dst + 64'(jobs[id].s + jobs[id].m);
+    for (int k = 0; k < AXI_STRB_W; k++) strb[k] = (at + 64'(k) < end_at);
+    wr_xfers[0].done++;
+    check(beat.strb == strb && beat.last == (wr_xfers[0].done == wr_xfers[0].beats),
+          $sformatf("job %0d: write beat at %h with strobes %h last %0d, expected %h last %0d",
+                    id, at, beat.strb, beat.last, strb, wr_xfers[0].done == wr_xfers[0].beats));
+    if (wr_xfers[0].done == wr_xfers[0].beats) void'(wr_xfers.pop_front());
+    track[id].wr_beats_got++;
+  endfunction
+
+  // Columns that the model's count includes in E, for the view build allowance
+  function automatic int release_bound(input job_t job);
+    return job.cap * 2 * (tb_ms_expect(job.id, ExpEdges) + MS_ROW_BOUND * mb_of(job.slot)) + 256;
+  endfunction
+
+  function automatic int build_allowance(input job_t job);
+    return 2 * ((job.s + job.m + 31) / 32 + mb_of(job.slot)) + 16;
+  endfunction
+
+  function automatic void check_destination(input job_t job);
+    int bad;
+    int unwritten;
+    int first_bad;
+    bad = 0;
+    unwritten = 0;
+    first_bad = -1;
+    for (int b = 0; b < job.s + job.m; b++) begin
+      addr_t line;
+      int lane;
+      logic [7:0] got;
+      line = addr_t'((job.dst + 64'(b)) / 32);
+      lane = int'((job.dst + 64'(b)) % 32);
+      if (!mem_mask.exists(line) || !mem_mask[line][lane]) begin
+        unwritten++;
+        if (first_bad < 0) first_bad = b;
+        continue;
+      end
+      got = mem_data[line][8*lane+:8];
+      if (int'(got) != tb_ms_out_byte(job.id, b)) begin
+        bad++;
+        if (first_bad < 0) first_bad = b;
+      end
+    end
+    check(bad == 0 && unwritten == 0,
+          $sformatf("job %0d (%s): %0d bytes differ from the model and %0d unwritten, first at byte %0d (column %0d)",
+                    job.id, job.name, bad, unwritten, first_bad, first_bad / 32));
+  endfunction
+
+  function automatic void on_rsp(input dgn_job_rsp_t got);
+    job_t job;
+    track_t state;
+    int converged;
+    dgn_status_e expected;
+    bit abort_window;
+    bit writes_allowed;
+    if (sent.size() == 0) begin
+      fail($sformatf("response for tag %0d with no stage outstanding", got.tag));
+      return;
+    end
+    job = sent.pop_front();
+    state = track[job.id];
+    answered++;
+    check(!$isunknown(got), $sformatf("job %0d: response has unknown bits", job.id));
+    check(got.tag == TAG_W'(job.addr_id),
+          $sformatf("job %0d: response tag %0d, expected %0d", job.id, got.tag, job.addr_id));
+
+    converged = tb_ms_expect(job.id, ExpConverged);
+    abort_window = 1'b0;
+    if (job.fault == FaultBadList) expected = ST_BAD_DESC;
+    else if (job.fault == FaultReadError) expected = ST_READ_ERROR;
+    else if (state.abort_cycle >= 0) begin
+      expected = ST_ABORTED;
+      // An abort seen in the cycle the response was decided may go either way
+      abort_window = (state.rsp_cycle - state.abort_cycle <= 1);
+    end else if (job.fault == FaultWriteError && converged != 0) expected = ST_WRITE_ERROR;
+    else if (converged == 0) expected = ST_UNCORRECTABLE;
+    else if (32'(tb_ms_expect(job.id, ExpCrcOut)) == job.crc) expected = ST_OK;
+    else expected = ST_CRC_MISMATCH;
+    if (abort_window && got.status != ST_ABORTED) begin
+      expected = got.status;
+    end
+    if (expected == ST_ABORTED) aborts_effective++;
+
+    check(got.status == expected,
+          $sformatf("job %0d (%s, slot %0d, S %0d M %0d P %0d, stage %0d, %0d images): status %s, expected %s",
+                    job.id, job.name, job.slot, job.s, job.m, job.p, job.stage, job.nimg,
+                    got.status.name(), expected.name()));
+    status_count[int'(got.status)]++;
+    $display("%8d job %0d %s: slot %0d S %0d M %0d P %0d stage %0d nimg %0d cap %0d, %s after %0d iterations, %0d cycles",
+             cycles, job.id, job.name, job.slot, job.s, job.m, job.p, job.stage, job.nimg, job.cap,
+             got.status.name(), got.iterations, cycles - state.accept_cycle);
+
+    // Counts as the model gives them for the expected status
+    if (expected == ST_OK || expected == ST_CRC_MISMATCH) begin
+      check(int'(got.iterations) == tb_ms_expect(job.id, ExpIterations)
+            && int'(got.corrected) == tb_ms_expect(job.id, ExpCorrected)
+            && got.synd_weight == 0 && got.crc == 32'(tb_ms_expect(job.id, ExpCrcOut)),
+            $sformatf("job %0d (%s): iterations %0d corrected %0d syndrome %0d crc %h, model %0d %0d 0 %h",
+                      job.id, job.name, got.iterations, got.corrected, got.synd_weight, got.crc,
+                      tb_ms_expect(job.id, ExpIterations), tb_ms_expect(job.id, ExpCorrected),
+                      32'(tb_ms_expect(job.id, ExpCrcOut))));
+      check_destination(job);
+    end else if (expected == ST_UNCORRECTABLE) begin
+      check(int'(got.iterations) == job.cap && got.corrected == 0
+            && int'(got.synd_weight) == tb_ms_expect(job.id, ExpWeight) && got.crc == 0,
+            $sformatf("job %0d (%s): iterations %0d corrected %0d syndrome %0d crc %h, model %0d 0 %0d 0",
+                      job.id, job.name, got.iterations, got.corrected, got.synd_weight, got.crc,
+                      job.cap, tb_ms_expect(job.id, ExpWeight)));
+    end else begin
+      check(got.iterations == 0 && got.corrected == 0 && got.synd_weight == 0 && got.crc == 0,
+            $sformatf("job %0d (%s): %s with iterations %0d corrected %0d syndrome %0d crc %h",
+                      job.id, job.name, got.status.name(), got.iterations, got.corrected,
+                      got.synd_weight, got.crc));
+    end
+
+    // Writes only for a decoded stage, and every burst drained before the response
+    writes_allowed = (expected == ST_OK || expected == ST_CRC_MISMATCH
+                      || expected == ST_WRITE_ERROR
+                      || (expected == ST_ABORTED && job.fault == FaultAbortOutput));
+    check(writes_allowed || state.wr_xfers == 0,
+          $sformatf("job %0d (%s): %0d write transfers for status %s", job.id, job.name,
+                    state.wr_xfers, expected.name()));
+    check(state.rd_beats_got == state.rd_beats_req && state.wr_rsps == state.wr_xfers
+          && state.wr_beats_got == state.wr_beats_req,
+          $sformatf("job %0d (%s): response with %0d of %0d read beats, %0d of %0d write beats and %0d of %0d write responses",
+                    job.id, job.name, state.rd_beats_got, state.rd_beats_req, state.wr_beats_got,
+                    state.wr_beats_req, state.wr_rsps, state.wr_xfers));
+    if (expected == ST_READ_ERROR || expected == ST_BAD_DESC || expected == ST_UNCORRECTABLE) begin
+      check(state.wr_xfers == 0, $sformatf("job %0d: destination written", job.id));
+    end
+
+    if (job.timed && expected == ST_UNCORRECTABLE && state.input_done_cycle >= 0) begin
+      int measured;
+      int bound;
+      int allowance;
+      int edges;
+      int passes;
+      measured = state.rsp_cycle - state.input_done_cycle;
+      bound = release_bound(job);
+      allowance = build_allowance(job);
+      edges = tb_ms_expect(job.id, ExpEdges);
+      passes = tb_ms_expect(job.id, ExpCheckPasses);
+      $display("release MB %0d S %0d M %0d P %0d cap %0d: %0d cycles, bound %0d (+%0d view build)",
+               mb_of(job.slot), job.s, job.m, job.p, job.cap, measured, bound, allowance);
+      check(measured <= bound + allowance,
+            $sformatf("job %0d: release took %0d cycles, bound %0d + %0d", job.id, measured, bound,
+                      allowance));
+      bound_checks++;
+      begin
+        real per_iteration;
+        real per_pass;
+        per_iteration = real'(measured) / tb_ms_expect(job.id, ExpIterations);
+        per_pass = real'(measured) / (tb_ms_expect(job.id, ExpIterations) + passes);
+        report_rows.push_back($sformatf("%4d %5d %3d %4d %5d %6d %7d %9.1f %9.1f %9.1f %9.1f",
+                                        mb_of(job.slot), job.s + job.m, job.p, edges,
+                                        tb_ms_expect(job.id, ExpIterations), passes, measured,
+                                        per_iteration, per_iteration - edges, per_pass,
+                                        per_pass - edges));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_req_valid[RD_MS] && rd_req_ready[RD_MS]) on_rd_req(rd_req[RD_MS]);
+      if (rd_beat_valid[RD_MS] && rd_beat_ready[RD_MS]) on_rd_beat(rd_beat);
+      if (wr_req_valid[WR_MS] && wr_req_ready[WR_MS]) on_wr_req(wr_req[WR_MS]);
+      if (wr_beat_valid[WR_MS] && wr_beat_ready[WR_MS]) on_wr_beat(wr_beat[WR_MS]);
+      if (wr_rsp_valid[WR_MS] && wr_rsp_ready[WR_MS]) begin
+        if (wr_rsp_owner.size() != 0) begin
+          int id;
+          id = wr_rsp_owner.pop_front();
+          track[id].wr_rsps++;
+          check(!wr_rsp_err[WR_MS] || jobs[id].fault == FaultWriteError,
+                $sformatf("job %0d: write response with an error", id));
+        end else begin
+          fail("write response with no write transfer outstanding");
+        end
+      end
+      if (rsp_valid && sent.size() != 0 && track[sent[0].id].rsp_cycle < 0) begin
+        track[sent[0].id].rsp_cycle = cycles;
+      end
+      if (rsp_valid && rsp_ready) on_rsp(rsp);
+    end
+  end
+
+  // RESET IN MID-STAGE
+  // The stage in flight is dropped, and the next command is valid in the first cycle after reset.
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (reset_due >= 0 && cycles >= reset_due) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        reset_epoch++;
+        sent.delete();
+        presented_id = -1;
+        rd_xfers.delete();
+        wr_xfers.delete();
+        wr_rsp_owner.delete();
+        active_by_addr.delete();
+        reset_held = 1'b0;
+        abort_id = -1;
+        repeat (3) @(negedge clk);
+        reset_due = -1;
+        if (plan.size() != 0) begin
+          job_t job;
+          job = plan.pop_front();
+          cmd = make_cmd(job);
+          cmd_valid = 1'b1;
+          mark_sent(job);
+          presented_id = job.id;
+        end
+        rst_n = 1'b1;
+        $display("reset at cycle %0d, next command in the first cycle after it", cycles);
+        fork
+          enable_slots();
+        join_none
+      end
+    end
+  end
+
+  // MAIN
+  always @(posedge clk) cycles <= cycles + 1;
+
+  function automatic int job_budget(input job_t job);
+    return 4 * (release_bound(job) + build_allowance(job)) + 400 * job.beats * (job.nimg + 1)
+        + 20_000;
+  endfunction
+
+  initial begin
+    int random_jobs;
+    int watchdog;
+    int reset_jobs;
+    errors = 0;
+    checks = 0;
+    cycles = 0;
+    next_id = 0;
+    planned = 0;
+    answered = 0;
+    reset_epoch = 0;
+    abort_due = 0;
+    aborts_effective = 0;
+    reset_held = 1'b0;
+    foreach (status_count[k]) status_count[k] = 0;
+    bound_checks = 0;
+    ct_req_valid = 1'b0;
+    ct_req = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("gap=%d", gap_max)) gap_max = 2;
+    if (!$value$plusargs("random=%d", random_jobs)) random_jobs = 0;
+    if (!$value$plusargs("cap=%d", timed_cap)) timed_cap = 3;
+    report_only = $test$plusargs("report");
+    void'($urandom(seed));
+    set_bus(BusRandom);
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    enable_slots();
+    repeat (200) @(posedge clk);
+    for (int slot = 0; slot < 3; slot++) begin
+      check(int'(slot_cfg[slot].mb) == mb_of(slot),
+            $sformatf("slot %0d holds MB %0d", slot, slot_cfg[slot].mb));
+    end
+
+    if (report_only) begin
+      plan_timed((timed_cap > 3) ? timed_cap : 20);
+    end else begin
+      if (test_name == "rates" || test_name == "all") plan_rates();
+      if (test_name == "soft" || test_name == "all") plan_soft();
+      if (test_name == "geometry" || test_name == "all") plan_geometry();
+      if (test_name == "erased" || test_name == "all") plan_erased();
+      if (test_name == "b2b" || test_name == "all") plan_back_to_back();
+      if (test_name == "bus" || test_name == "all") plan_bus();
+      if (test_name == "faults" || test_name == "all") plan_faults();
+      if (test_name == "release" || test_name == "all") plan_timed(timed_cap);
+      if (test_name == "reset" || test_name == "all") plan_reset();
+      plan_random(random_jobs);
+    end
+    if (planned == 0) fail($sformatf("test %s plans no job", test_name));
+
+    // One stage a time, so the watchdog follows the oldest stage in flight
+    reset_jobs = 0;
+    foreach (jobs[id]) if (jobs[id].fault == FaultReset) reset_jobs++;
+    watchdog = 0;
+    while (answered + reset_jobs < planned) begin
+      int oldest;
+      @(posedge clk);
+      oldest = (sent.size() != 0) ? sent[0].id : -1;
+      if (oldest >= 0 && cycles - track[oldest].cmd_cycle > job_budget(jobs[oldest])) begin
+        fail($sformatf("watchdog: job %0d (%s) has no response after %0d cycles", oldest,
+                       jobs[oldest].name, cycles - track[oldest].cmd_cycle));
+        break;
+      end
+      if (sent.size() == 0 && plan.size() == 0 && reset_due < 0) watchdog++;
+      else watchdog = 0;
+      if (watchdog > 1000) begin
+        fail("watchdog: planned stages were never sent");
+        break;
+      end
+    end
+
+    // No further response may follow
+    repeat (500) @(posedge clk);
+
+    if (report_rows.size() != 0) begin
+      $display("cycles from the last image beat to the response of stages that fail at the cap");
+      $display("  MB   S+M   P    E iters checks  cycles per-iter  stall/it  per-pass stall/pass");
+      foreach (report_rows[i]) $display("%s", report_rows[i]);
+    end
+    errors += int'(tb_axi_pkg::errors);
+    $display(
+        "tb_ms_decoder %s seed %0d: %0d of %0d stages answered (%0d OK, %0d CRC_MISMATCH, %0d UNCORRECTABLE, %0d ABORTED, %0d READ_ERROR, %0d WRITE_ERROR, %0d BAD_DESC), %0d release bounds, %0d checks, %0d cycles, %0d errors",
+        test_name, seed, answered, planned - reset_jobs, status_count[ST_OK],
+        status_count[ST_CRC_MISMATCH], status_count[ST_UNCORRECTABLE],
+        status_count[ST_ABORTED], status_count[ST_READ_ERROR], status_count[ST_WRITE_ERROR],
+        status_count[ST_BAD_DESC],
+        bound_checks, checks, cycles, errors);
+    if (errors != 0 || checks == 0 || answered + reset_jobs < planned) $fatal(1, "FAIL tb_ms_decoder");
+    $display("PASS tb_ms_decoder");
+    $finish;
+  end
+
+endmodule

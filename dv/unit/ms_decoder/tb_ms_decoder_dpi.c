@@ -1,0 +1,177 @@
+#include <math.h>
+#include <stdint.h>
+#include <string.h>
+
+#include "../../model/dgn_channel.h"
+#include "../../model/dgn_ms_model.h"
+
+/* Verilator builds this file as C++, and the DPI names must stay unmangled */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define TB_JOBS 512
+#define TB_IMAGES 5
+#define TB_KIND_HARD 0
+#define TB_KIND_VT 1
+#define TB_KIND_ERASED 2
+
+typedef struct {
+  int slot, s, m, p, nimg, len;
+  uint32_t llr;
+  uint32_t crc_info;
+  uint32_t crc_out;
+  uint8_t image[TB_IMAGES][DGN_IMAGE_BYTES_MAX + DGN_COL_BYTES];
+  uint8_t out[DGN_INFO_BYTES];
+  dgn_ms_result_t res;
+} tb_job_t;
+
+static tb_job_t jobs[TB_JOBS];
+
+static const int llr_mag[DGN_MS_LLR_ENTRIES] = {1, 3, 5, 8, 10, 13, 18, 27};
+
+/* Nearest table magnitude, ties to the smaller one */
+static uint32_t llr_code(double llr) {
+  double target = fabs(llr) * 8.0;
+  int best = 0;
+  for (int j = 1; j < DGN_MS_LLR_ENTRIES; j++)
+    if (fabs(llr_mag[j] - target) < fabs(llr_mag[best] - target)) best = j;
+  return (uint32_t)best | (llr < 0 ? 8u : 0u);
+}
+
+static void llr_set(uint32_t *table, int entry, double llr) {
+  *table &= ~(0xFu << (4 * entry));
+  *table |= llr_code(llr) << (4 * entry);
+}
+
+/* Entries 0..reads from the regions, 6 and 7 from one read at threshold 0. The entries
+   no stage reads keep random values. */
+static uint32_t llr_table_vt(double sigma, int reads, dgn_rng_t *rng) {
+  dgn_vt_t vt = {sigma, 0.5 * sigma, reads};
+  dgn_vt_t single = {sigma, 0.5 * sigma, 1};
+  double llr[DGN_REGIONS_MAX];
+  uint32_t table = (uint32_t)dgn_rng_next(rng);
+
+  dgn_vt_region_llr(&vt, llr);
+  for (int r = 0; r <= reads && r < 6; r++) llr_set(&table, r, llr[r]);
+  dgn_vt_region_llr(&single, llr);
+  llr_set(&table, 6, llr[0]);
+  llr_set(&table, 7, llr[1]);
+  return table;
+}
+
+/* Independent hard reads at a raw error rate: region r of n reads has LLR (n - 2r) L */
+static uint32_t llr_table_hard(double ber, int reads, dgn_rng_t *rng) {
+  double unit = log((1.0 - ber) / ber);
+  uint32_t table = (uint32_t)dgn_rng_next(rng);
+  for (int r = 0; r <= reads && r < 6; r++) llr_set(&table, r, (reads - 2 * r) * unit);
+  llr_set(&table, 6, unit);
+  llr_set(&table, 7, -unit);
+  return table;
+}
+
+/* Builds job id and runs the model on it. kind 0: images with independent hard errors at
+   noise ppm; 1: threshold-voltage reads at sigma = noise / 1e6; 2: erased sector. llr_mode 1
+   replaces the table by a random one. Returns the stored image length. */
+int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, int kind, int noise,
+                  int llr_mode, int cap, int offset, int seed) {
+  static uint8_t info[DGN_INFO_BYTES];
+  static uint8_t clean[DGN_IMAGE_BYTES_MAX];
+  const uint8_t *images[TB_IMAGES];
+  uint8_t *reads[TB_IMAGES];
+  dgn_code_t code;
+  dgn_rng_t rng;
+  tb_job_t *job = &jobs[id % TB_JOBS];
+  double level = (double)noise * 1e-6;
+
+  dgn_code_default(slot, &code);
+  dgn_rng_seed(&rng, (uint64_t)(uint32_t)seed * 0x100000001ull + (uint64_t)(uint32_t)id);
+  job->slot = slot;
+  job->nimg = nimg;
+  job->s = s;
+  job->m = m;
+  job->p = p;
+  job->len = dgn_image_bytes(&code, s, m, p);
+  for (int b = 0; b < s + m; b++) info[b] = (uint8_t)dgn_rng_next(&rng);
+  job->crc_info = dgn_crc32(info, s + m);
+  memset(clean, 0, sizeof(clean));
+  dgn_encode(&code, s, m, p, info, clean);
+
+  /* Bytes past the image in its last beat are read and must be ignored */
+  for (int k = 0; k < TB_IMAGES; k++) {
+    for (int b = 0; b < (int)sizeof(job->image[k]); b++)
+      job->image[k][b] = (uint8_t)dgn_rng_next(&rng);
+    memcpy(job->image[k], clean, (size_t)job->len);
+    images[k] = job->image[k];
+    reads[k] = job->image[k];
+  }
+
+  if (kind == TB_KIND_VT) {
+    dgn_vt_t vt = {level, 0.5 * level, nimg};
+    dgn_vt_read(&vt, clean, job->len, &rng, reads);
+    job->llr = llr_table_vt(level, nimg, &rng);
+  } else if (kind == TB_KIND_ERASED) {
+    for (int k = 0; k < nimg; k++) dgn_channel_erased(job->image[k], job->len);
+    job->llr = llr_table_hard(5e-3, nimg, &rng);
+  } else {
+    for (int k = 0; k < nimg; k++)
+      if (level > 0) dgn_channel_hard(job->image[k], job->len, level, &rng);
+    job->llr = llr_table_hard(level > 0 ? level : 1e-4, nimg, &rng);
+  }
+  if (llr_mode == 1) job->llr = (uint32_t)dgn_rng_next(&rng);
+
+  memset(job->out, 0, sizeof(job->out));
+  memset(&job->res, 0, sizeof(job->res));
+  dgn_ms_decode(&code, s, m, p, stage, nimg, images, job->llr, cap, offset, job->out, &job->res);
+  job->crc_out = job->res.converged ? dgn_crc32(job->out, s + m) : 0;
+  return job->len;
+}
+
+/* Job id on the images and LLR table of job source, decoded as another stage */
+int tb_ms_copy_job(int id, int source, int stage, int cap, int offset) {
+  const uint8_t *images[TB_IMAGES];
+  dgn_code_t code;
+  tb_job_t *job = &jobs[id % TB_JOBS];
+  int slot = jobs[source % TB_JOBS].slot;
+
+  if (job != &jobs[source % TB_JOBS]) *job = jobs[source % TB_JOBS];
+  dgn_code_default(slot, &code);
+  for (int k = 0; k < TB_IMAGES; k++) images[k] = job->image[k];
+  memset(job->out, 0, sizeof(job->out));
+  memset(&job->res, 0, sizeof(job->res));
+  dgn_ms_decode(&code, job->s, job->m, job->p, stage, job->nimg, images, job->llr, cap, offset,
+                job->out, &job->res);
+  job->crc_out = job->res.converged ? dgn_crc32(job->out, job->s + job->m) : 0;
+  return job->len;
+}
+
+/* Little-endian word w of image k, including the bytes past its end */
+int tb_ms_image_word(int id, int k, int w) {
+  const uint8_t *byte = &jobs[id % TB_JOBS].image[k % TB_IMAGES][4 * w];
+  return (int)((uint32_t)byte[0] | (uint32_t)byte[1] << 8 | (uint32_t)byte[2] << 16 |
+               (uint32_t)byte[3] << 24);
+}
+
+int tb_ms_out_byte(int id, int b) { return jobs[id % TB_JOBS].out[b]; }
+
+int tb_ms_llr(int id) { return (int)jobs[id % TB_JOBS].llr; }
+
+/* what: 0 converged, 1 iterations, 2 corrected, 3 syndrome weight, 4 edges, 5 check
+   passes, 6 CRC of the decoded bytes, 7 CRC of the encoded information */
+int tb_ms_expect(int id, int what) {
+  const tb_job_t *job = &jobs[id % TB_JOBS];
+  switch (what) {
+    case 0: return job->res.converged;
+    case 1: return job->res.iterations;
+    case 2: return job->res.corrected;
+    case 3: return job->res.synd_weight;
+    case 4: return job->res.edges;
+    case 5: return job->res.check_passes;
+    case 6: return (int)job->crc_out;
+    default: return (int)job->crc_info;
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif
