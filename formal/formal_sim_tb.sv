@@ -100,6 +100,7 @@ module formal_sim_tb;
       .alloc_slot_i  (2'(jt_cid)),
       .alloc_use_i   (jt_cid[2]),
       .alloc_done_i  (jt_done),
+      .alloc_more_i  (jt_cid[3]),
       .commit_valid_i(jt_commit),
       .commit_tag_i  (jt_commit_tag),
       .dispatched_i  ('0),

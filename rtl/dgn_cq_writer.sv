@@ -21,6 +21,7 @@ module dgn_cq_writer
     input logic                     push_valid_i,
     input dgn_job_rsp_t             push_rsp_i,
     input logic         [CID_W-1:0] push_cid_i,
+    input dgn_stage_e               push_stage_i,
 
     // Write client
     output logic       wr_req_valid_o,
@@ -48,7 +49,7 @@ module dgn_cq_writer
 );
 
   localparam int unsigned PTR_W = TAG_W + 1;
-  localparam int unsigned ENTRY_W = CID_W + $bits(dgn_job_rsp_t);
+  localparam int unsigned ENTRY_W = $bits(dgn_stage_e) + CID_W + $bits(dgn_job_rsp_t);
   localparam int unsigned FLIGHT_W = TAG_W + CID_W + $bits(dgn_status_e);
   localparam int unsigned FLIGHT_COUNT_W = $clog2(WINDOW + 1);
   localparam int unsigned HALF_STRB = AXI_STRB_W / 2;
@@ -90,6 +91,7 @@ module dgn_cq_writer
   logic         [    AXI_ADDR_W-1:0] read_addr_q;
   logic         [       ENTRY_W-1:0] read_data;
   logic         [         CID_W-1:0] read_cid;
+  dgn_stage_e                        read_stage;
   dgn_job_rsp_t                      read_rsp;
   dgn_cqe_t                          cqe;
 
@@ -120,7 +122,7 @@ module dgn_cq_writer
       .clk_i  (clk_i),
       .we_i   (push_valid_i),
       .waddr_i(push_ptr_q[TAG_W-1:0]),
-      .wdata_i({push_cid_i, push_rsp_i}),
+      .wdata_i({push_stage_i, push_cid_i, push_rsp_i}),
       .re_i   (issue),
       .raddr_i(issue_ptr_q[TAG_W-1:0]),
       .rdata_o(read_data)
@@ -175,13 +177,13 @@ module dgn_cq_writer
   end
 
   // ENTRY FORMAT
-  assign {read_cid, read_rsp} = read_data;
+  assign {read_stage, read_cid, read_rsp} = read_data;
 
   always_comb begin
     cqe             = '0;
     cqe.cid         = read_cid;
     cqe.status      = read_rsp.status;
-    cqe.stage       = STAGE_BF;
+    cqe.stage       = read_stage;
     cqe.phase       = read_phase_q;
     cqe.corrected   = read_rsp.corrected;
     cqe.synd_weight = read_rsp.synd_weight;

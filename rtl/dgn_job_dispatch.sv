@@ -1,4 +1,4 @@
-// Descriptor store and the in-order job queues to the fast path and the encoder.
+// Descriptor store and the in-order job queues to the fast path, the encoder and min-sum.
 `include "dgn_assert.svh"
 
 module dgn_job_dispatch
@@ -7,10 +7,20 @@ module dgn_job_dispatch
     input logic clk_i,
     input logic rst_ni,
 
+    input dgn_slot_cfg_t [SLOTS-1:0] slot_cfg_i,
+
     // New job
     input logic        push_valid_i,
     input logic        push_encode_i,
+    input logic        push_ms_i,      // first stage is min-sum
     input dgn_fp_cmd_t push_cmd_i,
+    input dgn_ms_cmd_t push_ms_cmd_i,  // stage holds FIRST
+    input dgn_stage_e  push_last_i,
+
+    // Job moving to the next stage
+    input logic                   esc_valid_i,
+    input logic       [TAG_W-1:0] esc_tag_i,
+    input dgn_stage_e             esc_stage_i,
 
     // Fast path
     output logic        fp_cmd_valid_o,
@@ -22,50 +32,125 @@ module dgn_job_dispatch
     output dgn_enc_cmd_t enc_cmd_o,
     input  logic         enc_cmd_ready_i,
 
+    // Min-sum engine, one stage in flight
+    output logic        ms_cmd_valid_o,
+    output dgn_ms_cmd_t ms_cmd_o,
+    input  logic        ms_cmd_ready_i,
+    input  logic        ms_rsp_fire_i,
+    output dgn_stage_e  ms_stage_o,      // stage in flight
+    output logic        ms_more_o,       // its failure goes to the soft stage
+
     output logic [TAGS-1:0] dispatched_o,
     output logic [ TAG_W:0] queued_o
 );
 
-  localparam int unsigned CMD_W = $bits(dgn_fp_cmd_t);
   localparam int unsigned COUNT_W = $clog2(TAGS + 1);
+  localparam int unsigned LINE_LSB = 5;  // addresses are 32-byte aligned after the checks
+  localparam int unsigned LINE_W = AXI_ADDR_W - LINE_LSB;
+  localparam int unsigned MS_ENTRY_W = TAG_W + 1;
+
+  // The tag is the store address and the code comes from the slot, which cannot change
+  // while the job holds its use count.
+  typedef struct packed {
+    logic [SLOT_W-1:0]                      slot;
+    dgn_geom_t                              geom;
+    logic [LINE_W-1:0]                      img0;
+    logic [LINE_W-1:0]                      dst;
+    logic [31:0]                            crc;
+    logic [BF_SCHED_W-1:0]                  thresholds;
+    logic [ITER_W-1:0]                      bf_cap;
+    dgn_stage_e                             last;
+    logic [NIMG_W-1:0]                      nimg;
+    logic [LINE_W-1:0]                      imglist;
+    logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr;
+    logic [ITER_W-1:0]                      ms_cap;
+    logic [MS_OFFSET_W-1:0]                 ms_offset;
+  } desc_t;
+
+  typedef enum logic [1:0] {
+    UNIT_FP  = 2'd0,
+    UNIT_ENC = 2'd1,
+    UNIT_MS  = 2'd2
+  } unit_e;
+
+  localparam int unsigned DESC_W = $bits(desc_t);
 
   // TAG QUEUES
-  logic                       fp_push;
-  logic                       enc_push;
-  logic                       fp_push_ready;
-  logic                       enc_push_ready;
-  logic                       fp_head_valid;
-  logic                       enc_head_valid;
-  logic         [  TAG_W-1:0] fp_head_tag;
-  logic         [  TAG_W-1:0] enc_head_tag;
-  logic                       fp_pop;
-  logic                       enc_pop;
-  logic         [COUNT_W-1:0] fp_count;
-  logic         [COUNT_W-1:0] enc_count;
+  logic                           fp_push;
+  logic                           enc_push;
+  logic                           ms_push;
+  logic                           fp_push_ready;
+  logic                           enc_push_ready;
+  logic                           ms_push_ready;
+  logic          [MS_ENTRY_W-1:0] ms_push_entry;
+  logic                           fp_head_valid;
+  logic                           enc_head_valid;
+  logic                           ms_head_valid;
+  logic          [     TAG_W-1:0] fp_head_tag;
+  logic          [     TAG_W-1:0] enc_head_tag;
+  logic          [     TAG_W-1:0] ms_head_tag;
+  logic                           ms_head_soft;
+  logic                           fp_pop;
+  logic                           enc_pop;
+  logic                           ms_pop;
+  logic          [   COUNT_W-1:0] fp_count;
+  logic          [   COUNT_W-1:0] enc_count;
+  logic          [   COUNT_W-1:0] ms_count;
 
   // DESCRIPTOR READ
-  logic                       fp_slot_free;
-  logic                       enc_slot_free;
-  logic                       read_valid_d;
-  logic                       read_valid_q;
-  logic                       read_encode_d;
-  logic                       read_encode_q;
-  logic         [  TAG_W-1:0] read_tag;
-  logic         [  CMD_W-1:0] read_data;
-  dgn_fp_cmd_t                read_cmd;
+  desc_t                          push_desc;
+  logic                           fp_slot_free;
+  logic                           enc_slot_free;
+  logic                           ms_slot_free;
+  logic                           read_valid_d;
+  logic                           read_valid_q;
+  unit_e                          read_unit_d;
+  unit_e                          read_unit_q;
+  logic          [     TAG_W-1:0] read_tag_d;
+  logic          [     TAG_W-1:0] read_tag_q;
+  logic                           read_soft_q;
+  logic          [    DESC_W-1:0] read_data;
+  desc_t                          read_desc;
+  dgn_slot_cfg_t                  read_code;
+  logic                           read_fp;
+  logic                           read_enc;
+  logic                           read_ms;
 
   // COMMAND REGISTERS
-  logic                       fp_valid_d;
-  logic                       fp_valid_q;
-  logic                       enc_valid_d;
-  logic                       enc_valid_q;
-  dgn_fp_cmd_t                fp_cmd_q;
-  dgn_enc_cmd_t               enc_cmd_q;
-  logic                       fp_fire;
-  logic                       enc_fire;
+  logic                           fp_valid_d;
+  logic                           fp_valid_q;
+  logic                           enc_valid_d;
+  logic                           enc_valid_q;
+  logic                           ms_valid_d;
+  logic                           ms_valid_q;
+  dgn_fp_cmd_t                    fp_cmd_q;
+  dgn_enc_cmd_t                   enc_cmd_q;
+  dgn_ms_cmd_t                    ms_cmd_q;
+  logic                           ms_more_q;
+  logic                           fp_fire;
+  logic                           enc_fire;
+  logic                           ms_fire;
 
-  assign fp_push  = push_valid_i && !push_encode_i;
+  // MIN-SUM STAGE IN FLIGHT
+  logic                           ms_busy_d;
+  logic                           ms_busy_q;
+  logic          [     TAG_W-1:0] run_tag_q;
+  dgn_stage_e                     run_stage_q;
+  logic                           run_more_q;
+
+  assign fp_push  = push_valid_i && !push_encode_i && !push_ms_i;
   assign enc_push = push_valid_i && push_encode_i;
+  assign ms_push  = (push_valid_i && push_ms_i) || esc_valid_i;
+
+  // A job moving on takes the min-sum queue port, and the engine keeps new min-sum jobs
+  // out of that cycle.
+  always_comb begin
+    if (esc_valid_i) begin
+      ms_push_entry = {esc_tag_i, esc_stage_i == STAGE_SOFT};
+    end else begin
+      ms_push_entry = {push_cmd_i.tag, push_ms_cmd_i.stage == STAGE_SOFT};
+    end
+  end
 
   dgn_fifo #(
       .WIDTH(TAG_W),
@@ -99,76 +184,192 @@ module dgn_job_dispatch
       .count_o    (enc_count)
   );
 
+  dgn_fifo #(
+      .WIDTH(MS_ENTRY_W),
+      .DEPTH(TAGS)
+  ) u_ms_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ms_push),
+      .in_ready_o (ms_push_ready),
+      .in_data_i  (ms_push_entry),
+      .out_valid_o(ms_head_valid),
+      .out_ready_i(ms_pop),
+      .out_data_o ({ms_head_tag, ms_head_soft}),
+      .count_o    (ms_count)
+  );
+
   // DESCRIPTOR STORE
+  always_comb begin
+    push_desc            = '0;
+    push_desc.slot       = push_cmd_i.slot;
+    push_desc.geom       = push_cmd_i.geom;
+    push_desc.img0       = push_cmd_i.img0[AXI_ADDR_W-1:LINE_LSB];
+    push_desc.dst        = push_cmd_i.dst[AXI_ADDR_W-1:LINE_LSB];
+    push_desc.crc        = push_cmd_i.crc;
+    push_desc.thresholds = push_cmd_i.thresholds;
+    push_desc.bf_cap     = push_cmd_i.cap;
+    push_desc.last       = push_last_i;
+    push_desc.nimg       = push_ms_cmd_i.nimg;
+    push_desc.imglist    = push_ms_cmd_i.imglist[AXI_ADDR_W-1:LINE_LSB];
+    push_desc.llr        = push_ms_cmd_i.llr;
+    push_desc.ms_cap     = push_ms_cmd_i.cap;
+    push_desc.ms_offset  = push_ms_cmd_i.offset;
+  end
+
   dgn_ram_1r1w #(
       .DEPTH  (TAGS),
-      .WIDTH  (CMD_W),
+      .WIDTH  (DESC_W),
       .TAIL_RF(1)
   ) u_desc_ram (
       .clk_i  (clk_i),
       .we_i   (push_valid_i),
       .waddr_i(push_cmd_i.tag),
-      .wdata_i(push_cmd_i),
-      .re_i   (fp_pop || enc_pop),
-      .raddr_i(read_tag),
+      .wdata_i(push_desc),
+      .re_i   (read_valid_d),
+      .raddr_i(read_tag_d),
       .rdata_o(read_data)
   );
 
   // QUEUE HEAD READ
   // The store returns the old word when a tag is read in the cycle it is written, so a
   // queue head that is being written this cycle waits one cycle.
-  assign fp_slot_free = !fp_valid_q && !(read_valid_q && !read_encode_q);
-  assign enc_slot_free = !enc_valid_q && !(read_valid_q && read_encode_q);
+  assign read_fp = read_valid_q && read_unit_q == UNIT_FP;
+  assign read_enc = read_valid_q && read_unit_q == UNIT_ENC;
+  assign read_ms = read_valid_q && read_unit_q == UNIT_MS;
+  assign fp_slot_free = !fp_valid_q && !read_fp;
+  assign enc_slot_free = !enc_valid_q && !read_enc;
+  assign ms_slot_free = !ms_valid_q && !read_ms;
   assign fp_pop = fp_head_valid && fp_slot_free && !(push_valid_i && push_cmd_i.tag == fp_head_tag);
   assign enc_pop       = enc_head_valid && enc_slot_free && !fp_pop &&
       !(push_valid_i && push_cmd_i.tag == enc_head_tag);
-  assign read_tag = fp_pop ? fp_head_tag : enc_head_tag;
-  assign read_valid_d = fp_pop || enc_pop;
-  assign read_encode_d = enc_pop;
-  assign read_cmd = dgn_fp_cmd_t'(read_data);
+  assign ms_pop = ms_head_valid && ms_slot_free && !fp_pop && !enc_pop &&
+      !(push_valid_i && push_cmd_i.tag == ms_head_tag);
+
+  always_comb begin
+    read_valid_d = fp_pop || enc_pop || ms_pop;
+    read_unit_d  = UNIT_MS;
+    read_tag_d   = ms_head_tag;
+    if (fp_pop) begin
+      read_unit_d = UNIT_FP;
+      read_tag_d  = fp_head_tag;
+    end else if (enc_pop) begin
+      read_unit_d = UNIT_ENC;
+      read_tag_d  = enc_head_tag;
+    end
+  end
+
+  assign read_desc = desc_t'(read_data);
+  assign read_code = slot_cfg_i[read_desc.slot];
 
   // COMMAND REGISTERS
-  assign fp_fire = fp_valid_q && fp_cmd_ready_i;
-  assign enc_fire = enc_valid_q && enc_cmd_ready_i;
+  assign fp_fire   = fp_valid_q && fp_cmd_ready_i;
+  assign enc_fire  = enc_valid_q && enc_cmd_ready_i;
+  assign ms_fire   = ms_cmd_valid_o && ms_cmd_ready_i;
 
   always_comb begin
     fp_valid_d  = fp_valid_q && !fp_cmd_ready_i;
     enc_valid_d = enc_valid_q && !enc_cmd_ready_i;
-    if (read_valid_q && !read_encode_q) begin
+    ms_valid_d  = ms_valid_q && !ms_fire;
+    if (read_fp) begin
       fp_valid_d = 1'b1;
     end
-    if (read_valid_q && read_encode_q) begin
+    if (read_enc) begin
       enc_valid_d = 1'b1;
+    end
+    if (read_ms) begin
+      ms_valid_d = 1'b1;
+    end
+  end
+
+  // The next min-sum command waits in its register until the stage in flight has answered,
+  // so the stage and its escalation rule are known when the response arrives.
+  always_comb begin
+    ms_busy_d = ms_busy_q;
+    if (ms_rsp_fire_i) begin
+      ms_busy_d = 1'b0;
+    end
+    if (ms_fire) begin
+      ms_busy_d = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q  <= 1'b0;
-      read_encode_q <= 1'b0;
-      fp_valid_q    <= 1'b0;
-      enc_valid_q   <= 1'b0;
+      read_valid_q <= 1'b0;
+      read_unit_q  <= UNIT_FP;
+      fp_valid_q   <= 1'b0;
+      enc_valid_q  <= 1'b0;
+      ms_valid_q   <= 1'b0;
+      ms_busy_q    <= 1'b0;
+      run_stage_q  <= STAGE_BF;
+      run_more_q   <= 1'b0;
     end else begin
-      read_valid_q  <= read_valid_d;
-      read_encode_q <= read_encode_d;
-      fp_valid_q    <= fp_valid_d;
-      enc_valid_q   <= enc_valid_d;
+      read_valid_q <= read_valid_d;
+      read_unit_q  <= read_unit_d;
+      fp_valid_q   <= fp_valid_d;
+      enc_valid_q  <= enc_valid_d;
+      ms_valid_q   <= ms_valid_d;
+      ms_busy_q    <= ms_busy_d;
+      if (ms_fire) begin
+        run_stage_q <= ms_cmd_q.stage;
+        run_more_q  <= ms_more_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_valid_q && !read_encode_q) begin
-      fp_cmd_q <= read_cmd;
+    if (read_valid_d) begin
+      read_tag_q  <= read_tag_d;
+      read_soft_q <= ms_head_soft;
     end
-    if (read_valid_q && read_encode_q) begin
-      enc_cmd_q <= '{
-          tag: read_cmd.tag,
-          slot: read_cmd.slot,
-          code: read_cmd.code,
-          geom: read_cmd.geom,
-          src: read_cmd.img0,
-          dst: read_cmd.dst
+    if (ms_fire) begin
+      run_tag_q <= ms_cmd_q.tag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_fp) begin
+      fp_cmd_q <= '{
+          tag: read_tag_q,
+          slot: read_desc.slot,
+          code: read_code,
+          geom: read_desc.geom,
+          img0: {read_desc.img0, LINE_LSB'(0)},
+          dst: {read_desc.dst, LINE_LSB'(0)},
+          crc: read_desc.crc,
+          thresholds: read_desc.thresholds,
+          cap: read_desc.bf_cap
       };
+    end
+    if (read_enc) begin
+      enc_cmd_q <= '{
+          tag: read_tag_q,
+          slot: read_desc.slot,
+          code: read_code,
+          geom: read_desc.geom,
+          src: {read_desc.img0, LINE_LSB'(0)},
+          dst: {read_desc.dst, LINE_LSB'(0)}
+      };
+    end
+    if (read_ms) begin
+      ms_cmd_q <= '{
+          tag: read_tag_q,
+          slot: read_desc.slot,
+          code: read_code,
+          geom: read_desc.geom,
+          stage: read_soft_q ? STAGE_SOFT : STAGE_HARD,
+          nimg: read_desc.nimg,
+          img0: {read_desc.img0, LINE_LSB'(0)},
+          imglist: {read_desc.imglist, LINE_LSB'(0)},
+          dst: {read_desc.dst, LINE_LSB'(0)},
+          crc: read_desc.crc,
+          llr: read_desc.llr,
+          cap: read_desc.ms_cap,
+          offset: read_desc.ms_offset
+      };
+      ms_more_q <= !read_soft_q && read_desc.last == STAGE_SOFT;
     end
   end
 
@@ -177,22 +378,50 @@ module dgn_job_dispatch
   assign fp_cmd_o = fp_cmd_q;
   assign enc_cmd_valid_o = enc_valid_q;
   assign enc_cmd_o = enc_cmd_q;
+  assign ms_cmd_valid_o = ms_valid_q && !ms_busy_q;
+  assign ms_cmd_o = ms_cmd_q;
+  assign ms_stage_o = run_stage_q;
+  assign ms_more_o = run_more_q;
   assign dispatched_o    = (fp_fire ? TAGS'(1) << fp_cmd_q.tag : '0) |
-      (enc_fire ? TAGS'(1) << enc_cmd_q.tag : '0);
+      (enc_fire ? TAGS'(1) << enc_cmd_q.tag : '0) | (ms_fire ? TAGS'(1) << ms_cmd_q.tag : '0);
   assign queued_o        = (TAG_W + 1)'(fp_count) + (TAG_W + 1)'(enc_count) +
-      (TAG_W + 1)'(read_valid_q) + (TAG_W + 1)'(fp_valid_q) + (TAG_W + 1)'(enc_valid_q);
+      (TAG_W + 1)'(ms_count) + (TAG_W + 1)'(read_valid_q) + (TAG_W + 1)'(fp_valid_q) +
+      (TAG_W + 1)'(enc_valid_q) + (TAG_W + 1)'(ms_valid_q);
+
+  // Fields that the store does not keep: the tag is its address, the code comes from the
+  // slot, FIRST travels in the queue, and checked addresses are aligned.
+  logic unused_push;
+  assign unused_push = ^{push_cmd_i.code, push_cmd_i.img0[LINE_LSB-1:0],
+                         push_cmd_i.dst[LINE_LSB-1:0], push_ms_cmd_i.tag, push_ms_cmd_i.slot,
+                         push_ms_cmd_i.code, push_ms_cmd_i.geom, push_ms_cmd_i.img0,
+                         push_ms_cmd_i.imglist[LINE_LSB-1:0], push_ms_cmd_i.dst,
+                         push_ms_cmd_i.crc, fp_push_ready, enc_push_ready, ms_push_ready};
 
   // ASSERTIONS
-  `DGN_ASSERT_HANDSHAKE(FpCmdStable, fp_cmd_valid_o, fp_cmd_ready_i, fp_cmd_o)
-  `DGN_ASSERT_HANDSHAKE(EncCmdStable, enc_cmd_valid_o, enc_cmd_ready_i, enc_cmd_o)
-  `DGN_ASSERT_KNOWN(FpCmdValidKnown, fp_cmd_valid_o)
-  `DGN_ASSERT_KNOWN(EncCmdValidKnown, enc_cmd_valid_o)
-  `DGN_ASSERT(FpQueueRoom, fp_push |-> fp_push_ready)
-  `DGN_ASSERT(EncQueueRoom, enc_push |-> enc_push_ready)
-  `DGN_ASSERT(QueuedBound, queued_o <= (TAG_W + 1)'(TAGS))
-  `DGN_ASSERT(FpLoadFree, read_valid_q && !read_encode_q |-> !fp_valid_q)
-  `DGN_ASSERT(EncLoadFree, read_valid_q && read_encode_q |-> !enc_valid_q)
-  `DGN_COVER(BothDispatch, fp_fire && enc_fire)
-  `DGN_COVER(FpBackpressure, fp_cmd_valid_o && !fp_cmd_ready_i)
+  `DGN_ASSERT_HANDSHAKE(FpCmdStable_A, fp_cmd_valid_o, fp_cmd_ready_i, fp_cmd_o)
+  `DGN_ASSERT_HANDSHAKE(EncCmdStable_A, enc_cmd_valid_o, enc_cmd_ready_i, enc_cmd_o)
+  `DGN_ASSERT_HANDSHAKE(MsCmdStable_A, ms_cmd_valid_o, ms_cmd_ready_i, ms_cmd_o)
+  `DGN_ASSERT_KNOWN(FpCmdValidKnown_A, fp_cmd_valid_o)
+  `DGN_ASSERT_KNOWN(EncCmdValidKnown_A, enc_cmd_valid_o)
+  `DGN_ASSERT_KNOWN(MsCmdValidKnown_A, ms_cmd_valid_o)
+  `DGN_ASSERT(FpQueueRoom_A, fp_push |-> fp_push_ready)
+  `DGN_ASSERT(EncQueueRoom_A, enc_push |-> enc_push_ready)
+  `DGN_ASSERT(MsQueueRoom_A, ms_push |-> ms_push_ready)
+  `DGN_ASSERT_NEVER(MsPushTwice_A, esc_valid_i && push_valid_i && push_ms_i)
+  `DGN_ASSERT(MsFirstStage_A, push_valid_i && push_ms_i |-> push_ms_cmd_i.stage != STAGE_BF)
+  `DGN_ASSERT(EscStage_A, esc_valid_i |-> esc_stage_i != STAGE_BF)
+  `DGN_ASSERT(QueuedBound_A, queued_o <= (TAG_W + 1)'(TAGS))
+  `DGN_ASSERT(FpLoadFree_A, read_fp |-> !fp_valid_q)
+  `DGN_ASSERT(EncLoadFree_A, read_enc |-> !enc_valid_q)
+  `DGN_ASSERT(MsLoadFree_A, read_ms |-> !ms_valid_q)
+  `DGN_ASSERT(MsRspInFlight_A, ms_rsp_fire_i |-> ms_busy_q)
+  `DGN_ASSERT(MsMoreOnlyHard_A, ms_busy_q && run_more_q |-> run_stage_q == STAGE_HARD)
+  `DGN_ASSERT(MsRunTag_A,
+              ms_busy_q && esc_valid_i && esc_stage_i == STAGE_SOFT |-> esc_tag_i == run_tag_q)
+  `DGN_COVER(BothDispatch_C, fp_fire && enc_fire)
+  `DGN_COVER(AllDispatch_C, fp_fire && enc_fire && ms_fire)
+  `DGN_COVER(FpBackpressure_C, fp_cmd_valid_o && !fp_cmd_ready_i)
+  `DGN_COVER(MsCmdWaitsForStage_C, ms_valid_q && ms_busy_q)
+  `DGN_COVER(MsEscalationQueued_C, esc_valid_i && ms_head_valid)
 
 endmodule

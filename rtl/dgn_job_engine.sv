@@ -1,4 +1,4 @@
-// Job engine: submission fetch, job table, dispatch, abort and completion writes.
+// Job engine: submission fetch, job table, dispatch, escalation, abort and completion writes.
 `include "dgn_assert.svh"
 
 module dgn_job_engine
@@ -59,6 +59,14 @@ module dgn_job_engine
     input  dgn_job_rsp_t enc_rsp_i,
     output logic         enc_rsp_ready_o,
 
+    // Min-sum engine
+    output logic         ms_cmd_valid_o,
+    output dgn_ms_cmd_t  ms_cmd_o,
+    input  logic         ms_cmd_ready_i,
+    input  logic         ms_rsp_valid_i,
+    input  dgn_job_rsp_t ms_rsp_i,
+    output logic         ms_rsp_ready_o,
+
     output logic             abort_tag_valid_o,
     output logic [TAG_W-1:0] abort_tag_o
 );
@@ -69,12 +77,16 @@ module dgn_job_engine
   logic                             entry_encode;
   logic                             entry_bad;
   logic            [           1:0] entry_first;
+  logic            [           1:0] entry_last;
+  logic            [    NIMG_W-1:0] entry_nimg;
   logic            [    SLOT_W-1:0] entry_slot;
   logic            [           1:0] entry_sched;
   dgn_geom_t                        entry_geom;
   logic            [AXI_ADDR_W-1:0] entry_img0;
   logic            [AXI_ADDR_W-1:0] entry_dst;
   logic            [          31:0] entry_crc;
+  logic            [AXI_ADDR_W-1:0] entry_imglist;
+  logic            [          31:0] entry_llr;
   logic                             entry_ready;
   logic            [RING_IDX_W-1:0] sq_head;
   logic                             fetch_err;
@@ -87,20 +99,35 @@ module dgn_job_engine
   logic                             pending_hit;
   logic                             entry_now;  // completes without a unit
   dgn_status_e                      entry_status;
+  logic                             entry_ms;  // first stage is min-sum
+  logic                             now_ready;
+  logic                             ms_push_ready;
+  logic                             entry_wait;
   logic                             alloc;
   logic                             alloc_dispatch;
   logic                             alloc_now;
   dgn_fp_cmd_t                      job_cmd;
+  dgn_ms_cmd_t                      job_ms_cmd;
 
-  // COMMIT
+  // RESPONSES AND COMMIT
+  logic                             rsp_valid;
+  logic                             rsp_from_ms;
+  dgn_job_rsp_t                     rsp;
+  dgn_stage_e                       rsp_stage;
+  logic                             rsp_more;
+  logic                             ms_rsp_fire;
+  dgn_stage_e                       ms_stage;
+  logic                             ms_more;
+  logic                             escalate;
+  dgn_stage_e                       esc_stage;
   logic                             commit_valid;
-  dgn_job_rsp_t                     commit_rsp;
   logic            [     CID_W-1:0] commit_cid;
   logic                             commit_aborted;
+  logic                             commit_more;
   logic                             push_valid;
   dgn_job_rsp_t                     push_rsp;
   logic            [     CID_W-1:0] push_cid;
-  logic                             now_ready;
+  dgn_stage_e                       push_stage;
 
   // DISPATCH AND RETIRE
   logic            [      TAGS-1:0] dispatched;
@@ -159,12 +186,16 @@ module dgn_job_engine
       .entry_encode_o (entry_encode),
       .entry_bad_o    (entry_bad),
       .entry_first_o  (entry_first),
+      .entry_last_o   (entry_last),
+      .entry_nimg_o   (entry_nimg),
       .entry_slot_o   (entry_slot),
       .entry_sched_o  (entry_sched),
       .entry_geom_o   (entry_geom),
       .entry_img0_o   (entry_img0),
       .entry_dst_o    (entry_dst),
       .entry_crc_o    (entry_crc),
+      .entry_imglist_o(entry_imglist),
+      .entry_llr_o    (entry_llr),
       .entry_ready_i  (entry_ready),
       .head_o         (sq_head),
       .err_o          (fetch_err),
@@ -172,7 +203,7 @@ module dgn_job_engine
   );
 
   // ENTRY DISPOSITION
-  // Priority: latched abort, bad descriptor, bad slot, then min-sum first stage.
+  // Priority: latched abort, bad descriptor, then bad slot.
   always_comb begin
     entry_now    = 1'b1;
     entry_status = ST_OK;
@@ -182,16 +213,20 @@ module dgn_job_engine
       entry_status = ST_BAD_DESC;
     end else if (!slot_status_i[entry_slot].enabled) begin
       entry_status = ST_BAD_SLOT;
-    end else if (!entry_encode && entry_first != STAGE_BF) begin
-      entry_status = ST_UNCORRECTABLE;
     end else begin
       entry_now = 1'b0;
     end
   end
 
-  // Allocation waits out the abort cycle, so the entry is matched by the latch instead
-  assign now_ready      = !fp_rsp_valid_i && !enc_rsp_valid_i;
-  assign entry_ready    = free_valid && !abort_valid_i && (!entry_now || now_ready);
+  assign entry_ms       = !entry_encode && entry_first != STAGE_BF;
+
+  // Allocation waits out the abort cycle, so the entry is matched by the latch instead.
+  // An entry completing at once waits for a cycle without a unit response, and a min-sum
+  // entry for a cycle in which no response can escalate into the min-sum queue.
+  assign now_ready      = !fp_rsp_valid_i && !ms_rsp_valid_i && !enc_rsp_valid_i;
+  assign ms_push_ready  = !fp_rsp_valid_i && !ms_rsp_valid_i;
+  assign entry_wait     = entry_now ? !now_ready : entry_ms && !ms_push_ready;
+  assign entry_ready    = free_valid && !abort_valid_i && !entry_wait;
   assign alloc          = entry_valid && entry_ready;
   assign alloc_dispatch = alloc && !entry_now;
   assign alloc_now      = alloc && entry_now;
@@ -201,13 +236,23 @@ module dgn_job_engine
     job_cmd            = '0;
     job_cmd.tag        = free_tag;
     job_cmd.slot       = entry_slot;
-    job_cmd.code       = slot_cfg_i[entry_slot];
     job_cmd.geom       = entry_geom;
     job_cmd.img0       = entry_img0;
     job_cmd.dst        = entry_dst;
     job_cmd.crc        = entry_crc;
     job_cmd.thresholds = cfg_i.sched[entry_sched];
     job_cmd.cap        = cfg_i.bf_cap;
+  end
+
+  always_comb begin
+    job_ms_cmd         = '0;
+    job_ms_cmd.tag     = free_tag;
+    job_ms_cmd.stage   = dgn_stage_e'(entry_first);
+    job_ms_cmd.nimg    = entry_nimg;
+    job_ms_cmd.imglist = entry_imglist;
+    job_ms_cmd.llr     = entry_llr;
+    job_ms_cmd.cap     = cfg_i.ms_cap;
+    job_ms_cmd.offset  = cfg_i.ms_offset;
   end
 
   // JOB TABLE
@@ -223,10 +268,12 @@ module dgn_job_engine
       .alloc_slot_i     (entry_slot),
       .alloc_use_i      (alloc_dispatch),
       .alloc_done_i     (entry_now),
+      .alloc_more_i     (entry_last != STAGE_BF),
       .commit_valid_i   (commit_valid),
-      .commit_tag_i     (commit_rsp.tag),
+      .commit_tag_i     (rsp.tag),
       .commit_cid_o     (commit_cid),
       .commit_aborted_o (commit_aborted),
+      .commit_more_o    (commit_more),
       .dispatched_i     (dispatched),
       .retire_valid_i   (retire_valid),
       .retire_tag_i     (retire_tag),
@@ -251,15 +298,28 @@ module dgn_job_engine
   dgn_job_dispatch u_dispatch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .slot_cfg_i     (slot_cfg_i),
       .push_valid_i   (alloc_dispatch),
       .push_encode_i  (entry_encode),
+      .push_ms_i      (entry_ms),
       .push_cmd_i     (job_cmd),
+      .push_ms_cmd_i  (job_ms_cmd),
+      .push_last_i    (dgn_stage_e'(entry_last)),
+      .esc_valid_i    (escalate),
+      .esc_tag_i      (rsp.tag),
+      .esc_stage_i    (esc_stage),
       .fp_cmd_valid_o (fp_cmd_valid_o),
       .fp_cmd_o       (fp_cmd_o),
       .fp_cmd_ready_i (fp_cmd_ready_i),
       .enc_cmd_valid_o(enc_cmd_valid_o),
       .enc_cmd_o      (enc_cmd_o),
       .enc_cmd_ready_i(enc_cmd_ready_i),
+      .ms_cmd_valid_o (ms_cmd_valid_o),
+      .ms_cmd_o       (ms_cmd_o),
+      .ms_cmd_ready_i (ms_cmd_ready_i),
+      .ms_rsp_fire_i  (ms_rsp_fire),
+      .ms_stage_o     (ms_stage),
+      .ms_more_o      (ms_more),
       .dispatched_o   (dispatched),
       .queued_o       (queued)
   );
@@ -267,22 +327,49 @@ module dgn_job_engine
   assign use_inc_valid_o = alloc_dispatch;
   assign use_inc_slot_o  = entry_slot;
 
-  // COMMIT
-  // One finished job enters the completion queue a cycle: fast path, encoder, then fetch.
+  // RESPONSE SELECT
+  // One unit response is taken a cycle: fast path, min-sum, then encoder.
   assign fp_rsp_ready_o  = 1'b1;
-  assign enc_rsp_ready_o = !fp_rsp_valid_i;
-  assign commit_valid    = fp_rsp_valid_i || enc_rsp_valid_i;
-  assign commit_rsp      = fp_rsp_valid_i ? fp_rsp_i : enc_rsp_i;
+  assign ms_rsp_ready_o  = !fp_rsp_valid_i;
+  assign enc_rsp_ready_o = !fp_rsp_valid_i && !ms_rsp_valid_i;
+  assign rsp_valid       = fp_rsp_valid_i || ms_rsp_valid_i || enc_rsp_valid_i;
+  assign rsp_from_ms     = !fp_rsp_valid_i && ms_rsp_valid_i;
+  assign ms_rsp_fire     = ms_rsp_valid_i && ms_rsp_ready_o;
 
+  always_comb begin
+    rsp       = enc_rsp_i;
+    rsp_stage = STAGE_BF;
+    rsp_more  = 1'b0;
+    esc_stage = STAGE_HARD;
+    if (fp_rsp_valid_i) begin
+      rsp      = fp_rsp_i;
+      rsp_more = commit_more;
+    end else if (ms_rsp_valid_i) begin
+      rsp       = ms_rsp_i;
+      rsp_stage = ms_stage;
+      rsp_more  = ms_more;
+      esc_stage = STAGE_SOFT;
+    end
+  end
+
+  // ESCALATION
+  // A failed stage below LAST is not committed and the job queues for the next stage. An
+  // aborted job commits instead, and an abort in this cycle finds the job still open.
+  assign escalate = rsp_valid && rsp.status == ST_UNCORRECTABLE && rsp_more && !commit_aborted;
+  assign commit_valid = rsp_valid && !escalate;
+
+  // COMMIT
+  // One finished job enters the completion queue a cycle: a unit response, then fetch.
   always_comb begin
     push_valid = commit_valid || alloc_now;
     push_cid   = commit_valid ? commit_cid : entry_cid;
+    push_stage = commit_valid ? rsp_stage : STAGE_BF;
     push_rsp   = '0;
     if (commit_valid) begin
-      push_rsp = commit_rsp;
+      push_rsp = rsp;
       if (commit_aborted) begin
         push_rsp        = '0;
-        push_rsp.tag    = commit_rsp.tag;
+        push_rsp.tag    = rsp.tag;
         push_rsp.status = ST_ABORTED;
       end
     end else begin
@@ -304,6 +391,7 @@ module dgn_job_engine
       .push_valid_i   (push_valid),
       .push_rsp_i     (push_rsp),
       .push_cid_i     (push_cid),
+      .push_stage_i   (push_stage),
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_o       (wr_req_o),
       .wr_req_ready_i (wr_req_ready_i),
@@ -389,25 +477,38 @@ module dgn_job_engine
 
   // The AXI manager idle flag is combined with this unit's idle by the registers
   logic unused_inputs;
-  assign unused_inputs = ^{axi_idle_i, cfg_i.ms_cap, cfg_i.ms_offset};
+  assign unused_inputs = axi_idle_i;
 
   // ASSERTIONS
-  `DGN_ASSERT_KNOWN(FpRspReadyKnown, fp_rsp_ready_o)
-  `DGN_ASSERT_KNOWN(EncRspReadyKnown, enc_rsp_ready_o)
-  `DGN_ASSERT_KNOWN(UseIncKnown, use_inc_valid_o)
-  `DGN_ASSERT_KNOWN(UseDecKnown, use_dec_valid_o)
-  `DGN_ASSERT(TagForEveryEntry, entry_valid |-> free_valid)
-  `DGN_ASSERT(TagsCover, 32'(busy_count) + 32'(tags_free) == TAGS)
-  `DGN_ASSERT(QueuedAreBusy, queued <= busy_count)
+  `DGN_ASSERT_KNOWN(FpRspReadyKnown_A, fp_rsp_ready_o)
+  `DGN_ASSERT_KNOWN(MsRspReadyKnown_A, ms_rsp_ready_o)
+  `DGN_ASSERT_KNOWN(EncRspReadyKnown_A, enc_rsp_ready_o)
+  `DGN_ASSERT_KNOWN(UseIncKnown_A, use_inc_valid_o)
+  `DGN_ASSERT_KNOWN(UseDecKnown_A, use_dec_valid_o)
+  `DGN_ASSERT_KNOWN(EscalateKnown_A, escalate)
+  `DGN_ASSERT_HANDSHAKE(MsRspStable_A, ms_rsp_valid_i, ms_rsp_ready_o, ms_rsp_i)
+  `DGN_ASSERT_HANDSHAKE(EncRspStable_A, enc_rsp_valid_i, enc_rsp_ready_o, enc_rsp_i)
+  `DGN_ASSERT(TagForEveryEntry_A, entry_valid |-> free_valid)
+  `DGN_ASSERT(TagsCover_A, 32'(busy_count) + 32'(tags_free) == TAGS)
+  `DGN_ASSERT(QueuedAreBusy_A, queued <= busy_count)
   `DGN_ASSERT(
-      UseCountPositive,
+      UseCountPositive_A,
       use_dec_valid_o |-> slot_status_i[use_dec_slot_o].use_count != '0 || (use_inc_valid_o && use_inc_slot_o == use_dec_slot_o))
-  `DGN_ASSERT(UseOnEnabledSlot, use_inc_valid_o |-> slot_status_i[use_inc_slot_o].enabled)
-  `DGN_ASSERT(IdleMeansEmpty, idle_q |-> !fp_cmd_valid_o && !enc_cmd_valid_o)
-  `DGN_COVER(BothResponses, fp_rsp_valid_i && enc_rsp_valid_i)
-  `DGN_COVER(AbortWithResponse, abort_valid_i && commit_valid)
-  `DGN_COVER(AbortWithEntry, abort_valid_i && entry_valid)
-  `DGN_COVER(ResumeAfterHalt, halted_q && resume_i)
-  `DGN_COVER(EntryWaitsForQueue, entry_valid && entry_now && !now_ready)
+  `DGN_ASSERT(UseOnEnabledSlot_A, use_inc_valid_o |-> slot_status_i[use_inc_slot_o].enabled)
+  `DGN_ASSERT(IdleMeansEmpty_A, idle_q |-> !fp_cmd_valid_o && !enc_cmd_valid_o && !ms_cmd_valid_o)
+  `DGN_ASSERT_NEVER(EscalateWithEntry_A, escalate && alloc_dispatch && entry_ms)
+  `DGN_ASSERT(EscalateFromDecoder_A, escalate |-> fp_rsp_valid_i || rsp_from_ms)
+  `DGN_COVER(BothResponses_C, fp_rsp_valid_i && enc_rsp_valid_i)
+  `DGN_COVER(AllResponses_C, fp_rsp_valid_i && ms_rsp_valid_i && enc_rsp_valid_i)
+  `DGN_COVER(AbortWithResponse_C, abort_valid_i && commit_valid)
+  `DGN_COVER(AbortWithEscalation_C, abort_valid_i && escalate)
+  `DGN_COVER(EscalateToHard_C, escalate && !rsp_from_ms)
+  `DGN_COVER(EscalateToSoft_C, escalate && rsp_from_ms)
+  `DGN_COVER(AbortedFailureCommits_C,
+             rsp_valid && rsp.status == ST_UNCORRECTABLE && rsp_more && commit_aborted)
+  `DGN_COVER(AbortWithEntry_C, abort_valid_i && entry_valid)
+  `DGN_COVER(ResumeAfterHalt_C, halted_q && resume_i)
+  `DGN_COVER(EntryWaitsForQueue_C, entry_valid && entry_now && !now_ready)
+  `DGN_COVER(MsEntryWaitsForQueue_C, entry_valid && !entry_now && entry_ms && !ms_push_ready)
 
 endmodule

@@ -17,12 +17,14 @@ module dgn_job_table
     input  logic [SLOT_W-1:0] alloc_slot_i,
     input  logic              alloc_use_i,    // takes a slot use count
     input  logic              alloc_done_i,   // completes at once
+    input  logic              alloc_more_i,   // a bit-flipping failure escalates
 
-    // Commit of a unit response
+    // Unit response, committed unless it escalates
     input  logic             commit_valid_i,
     input  logic [TAG_W-1:0] commit_tag_i,
     output logic [CID_W-1:0] commit_cid_o,
     output logic             commit_aborted_o,
+    output logic             commit_more_o,
 
     // Tags handed to a unit this cycle
     input logic [TAGS-1:0] dispatched_i,
@@ -71,6 +73,7 @@ module dgn_job_table
   logic [      TAGS-1:0]             aborted_q;
   logic [      TAGS-1:0]             holds_use_d;
   logic [      TAGS-1:0]             holds_use_q;
+  logic [      TAGS-1:0]             more_q;  // LAST above bit flipping
   logic [      TAGS-1:0]             broadcast_d;
   logic [      TAGS-1:0]             broadcast_q;  // aborted, not yet announced
   logic [      TAGS-1:0][ CID_W-1:0] cid_q;
@@ -128,6 +131,7 @@ module dgn_job_table
 
   assign commit_cid_o     = cid_q[commit_tag_i];
   assign commit_aborted_o = aborted_q[commit_tag_i];
+  assign commit_more_o    = more_q[commit_tag_i];
   assign retire_use_o     = holds_use_q[retire_tag_i];
   assign retire_slot_o    = slot_q[retire_tag_i];
 
@@ -263,6 +267,7 @@ module dgn_job_table
     if (alloc_valid_i) begin
       cid_q[free_tag_o]  <= entry_cid_i;
       slot_q[free_tag_o] <= alloc_slot_i;
+      more_q[free_tag_o] <= alloc_more_i;
     end
   end
 

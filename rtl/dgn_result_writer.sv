@@ -34,7 +34,11 @@ module dgn_result_writer
     output dgn_job_rsp_t rsp_o,
     input  logic         rsp_ready_i,
     input  logic         stat_clr_i,
-    output dgn_stats_t   stats_o
+    output dgn_stats_t   stats_o,
+
+    // Min-sum results as the job engine takes them
+    input logic         ms_stat_valid_i,
+    input dgn_job_rsp_t ms_stat_rsp_i
 );
 
   `include "dgn_assert.svh"
@@ -519,23 +523,80 @@ module dgn_result_writer
     return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
   endfunction
 
+  localparam int unsigned STEP_COUNT_W = 2;  // two results a cycle
+  localparam int unsigned STEP_BITS_W = CORRECTED_COUNT_W + 1;
+  localparam int unsigned STEP_ITERS_W = ITER_COUNT_W + 1;
+
+  typedef struct packed {
+    logic [STEP_COUNT_W-1:0] decodes;
+    logic [STEP_COUNT_W-1:0] corrected;
+    logic [STEP_COUNT_W-1:0] uncorr;
+    logic [STEP_COUNT_W-1:0] crc_fail;
+    logic [STEP_BITS_W-1:0]  bits;
+    logic [STEP_ITERS_W-1:0] iters;
+  } stat_step_t;
+
+  // Contribution of one counted result
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic stat_step_t result_step(input logic counted, input dgn_job_rsp_t result);
+    stat_step_t step;
+    step = '0;
+    if (counted) begin
+      step.decodes   = STEP_COUNT_W'(1);
+      step.corrected = STEP_COUNT_W'(result.status == ST_OK);
+      step.uncorr    = STEP_COUNT_W'(result.status == ST_UNCORRECTABLE);
+      step.crc_fail  = STEP_COUNT_W'(result.status == ST_CRC_MISMATCH);
+      step.bits      = STEP_BITS_W'(result.corrected);
+      step.iters     = STEP_ITERS_W'(result.iterations);
+    end
+    return step;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dgn_stats_t stats_q;
   logic       counted;
+  logic       ms_counted;
+  stat_step_t fp_step;
+  stat_step_t ms_step;
+  stat_step_t step_d;
+  stat_step_t step_q;
 
-  assign counted = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED;
+  assign counted    = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED;
+  assign ms_counted = ms_stat_valid_i && ms_stat_rsp_i.status != ST_ABORTED;
+  assign fp_step    = result_step(counted, rsp_q);
+  assign ms_step    = result_step(ms_counted, ms_stat_rsp_i);
+
+  // Both results of a cycle are summed here and added to the counters in the next cycle,
+  // which keeps the narrow sum out of the 32-bit saturating adds.
+  always_comb begin
+    step_d.decodes   = fp_step.decodes + ms_step.decodes;
+    step_d.corrected = fp_step.corrected + ms_step.corrected;
+    step_d.uncorr    = fp_step.uncorr + ms_step.uncorr;
+    step_d.crc_fail  = fp_step.crc_fail + ms_step.crc_fail;
+    step_d.bits      = fp_step.bits + ms_step.bits;
+    step_d.iters     = fp_step.iters + ms_step.iters;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_q <= '0;
     end else if (stat_clr_i) begin
       stats_q <= '0;
-    end else if (counted) begin
-      stats_q.decodes   <= saturate_add(stats_q.decodes, STAT_W'(1));
-      stats_q.corrected <= saturate_add(stats_q.corrected, STAT_W'(rsp_q.status == ST_OK));
-      stats_q.uncorr    <= saturate_add(stats_q.uncorr, STAT_W'(rsp_q.status == ST_UNCORRECTABLE));
-      stats_q.crc_fail  <= saturate_add(stats_q.crc_fail, STAT_W'(rsp_q.status == ST_CRC_MISMATCH));
-      stats_q.bits      <= saturate_add(stats_q.bits, STAT_W'(rsp_q.corrected));
-      stats_q.iters     <= saturate_add(stats_q.iters, STAT_W'(rsp_q.iterations));
+    end else begin
+      stats_q.decodes   <= saturate_add(stats_q.decodes, STAT_W'(step_q.decodes));
+      stats_q.corrected <= saturate_add(stats_q.corrected, STAT_W'(step_q.corrected));
+      stats_q.uncorr    <= saturate_add(stats_q.uncorr, STAT_W'(step_q.uncorr));
+      stats_q.crc_fail  <= saturate_add(stats_q.crc_fail, STAT_W'(step_q.crc_fail));
+      stats_q.bits      <= saturate_add(stats_q.bits, STAT_W'(step_q.bits));
+      stats_q.iters     <= saturate_add(stats_q.iters, STAT_W'(step_q.iters));
     end
   end
 

@@ -33,12 +33,16 @@ module dgn_sq_fetch
     output logic                       entry_encode_o,
     output logic                       entry_bad_o,
     output logic      [           1:0] entry_first_o,
+    output logic      [           1:0] entry_last_o,
+    output logic      [    NIMG_W-1:0] entry_nimg_o,
     output logic      [    SLOT_W-1:0] entry_slot_o,
     output logic      [           1:0] entry_sched_o,
     output dgn_geom_t                  entry_geom_o,
     output logic      [AXI_ADDR_W-1:0] entry_img0_o,
     output logic      [AXI_ADDR_W-1:0] entry_dst_o,
     output logic      [          31:0] entry_crc_o,
+    output logic      [AXI_ADDR_W-1:0] entry_imglist_o,
+    output logic      [          31:0] entry_llr_o,
     input  logic                       entry_ready_i,
 
     output logic [RING_IDX_W-1:0] head_o,
@@ -316,26 +320,30 @@ module dgn_sq_fetch
   end
 
   // OUTPUTS
-  assign entry_valid_o  = s3_valid_q;
-  assign entry_cid_o    = s3_q.cid;
-  assign entry_encode_o = s3_q.opcode == OP_ENCODE;
-  assign entry_bad_o    = s3_bad_q;
-  assign entry_first_o  = s3_q.first;
-  assign entry_slot_o   = s3_q.slot;
-  assign entry_sched_o  = s3_q.sched;
-  assign entry_geom_o   = '{size: s3_q.size, mq: s3_q.mq, pq: s3_q.pq};
-  assign entry_img0_o   = s3_q.img0[AXI_ADDR_W-1:0];
-  assign entry_dst_o    = s3_q.dst[AXI_ADDR_W-1:0];
-  assign entry_crc_o    = s3_q.crc;
-  assign head_o         = head_q;
-  assign busy_o         = fetch_entries_q != '0;
+  assign entry_valid_o   = s3_valid_q;
+  assign entry_cid_o     = s3_q.cid;
+  assign entry_encode_o  = s3_q.opcode == OP_ENCODE;
+  assign entry_bad_o     = s3_bad_q;
+  assign entry_first_o   = s3_q.first;
+  assign entry_last_o    = s3_q.last;
+  assign entry_nimg_o    = s3_q.nimg;
+  assign entry_slot_o    = s3_q.slot;
+  assign entry_sched_o   = s3_q.sched;
+  assign entry_geom_o    = '{size: s3_q.size, mq: s3_q.mq, pq: s3_q.pq};
+  assign entry_img0_o    = s3_q.img0[AXI_ADDR_W-1:0];
+  assign entry_dst_o     = s3_q.dst[AXI_ADDR_W-1:0];
+  assign entry_crc_o     = s3_q.crc;
+  assign entry_imglist_o = s3_q.imglist[AXI_ADDR_W-1:0];
+  assign entry_llr_o     = s3_q.llr;
+  assign head_o          = head_q;
+  assign busy_o          = fetch_entries_q != '0;
 
   // Fields the engine does not use, kept out of the final stage by synthesis
   logic unused_fields;
-  assign unused_fields = ^{s3_q.dw15, s3_q.dw14, s3_q.dw13, s3_q.dw12, s3_q.dw11, s3_q.llr,
-                           s3_q.dst[63:AXI_ADDR_W], s3_q.imglist, s3_q.img0[63:AXI_ADDR_W],
-                           s3_q.dw2_rsvd, s3_q.dw2_rsvd_b, s3_q.dw1_rsvd_c, s3_q.dw1_rsvd_b,
-                           s3_q.nimg, s3_q.dw1_rsvd_a2, s3_q.last, s3_q.dw1_rsvd_a1,
+  assign unused_fields = ^{s3_q.dw15, s3_q.dw14, s3_q.dw13, s3_q.dw12, s3_q.dw11,
+                           s3_q.dst[63:AXI_ADDR_W], s3_q.imglist[63:AXI_ADDR_W],
+                           s3_q.img0[63:AXI_ADDR_W], s3_q.dw2_rsvd, s3_q.dw2_rsvd_b,
+                           s3_q.dw1_rsvd_c, s3_q.dw1_rsvd_b, s3_q.dw1_rsvd_a2, s3_q.dw1_rsvd_a1,
                            s3_q.dw1_rsvd_a0, s3_q.dw0_rsvd, rd_beat_i.last};
 
   // ASSERTIONS

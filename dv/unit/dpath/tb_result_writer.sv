@@ -38,6 +38,8 @@ module tb_result_writer;
   logic                     rsp_ready;
   logic                     stat_clr;
   dgn_stats_t               stats;
+  logic                     ms_stat_valid;
+  dgn_job_rsp_t             ms_stat_rsp;
 
   dgn_result_writer u_dut (
       .clk_i          (clk),
@@ -63,7 +65,9 @@ module tb_result_writer;
       .rsp_o          (rsp),
       .rsp_ready_i    (rsp_ready),
       .stat_clr_i     (stat_clr),
-      .stats_o        (stats)
+      .stats_o        (stats),
+      .ms_stat_valid_i(ms_stat_valid),
+      .ms_stat_rsp_i  (ms_stat_rsp)
   );
 
   // JOB RECORDS
@@ -350,6 +354,70 @@ module tb_result_writer;
     return s[32] ? 32'hFFFF_FFFF : s[31:0];
   endfunction
 
+  // MIN-SUM RESULTS
+  // Units return zero counts for every status but OK, UNCORRECTABLE and CRC_MISMATCH.
+  bit ms_stat_en;
+  int ms_stat_pct;
+  bit ms_stat_max;  // largest CORRECTED and ITERATIONS
+  int both_counted;
+  int ms_aborted;
+  int ms_counted;
+
+  always @(posedge clk) begin
+    dgn_job_rsp_t r;
+    dgn_status_e  pick[7];
+    pick = '{ST_OK, ST_UNCORRECTABLE, ST_CRC_MISMATCH, ST_ABORTED, ST_READ_ERROR, ST_WRITE_ERROR,
+             ST_BAD_DESC};
+    r = '0;
+    r.tag = TAG_W'($urandom);
+    r.status = pick[$urandom_range(6)];
+    if (r.status inside {ST_OK, ST_UNCORRECTABLE, ST_CRC_MISMATCH}) begin
+      r.iterations  = ms_stat_max ? '1 : ITER_COUNT_W'($urandom);
+      r.corrected   = ms_stat_max ? '1 : CORRECTED_COUNT_W'($urandom);
+      r.synd_weight = (r.status == ST_UNCORRECTABLE) ? SYND_WEIGHT_W'($urandom) : '0;
+      r.crc         = $urandom;
+    end
+    ms_stat_valid <= rst_n && ms_stat_en && (int'($urandom_range(99)) < ms_stat_pct);
+    ms_stat_rsp   <= r;
+  end
+
+  always @(posedge clk) begin
+    logic [31:0] add_decodes;
+    logic [31:0] add_corrected;
+    logic [31:0] add_uncorr;
+    logic [31:0] add_crc_fail;
+    logic [31:0] add_bits;
+    logic [31:0] add_iters;
+    bit fp_counts;
+    bit ms_counts;
+    fp_counts = rst_n && rsp_valid && rsp_ready && rsp.status != ST_ABORTED;
+    ms_counts = rst_n && ms_stat_valid && ms_stat_rsp.status != ST_ABORTED;
+    add_decodes = 32'(fp_counts) + 32'(ms_counts);
+    add_corrected = 32'(fp_counts && rsp.status == ST_OK) +
+        32'(ms_counts && ms_stat_rsp.status == ST_OK);
+    add_uncorr = 32'(fp_counts && rsp.status == ST_UNCORRECTABLE) +
+        32'(ms_counts && ms_stat_rsp.status == ST_UNCORRECTABLE);
+    add_crc_fail = 32'(fp_counts && rsp.status == ST_CRC_MISMATCH) +
+        32'(ms_counts && ms_stat_rsp.status == ST_CRC_MISMATCH);
+    add_bits = (fp_counts ? 32'(rsp.corrected) : 32'd0) +
+        (ms_counts ? 32'(ms_stat_rsp.corrected) : 32'd0);
+    add_iters = (fp_counts ? 32'(rsp.iterations) : 32'd0) +
+        (ms_counts ? 32'(ms_stat_rsp.iterations) : 32'd0);
+    if (fp_counts && ms_counts) both_counted++;
+    if (rst_n && ms_stat_valid && ms_stat_rsp.status == ST_ABORTED) ms_aborted++;
+    if (ms_counts) ms_counted++;
+    if (stat_clr) begin
+      want_stats <= '0;
+    end else begin
+      want_stats.decodes <= sat(want_stats.decodes, add_decodes);
+      want_stats.corrected <= sat(want_stats.corrected, add_corrected);
+      want_stats.uncorr <= sat(want_stats.uncorr, add_uncorr);
+      want_stats.crc_fail <= sat(want_stats.crc_fail, add_crc_fail);
+      want_stats.bits <= sat(want_stats.bits, add_bits);
+      want_stats.iters <= sat(want_stats.iters, add_iters);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && rsp_valid && rsp_ready) begin
       if (n_rsp >= n_sent) begin
@@ -364,17 +432,8 @@ module tb_result_writer;
             jobs[n_rsp].want.crc);
         errors++;
       end
-      if (!stat_clr && rsp.status != ST_ABORTED) begin
-        want_stats.decodes <= sat(want_stats.decodes, 1);
-        want_stats.corrected <= sat(want_stats.corrected, 32'(rsp.status == ST_OK));
-        want_stats.uncorr <= sat(want_stats.uncorr, 32'(rsp.status == ST_UNCORRECTABLE));
-        want_stats.crc_fail <= sat(want_stats.crc_fail, 32'(rsp.status == ST_CRC_MISMATCH));
-        want_stats.bits <= sat(want_stats.bits, 32'(rsp.corrected));
-        want_stats.iters <= sat(want_stats.iters, 32'(rsp.iterations));
-      end
       n_rsp++;
     end
-    if (stat_clr) want_stats <= '0;
   end
 
   task automatic wait_all(string what);
@@ -404,6 +463,12 @@ module tb_result_writer;
     last_return_cycle = -10;
     want_stats = '0;
     stat_clr = 1'b0;
+    ms_stat_en = 1'b0;
+    ms_stat_pct = 0;
+    ms_stat_max = 1'b0;
+    both_counted = 0;
+    ms_aborted = 0;
+    ms_counted = 0;
     wr_gap = 0;
     rsp_gap = 0;
     job_gap = 0;
@@ -442,10 +507,12 @@ module tb_result_writer;
       errors++;
     end
 
-    // Random mix with stalls, CRC mismatches and write errors
+    // Random mix with stalls, CRC mismatches and write errors, and min-sum results
+    ms_stat_en = 1'b1;
     for (int round = 0; round < 3; round++) begin
       int base;
       base = n_jobs;
+      ms_stat_pct = 20 + 30 * round;
       wr_gap = 25 * round;
       rsp_gap = 30 * round;
       job_gap = 40 * round;
@@ -462,6 +529,7 @@ module tb_result_writer;
       n_jobs = base + 60;
       wait_all("random");
     end
+    ms_stat_en = 1'b0;
 
     // Statistics, then a clear
     repeat (2) @(negedge clk);
@@ -473,12 +541,54 @@ module tb_result_writer;
       $error("statistics not exercised: %p", stats);
       errors++;
     end
+    if (both_counted == 0 || ms_aborted == 0 || ms_counted == 0) begin
+      $error("min-sum statistics not exercised: %0d both, %0d aborted, %0d counted", both_counted,
+             ms_aborted, ms_counted);
+      errors++;
+    end
     stat_clr = 1'b1;
     @(negedge clk);
     stat_clr = 1'b0;
     @(negedge clk);
     if (stats !== '0) begin
       $error("statistics not cleared: %p", stats);
+      errors++;
+    end
+
+    // Saturation: the counters start just below the top and take both streams at full size
+    force u_dut.stats_q = '{
+        decodes: 32'hFFFF_FFF0,
+        corrected: 32'hFFFF_FFF8,
+        uncorr: 32'hFFFF_FFF8,
+        crc_fail: 32'hFFFF_FFF8,
+        bits: 32'hFFFF_0000,
+        iters: 32'hFFFF_FF00
+    };
+    want_stats = '{
+        decodes: 32'hFFFF_FFF0,
+        corrected: 32'hFFFF_FFF8,
+        uncorr: 32'hFFFF_FFF8,
+        crc_fail: 32'hFFFF_FFF8,
+        bits: 32'hFFFF_0000,
+        iters: 32'hFFFF_FF00
+    };
+    @(negedge clk);
+    release u_dut.stats_q;
+    ms_stat_max = 1'b1;
+    ms_stat_pct = 100;
+    ms_stat_en = 1'b1;
+    for (int j = n_jobs; j < n_jobs + 8; j++) begin
+      make_job(j, ($urandom_range(1) == 0) ? BF_FAILED : BF_CONVERGED, $urandom_range(7), 1'b0,
+               1'b0, 6);
+    end
+    n_jobs += 8;
+    wait_all("saturation");
+    repeat (40) @(negedge clk);
+    ms_stat_en = 1'b0;
+    repeat (4) @(negedge clk);
+    if (stats !== want_stats || stats.decodes != '1 || stats.bits != '1 || stats.iters != '1 ||
+        stats.corrected != '1 || stats.uncorr != '1 || stats.crc_fail != '1) begin
+      $error("saturation: statistics %p, want all ones", stats);
       errors++;
     end
 

@@ -6,6 +6,8 @@ module tb_job_engine;
   localparam logic [AXI_ADDR_W-1:0] CQ_BASE = 40'h00_0200_0010;
   localparam logic [AXI_ADDR_W-1:0] IMG_BASE = 40'h10_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] DST_BASE = 40'h20_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] LIST_BASE = 40'h30_0000_0000;
+  localparam int STAGES = 3;
   localparam int TIMEOUT = 200000;
 
   // Descriptor kinds
@@ -72,6 +74,12 @@ module tb_job_engine;
   logic enc_rsp_valid;
   dgn_job_rsp_t enc_rsp;
   logic enc_rsp_ready;
+  logic ms_cmd_valid;
+  dgn_ms_cmd_t ms_cmd;
+  logic ms_cmd_ready;
+  logic ms_rsp_valid;
+  dgn_job_rsp_t ms_rsp;
+  logic ms_rsp_ready;
   logic abort_tag_valid;
   logic [TAG_W-1:0] abort_tag;
 
@@ -85,6 +93,9 @@ module tb_job_engine;
   bit fp_rsp_hold;
   bit enc_hold;
   bit enc_rsp_hold;
+  bit ms_hold;
+  bit ms_rsp_hold;
+  int fail_pct;  // chance that a decode stage fails
   int wr_ready_pct;
   int b_delay_max;
   bit cpl_hold;
@@ -97,10 +108,20 @@ module tb_job_engine;
   bit resume_request;  // resume the next halt once
 
   // SCOREBOARD
+  // Each decode draws the outcome of every stage at submission. The completion is the
+  // outcome of the first stage from FIRST that does not fail, or of LAST.
+  typedef int outcome_t[STAGES];
   dgn_sqe_t desc_by_cid[int];
+  outcome_t outcome[int];
+  logic [ITER_W-1:0] want_ms_cap[int];
+  logic [MS_OFFSET_W-1:0] want_ms_offset[int];
+  int next_stage[int];  // stage the next command of the job must carry, or -1
+  int expect_stage[int];
+  int seen_status[int];
   int expect_status[int];
   int expect_alt[int];  // second allowed status, or -1
   int seen[int];
+  bit fetch_done[int];  // completes at fetch
   int submitted;
   int consumed;
   int errors;
@@ -185,6 +206,12 @@ module tb_job_engine;
       .enc_rsp_valid_i  (enc_rsp_valid),
       .enc_rsp_i        (enc_rsp),
       .enc_rsp_ready_o  (enc_rsp_ready),
+      .ms_cmd_valid_o   (ms_cmd_valid),
+      .ms_cmd_o         (ms_cmd),
+      .ms_cmd_ready_i   (ms_cmd_ready),
+      .ms_rsp_valid_i   (ms_rsp_valid),
+      .ms_rsp_i         (ms_rsp),
+      .ms_rsp_ready_o   (ms_rsp_ready),
       .abort_tag_valid_o(abort_tag_valid),
       .abort_tag_o      (abort_tag)
   );
@@ -240,24 +267,27 @@ module tb_job_engine;
     d.size   = 3'($urandom_range(7));
     d.mq     = 4'($urandom_range(MQ_MAX));
     d.pq     = 6'($urandom_range(PQ_MAX));
-    d.nimg   = 3'd1;
+    d.nimg   = 3'($urandom_range(IMAGES_MAX, 1));
     d.first  = 2'd0;
-    d.last   = 2'($urandom_range(1));
+    d.last   = 2'($urandom_range(2));
     d.sched  = 2'($urandom_range(3));
     d.crc    = $urandom();
     d.img0   = 64'(IMG_BASE + (AXI_ADDR_W'(cid) << 16));
     d.dst    = 64'(DST_BASE + (AXI_ADDR_W'(cid) << 16));
     d.llr    = $urandom();
     d.dw11   = $urandom();  // reserved dwords are ignored
+    if (kind == K_MIN_SUM) begin
+      d.first = 2'($urandom_range(2, 1));
+      d.last  = 2'($urandom_range(2, int'(d.first)));
+    end
+    if (d.last == 2'd2 && d.nimg == 3'd1) d.nimg = 3'($urandom_range(IMAGES_MAX, 2));
+    // The list of a one-image job is never read and takes any value
+    if (d.nimg == 3'd1) d.imglist = {$urandom(), $urandom()};
+    else d.imglist = 64'(LIST_BASE + (AXI_ADDR_W'(cid) << 6));
     expected = ST_OK;
     case (kind)
-      K_ENC, K_DEC: ;
+      K_ENC, K_DEC, K_MIN_SUM: ;
       K_DEC_ADJACENT: d.dst = d.img0 + 64'(((image_len(d) + 31) / 32) * 32);
-      K_MIN_SUM: begin
-        d.first = 2'd1;
-        d.last  = 2'd1;
-        expected  = ST_UNCORRECTABLE;
-      end
       K_BAD_OPCODE: begin
         d.opcode = 8'($urandom_range(3, 255));
         expected   = ST_BAD_DESC;
@@ -289,7 +319,9 @@ module tb_job_engine;
         expected = ST_BAD_DESC;
       end
       K_BAD_SOFT_ONE: begin
+        d.first = 2'($urandom_range(2));
         d.last = 2'd2;
+        d.nimg = 3'd1;
         expected = ST_BAD_DESC;
       end
       K_BAD_ORDER: begin
@@ -299,7 +331,7 @@ module tb_job_engine;
         expected  = ST_BAD_DESC;
       end
       K_BAD_LIST: begin
-        d.nimg    = 3'd2;
+        d.nimg    = 3'($urandom_range(IMAGES_MAX, 2));
         d.imglist = $urandom_range(1) ? 64'h10 : 64'h100_0000_0000;
         expected    = ST_BAD_DESC;
       end
@@ -312,25 +344,49 @@ module tb_job_engine;
     return d;
   endfunction
 
-  function automatic int unit_status(int cid, bit encode);
-    case (cid % 16)
-      12: return encode ? ST_OK : ST_UNCORRECTABLE;
-      13: return encode ? ST_OK : ST_CRC_MISMATCH;
-      14: return ST_READ_ERROR;
-      15: return ST_WRITE_ERROR;
-      default: return ST_OK;
-    endcase
+  // UNIT RESULTS
+  function automatic int draw_status(bit encode, int stage);
+    int pick;
+    pick = $urandom_range(99);
+    if (encode) return (pick < 8) ? ST_READ_ERROR : ((pick < 16) ? ST_WRITE_ERROR : ST_OK);
+    if (pick < fail_pct) return ST_UNCORRECTABLE;
+    pick = $urandom_range(99);
+    if (pick < 60) return ST_OK;
+    if (pick < 75) return ST_CRC_MISMATCH;
+    if (pick < 85) return ST_READ_ERROR;
+    if (pick < 95) return ST_WRITE_ERROR;
+    return (stage == STAGE_SOFT) ? ST_BAD_DESC : ST_OK;
   endfunction
 
-  function automatic dgn_job_rsp_t unit_rsp(logic [TAG_W-1:0] tag, int cid, bit encode);
+  function automatic void draw_outcome(int cid, bit encode);
+    outcome_t o;
+    for (int s = 0; s < STAGES; s++) o[s] = draw_status(encode, s);
+    outcome[cid] = o;
+  endfunction
+
+  // Stage whose result the job completes with
+  function automatic int final_stage(int cid);
+    dgn_sqe_t d;
+    d = desc_by_cid[cid];
+    if (d.opcode == OP_ENCODE) return 0;
+    for (int s = int'(d.first); s < int'(d.last); s++) begin
+      if (outcome[cid][s] != ST_UNCORRECTABLE) return s;
+    end
+    return int'(d.last);
+  endfunction
+
+  function automatic dgn_job_rsp_t unit_rsp(logic [TAG_W-1:0] tag, int cid, bit encode,
+                                            int stage);
     dgn_job_rsp_t r;
-    r             = '0;
-    r.tag         = tag;
-    r.status      = dgn_status_e'(unit_status(cid, encode));
-    r.iterations  = encode ? 8'd0 : 8'(cid % 64);
-    r.corrected   = encode ? 16'd0 : 16'(cid * 3);
-    r.synd_weight = encode ? 13'd0 : 13'(cid);
-    r.crc         = {16'(cid), 16'(~cid)};
+    r        = '0;
+    r.tag    = tag;
+    r.status = dgn_status_e'(outcome[cid][stage]);
+    if (r.status inside {ST_OK, ST_CRC_MISMATCH, ST_UNCORRECTABLE}) begin
+      r.iterations  = encode ? 8'd0 : 8'((cid + 17 * stage) % 64);
+      r.corrected   = encode ? 16'd0 : 16'(cid * 3 + stage);
+      r.synd_weight = encode ? 13'd0 : 13'(cid + 1000 * stage);
+      r.crc         = {16'(cid), 14'(~cid), 2'(stage)};
+    end
     return r;
   endfunction
 
@@ -354,6 +410,18 @@ module tb_job_engine;
     expect_status[int'(d.cid)] = expected;
     expect_alt[int'(d.cid)]    = alt;
     seen[int'(d.cid)]          = 0;
+    want_ms_cap[int'(d.cid)]   = cfg.ms_cap;
+    want_ms_offset[int'(d.cid)] = cfg.ms_offset;
+    if (!outcome.exists(int'(d.cid))) draw_outcome(int'(d.cid), d.opcode == OP_ENCODE);
+    fetch_done[int'(d.cid)] = expected != ST_OK;
+    if (expected == ST_OK) begin
+      expect_stage[int'(d.cid)]  = final_stage(int'(d.cid));
+      expect_status[int'(d.cid)] = outcome[int'(d.cid)][expect_stage[int'(d.cid)]];
+      next_stage[int'(d.cid)]    = int'(d.first);
+    end else begin
+      expect_stage[int'(d.cid)] = 0;
+      next_stage[int'(d.cid)]   = -1;
+    end
     submitted++;
     sw_tail = ring_next(sw_tail, int'(cfg.sq_size));
   endtask
@@ -368,9 +436,22 @@ module tb_job_engine;
     int       expected;
     cid = next_cid++;
     d   = make_desc(cid, kind, expected);
-    if (expected == ST_OK) begin
-      expected = unit_status(cid, kind == K_ENC);
+    submit_desc(d, expected, -1);
+  endtask
+
+  // Decode with given stages and outcomes
+  task automatic submit_stages(int first, int last, int s0, int s1, int s2, output int cid);
+    dgn_sqe_t d;
+    int       expected;
+    cid = next_cid++;
+    d = make_desc(cid, K_DEC, expected);
+    d.first = 2'(first);
+    d.last = 2'(last);
+    if (last == 2) begin
+      d.nimg    = 3'($urandom_range(IMAGES_MAX, 2));
+      d.imglist = 64'(LIST_BASE + (AXI_ADDR_W'(cid) << 6));
     end
+    outcome[cid] = '{s0, s1, s2};
     submit_desc(d, expected, -1);
   endtask
 
@@ -425,19 +506,29 @@ module tb_job_engine;
     if (status != expect_status[cid] && status != expect_alt[cid]) begin
       fail($sformatf("CID %0d status %0d, expected %0d", cid, status, expect_status[cid]));
     end
-    if (cqe.stage != 2'd0 || cqe.rsvd0 != '0 || cqe.rsvd0b != '0 || cqe.rsvd1 != '0 ||
-        cqe.rsvd2 != '0 || cqe.rsvd3 != '0) begin
+    seen_status[cid] = status;
+    if (cqe.rsvd0 != '0 || cqe.rsvd0b != '0 || cqe.rsvd1 != '0 || cqe.rsvd2 != '0 ||
+        cqe.rsvd3 != '0) begin
       fail($sformatf("CID %0d reserved fields set", cid));
     end
     if (int'(cqe.sq_head) > int'(cfg.sq_size)) fail("sq_head outside the ring");
     encode = desc_by_cid[cid].opcode == OP_ENCODE;
-    now = status inside {ST_ABORTED, ST_BAD_DESC, ST_BAD_SLOT} ||
-        (status == ST_UNCORRECTABLE && desc_by_cid[cid].first != 2'd0);
+    now = status == ST_ABORTED || fetch_done[cid];
+
+    // An aborted job gives the stage it had reached, or 0 when the abort met it at fetch
+    if (status == ST_ABORTED) begin
+      if (cqe.stage != 2'd0 &&
+          (int'(cqe.stage) < int'(desc_by_cid[cid].first) || int'(cqe.stage) > expect_stage[cid])) begin
+        fail($sformatf("CID %0d aborted at stage %0d", cid, cqe.stage));
+      end
+    end else if (int'(cqe.stage) != expect_stage[cid]) begin
+      fail($sformatf("CID %0d stage %0d, expected %0d", cid, cqe.stage, expect_stage[cid]));
+    end
     if (now) begin
       r = '0;
       r.status = dgn_status_e'(status);
     end else begin
-      r = unit_rsp('0, cid, encode);
+      r = unit_rsp('0, cid, encode, expect_stage[cid]);
     end
     if (cqe.iterations != r.iterations || cqe.corrected != r.corrected ||
         cqe.synd_weight != r.synd_weight || cqe.crc != r.crc) begin
@@ -452,7 +543,7 @@ module tb_job_engine;
     end else if (encode) begin
       if (cid < last_enc_cid) fail("encoder completions out of order");
       last_enc_cid = cid;
-    end else begin
+    end else if (expect_stage[cid] == 0) begin
       if (cid < last_fp_cid) fail("fast-path completions out of order");
       last_fp_cid = cid;
     end
@@ -629,7 +720,7 @@ module tb_job_engine;
 
   task automatic check_cmd(logic [TAG_W-1:0] tag, logic [AXI_ADDR_W-1:0] img0,
                            logic [AXI_ADDR_W-1:0] dst, logic [1:0] slot, dgn_geom_t geom,
-                           dgn_slot_cfg_t code, bit encode, output int cid);
+                           dgn_slot_cfg_t code, bit encode, int stage, output int cid);
     dgn_sqe_t  d;
     dgn_geom_t geom_expected;
     cid = int'((img0 - IMG_BASE) >> 16);
@@ -645,11 +736,19 @@ module tb_job_engine;
         encode != (d.opcode == OP_ENCODE)) begin
       fail($sformatf("command fields of CID %0d differ", cid));
     end
-    if (expect_status[cid] inside {ST_BAD_DESC, ST_BAD_SLOT} ||
-        (expect_status[cid] == ST_UNCORRECTABLE && d.first != 0)) begin
-      fail($sformatf("CID %0d reached a unit", cid));
+    if (fetch_done[cid]) fail($sformatf("CID %0d reached a unit", cid));
+    if (!encode && next_stage[cid] != stage) begin
+      fail($sformatf("CID %0d got stage %0d, expected %0d", cid, stage, next_stage[cid]));
     end
+    next_stage[cid] = -1;
   endtask
+
+  // The next stage a job may run after a unit result
+  function automatic void stage_result(int cid, int stage, dgn_status_e status);
+    if (status == ST_UNCORRECTABLE && stage < int'(desc_by_cid[cid].last)) begin
+      next_stage[cid] = stage + 1;
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,7 +775,7 @@ module tb_job_engine;
         unit_job_t job;
         job.tag = fp_cmd.tag;
         check_cmd(fp_cmd.tag, fp_cmd.img0, fp_cmd.dst, fp_cmd.slot, fp_cmd.geom, fp_cmd.code, 1'b0,
-                  job.cid);
+                  0, job.cid);
         if (desc_by_cid.exists(job.cid)) begin
           if (fp_cmd.crc != desc_by_cid[job.cid].crc || fp_cmd.cap != cfg.bf_cap ||
               fp_cmd.thresholds != cfg.sched[desc_by_cid[job.cid].sched]) begin
@@ -693,7 +792,7 @@ module tb_job_engine;
         unit_job_t job;
         job.tag = enc_cmd.tag;
         check_cmd(enc_cmd.tag, enc_cmd.src, enc_cmd.dst, enc_cmd.slot, enc_cmd.geom, enc_cmd.code,
-                  1'b1, job.cid);
+                  1'b1, 0, job.cid);
         job.wait_cycles = $urandom_range(unit_delay_max);
         job.aborted = 1'b0;
         tag_in_unit[enc_cmd.tag] = 1'b1;
@@ -714,8 +813,9 @@ module tb_job_engine;
           unit_job_t job;
           job = fp_jobs.pop_front();
           fp_rsp_valid <= 1'b1;
-          fp_rsp <= unit_rsp(job.tag, job.cid, 1'b0);
+          fp_rsp <= unit_rsp(job.tag, job.cid, 1'b0, 0);
           if (job.aborted) fp_rsp.status <= ST_ABORTED;
+          else stage_result(job.cid, 0, dgn_status_e'(outcome[job.cid][0]));
         end
       end
       if (enc_rsp_valid && enc_rsp_ready) begin
@@ -729,10 +829,79 @@ module tb_job_engine;
           unit_job_t job;
           job = enc_jobs.pop_front();
           enc_rsp_valid <= 1'b1;
-          enc_rsp <= unit_rsp(job.tag, job.cid, 1'b1);
+          enc_rsp <= unit_rsp(job.tag, job.cid, 1'b1, 0);
           if (job.aborted) enc_rsp.status <= ST_ABORTED;
         end
       end
+    end
+  end
+
+  // MIN-SUM ENGINE MODEL
+  // One stage at a time: the command is taken only while no stage runs.
+  unit_job_t ms_job;
+  bit        ms_job_valid;
+  int        ms_job_stage;
+  int        ms_accepted[STAGES];
+  int        ms_rsp_abort_cycles;  // abort requested in the cycle a stage answers
+
+  task automatic check_ms_cmd(output int cid);
+    dgn_sqe_t d;
+    check_cmd(ms_cmd.tag, ms_cmd.img0, ms_cmd.dst, ms_cmd.slot, ms_cmd.geom, ms_cmd.code, 1'b0,
+              int'(ms_cmd.stage), cid);
+    if (!desc_by_cid.exists(cid)) return;
+    d = desc_by_cid[cid];
+    if (!(ms_cmd.stage inside {STAGE_HARD, STAGE_SOFT})) fail("min-sum command of stage 0");
+    if (ms_cmd.crc != d.crc || ms_cmd.llr != d.llr || ms_cmd.nimg != d.nimg ||
+        ms_cmd.cap != want_ms_cap[cid] || ms_cmd.offset != want_ms_offset[cid] ||
+        (d.nimg > 3'd1 && ms_cmd.imglist != d.imglist[AXI_ADDR_W-1:0])) begin
+      fail($sformatf("min-sum parameters of CID %0d differ", cid));
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_cmd_ready <= 1'b0;
+      ms_rsp_valid <= 1'b0;
+      ms_rsp       <= '0;
+      ms_job_valid = 1'b0;
+      ms_job_stage = 0;
+      ms_rsp_abort_cycles = 0;
+      for (int s = 0; s < STAGES; s++) ms_accepted[s] = 0;
+    end else begin
+      if (abort_tag_valid && ms_job_valid && ms_job.tag == abort_tag) ms_job.aborted = 1'b1;
+      if (abort_valid && ms_rsp_valid && ms_rsp_ready) ms_rsp_abort_cycles++;
+
+      if (ms_cmd_valid && ms_cmd_ready) begin
+        if (ms_job_valid) fail("second min-sum stage handed over before the first answered");
+        ms_job.tag = ms_cmd.tag;
+        check_ms_cmd(ms_job.cid);
+        ms_job.wait_cycles = $urandom_range(unit_delay_max);
+        ms_job.aborted = 1'b0;
+        ms_job_stage = int'(ms_cmd.stage);
+        ms_job_valid = 1'b1;
+        tag_in_unit[ms_cmd.tag] = 1'b1;
+        ms_accepted[ms_job_stage]++;
+      end
+
+      if (ms_rsp_valid && ms_rsp_ready) begin
+        ms_rsp_valid <= 1'b0;
+        tag_in_unit[ms_rsp.tag] = 1'b0;
+        ms_job_valid = 1'b0;
+        unit_responses++;
+      end else if (!ms_rsp_valid && ms_job_valid && !ms_rsp_hold) begin
+        if (ms_job.wait_cycles > 0 && !ms_job.aborted) begin
+          ms_job.wait_cycles--;
+        end else begin
+          ms_rsp_valid <= 1'b1;
+          ms_rsp <= unit_rsp(ms_job.tag, ms_job.cid, 1'b0, ms_job_stage);
+          if (ms_job.aborted) begin
+            ms_rsp <= '{tag: ms_job.tag, status: ST_ABORTED, default: '0};
+          end else begin
+            stage_result(ms_job.cid, ms_job_stage, dgn_status_e'(outcome[ms_job.cid][ms_job_stage]));
+          end
+        end
+      end
+      ms_cmd_ready <= !ms_hold && !ms_job_valid && (int'($urandom_range(99)) < unit_ready_pct);
     end
   end
 
@@ -922,6 +1091,9 @@ module tb_job_engine;
     fp_rsp_hold       = 1'b0;
     enc_hold          = 1'b0;
     enc_rsp_hold      = 1'b0;
+    ms_hold           = 1'b0;
+    ms_rsp_hold       = 1'b0;
+    fail_pct          = 40;
     wr_ready_pct      = 60;
     b_delay_max       = 20;
     cpl_hold          = 1'b0;
