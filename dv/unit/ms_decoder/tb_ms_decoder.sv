@@ -571,12 +571,16 @@ module tb_ms_decoder;
     return job.id;
   endfunction
 
-  // Hard errors that min-sum corrects, and a rate it cannot
+  // Raw error rates in ppm: corrected at every rate, near the edge, and beyond it. Sectors
+  // of 512 bytes have a far lower code rate and need the last one.
   localparam int BerGood = 5000;
-  localparam int BerHigh = 6000;
-  localparam int BerBad = 40000;
-  // Threshold-voltage noise where the soft stage converges
+  localparam int BerHigh = 7000;
+  localparam int BerBad = 30000;
+  localparam int BerBadShort = 150000;
+  // Threshold-voltage noise (sigma in millionths): soft stage converges from two reads; hard
+  // stage fails and five reads converge; nothing converges
   localparam int SigmaSoft = 380000;
+  localparam int SigmaEscalate = 420000;
   localparam int SigmaBad = 700000;
 
   task automatic plan_rates();
@@ -620,9 +624,9 @@ module tb_ms_decoder;
     void'(add_job("b2b", 2, 512, 8, 0, 1, 1, KindHard, BerGood, 30, FaultNone, 0, BusFast));
     void'(add_job("b2b", 0, 4096, 64, 256, 2, 2, KindVt, SigmaSoft, 30, FaultNone, 0, BusFast));
     void'(add_job("b2b", 1, 1536, 40, 40, 1, 1, KindHard, BerGood, 30, FaultNone, 0, BusFast));
-    first = add_job("escalate hard", 1, 4096, 64, 0, 1, 3, KindVt, SigmaSoft, 3, FaultNone, 0,
-                    BusFast);
-    void'(add_job("escalate soft", 1, 4096, 64, 0, 2, 3, KindVt, SigmaSoft, 30, FaultNone, 0,
+    first = add_job("escalate hard", 1, 4096, 64, 0, 1, 5, KindVt, SigmaEscalate, 4, FaultNone,
+                    0, BusFast);
+    void'(add_job("escalate soft", 1, 4096, 64, 0, 2, 5, KindVt, SigmaEscalate, 30, FaultNone, 0,
                   BusFast, 0, first));
   endtask
 
@@ -665,7 +669,7 @@ module tb_ms_decoder;
       id = add_job("timed", slot, 4096, 64, 0, 1, 1, KindHard, BerBad, cap, FaultNone, 0, BusFast);
       jobs[id].timed = 1'b1;
       plan[plan.size()-1].timed = 1'b1;
-      id = add_job("timed", slot, 512, 0, 256, 1, 1, KindHard, BerBad * 2, cap, FaultNone, 0,
+      id = add_job("timed", slot, 512, 0, 256, 1, 1, KindHard, BerBadShort, cap, FaultNone, 0,
                    BusFast);
       jobs[id].timed = 1'b1;
       plan[plan.size()-1].timed = 1'b1;

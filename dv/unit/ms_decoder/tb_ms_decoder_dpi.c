@@ -30,44 +30,28 @@ static tb_job_t jobs[TB_JOBS];
 
 static const int llr_mag[DGN_MS_LLR_ENTRIES] = {1, 3, 5, 8, 10, 13, 18, 27};
 
-/* Nearest table magnitude, ties to the smaller one */
-static uint32_t llr_code(double llr) {
-  double target = fabs(llr) * 8.0;
-  int best = 0;
-  for (int j = 1; j < DGN_MS_LLR_ENTRIES; j++)
-    if (fabs(llr_mag[j] - target) < fabs(llr_mag[best] - target)) best = j;
-  return (uint32_t)best | (llr < 0 ? 8u : 0u);
+/* Channel values at one APP unit per unit of LLR, the gain of the model's own tables */
+#define TB_GAIN 1.0
+
+/* Entries the stage never reads keep random values */
+static uint32_t unused_entries(int reads, dgn_rng_t *rng) {
+  uint32_t used = 0x00FFFFFFu >> (4 * (5 - (reads < 5 ? reads : 5)));
+  return (uint32_t)dgn_rng_next(rng) & 0x00FFFFFFu & ~used;
 }
 
-static void llr_set(uint32_t *table, int entry, double llr) {
-  *table &= ~(0xFu << (4 * entry));
-  *table |= llr_code(llr) << (4 * entry);
-}
-
-/* Entries 0..reads from the regions, 6 and 7 from one read at threshold 0. The entries
-   no stage reads keep random values. */
 static uint32_t llr_table_vt(double sigma, int reads, dgn_rng_t *rng) {
-  dgn_vt_t vt = {sigma, 0.5 * sigma, reads};
-  dgn_vt_t single = {sigma, 0.5 * sigma, 1};
-  double llr[DGN_REGIONS_MAX];
-  uint32_t table = (uint32_t)dgn_rng_next(rng);
-
-  dgn_vt_region_llr(&vt, llr);
-  for (int r = 0; r <= reads && r < 6; r++) llr_set(&table, r, llr[r]);
-  dgn_vt_region_llr(&single, llr);
-  llr_set(&table, 6, llr[0]);
-  llr_set(&table, 7, llr[1]);
-  return table;
+  dgn_vt_t vt;
+  dgn_vt_init(&vt, sigma, reads);
+  return dgn_vt_llr_table(&vt, TB_GAIN, llr_mag) | unused_entries(reads, rng);
 }
 
-/* Independent hard reads at a raw error rate: region r of n reads has LLR (n - 2r) L */
-static uint32_t llr_table_hard(double ber, int reads, dgn_rng_t *rng) {
-  double unit = log((1.0 - ber) / ber);
-  uint32_t table = (uint32_t)dgn_rng_next(rng);
-  for (int r = 0; r <= reads && r < 6; r++) llr_set(&table, r, (reads - 2 * r) * unit);
-  llr_set(&table, 6, unit);
-  llr_set(&table, 7, -unit);
-  return table;
+/* Hard stage at magnitude index 3, as the model's own tests use it. Independent hard reads
+   of the soft stage count 4 units per read that agrees with 0, less per read of 1. */
+static uint32_t llr_table_hard(int reads, dgn_rng_t *rng) {
+  uint32_t table = unused_entries(reads, rng);
+  for (int r = 0; r <= reads && r < 6; r++)
+    table |= dgn_llr_code(4.0 * (reads - 2 * r), llr_mag) << (4 * r);
+  return table | 0x3u << 24 | 0xBu << 28;
 }
 
 /* Builds job id and runs the model on it. kind 0: images with independent hard errors at
@@ -107,16 +91,17 @@ int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, in
   }
 
   if (kind == TB_KIND_VT) {
-    dgn_vt_t vt = {level, 0.5 * level, nimg};
+    dgn_vt_t vt;
+    dgn_vt_init(&vt, level, nimg);
     dgn_vt_read(&vt, clean, job->len, &rng, reads);
     job->llr = llr_table_vt(level, nimg, &rng);
   } else if (kind == TB_KIND_ERASED) {
     for (int k = 0; k < nimg; k++) dgn_channel_erased(job->image[k], job->len);
-    job->llr = llr_table_hard(5e-3, nimg, &rng);
+    job->llr = llr_table_hard(nimg, &rng);
   } else {
     for (int k = 0; k < nimg; k++)
       if (level > 0) dgn_channel_hard(job->image[k], job->len, level, &rng);
-    job->llr = llr_table_hard(level > 0 ? level : 1e-4, nimg, &rng);
+    job->llr = llr_table_hard(nimg, &rng);
   }
   if (llr_mode == 1) job->llr = (uint32_t)dgn_rng_next(&rng);
 
