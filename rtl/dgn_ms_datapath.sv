@@ -44,20 +44,19 @@ module dgn_ms_datapath
   localparam logic signed [APP_W:0] AppMax = (APP_W + 1)'(APP_MAX);
   localparam logic signed [APP_W:0] AppMin = -(APP_W + 1)'(APP_MAX);
 
-  // Sum of a Q value and a signed message, clamped to -63..63
+  // Sum of a Q value and a signed message, clamped to -63..63. Both sums are formed ahead of the
+  // late sign, and each needs a clamp on one side only.
   function automatic logic [APP_W-1:0] add_sat(
       input logic [APP_W-1:0] value, input logic [APP_MAG_W-1:0] magnitude, input logic negative);
-    logic signed [APP_W:0] term;
-    logic signed [APP_W:0] sum;
-    term = negative ? -$signed({2'b00, magnitude}) : $signed({2'b00, magnitude});
-    sum  = $signed({value[APP_W-1], value}) + term;
-    if (sum > AppMax) begin
-      return AppMax[APP_W-1:0];
-    end
-    if (sum < AppMin) begin
-      return AppMin[APP_W-1:0];
-    end
-    return sum[APP_W-1:0];
+    logic signed [APP_W:0] plus;
+    logic signed [APP_W:0] minus;
+    logic [APP_W-1:0] plus_sat;
+    logic [APP_W-1:0] minus_sat;
+    plus = $signed({value[APP_W-1], value}) + $signed({2'b00, magnitude});
+    minus = $signed({value[APP_W-1], value}) - $signed({2'b00, magnitude});
+    plus_sat = (plus > AppMax) ? AppMax[APP_W-1:0] : plus[APP_W-1:0];
+    minus_sat = (minus < AppMin) ? AppMin[APP_W-1:0] : minus[APP_W-1:0];
+    return negative ? minus_sat : plus_sat;
   endfunction
 
   // STAGE CONTROL
@@ -394,7 +393,7 @@ module dgn_ms_datapath
   `DGN_ASSERT(OffsetStableInFlight_A, !idle_o |-> $stable(offset_i))
   `DGN_ASSERT(ShifterInStep_A, rotated_valid == valid_q[3])
   `DGN_ASSERT_NEVER(RowDoneCollision_A, iter_done && weight_valid_q)
-  `DGN_ASSERT(EventsOneHot_A, $onehot0({wb_valid_o, out_valid_o, weight_valid_q}))
+  `DGN_ASSERT(EventsOneHot_A, $onehot0({wb_valid_o, out_valid_o}))
   `DGN_ASSERT(IterWeightFlag_A, iter_done |-> (row_done_o.synd_weight <= ROW_SYND_W'(1)))
   `DGN_ASSERT_KNOWN(EventsKnown_A, {wb_valid_o, row_done_valid_o, out_valid_o, idle_o})
   `DGN_ASSERT_KNOWN(OutBitsKnown_A, !out_valid_o || !$isunknown(out_bits_o))

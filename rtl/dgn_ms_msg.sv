@@ -26,24 +26,35 @@ module dgn_ms_msg
 );
 
   // ROW SELECT
-  // Decoded row enables feed an AND-OR tree per lane.
-  logic [MB_MAX-1:0] row_hit;
-  logic [Z-1:0][MSG_CODE_W-1:0] code_d;
-  logic [Z-1:0] sign_d;
+  // The rows are padded to a power of two so that the select is a plain mux tree, and the
+  // position compare follows the select so that each lane has one comparator.
+  localparam int unsigned RowSlots = 2 ** ROW_W;
+
+  logic [RowSlots-1:0][         Z-1:0][MSG_CODE_W-1:0] min1_rows;
+  logic [RowSlots-1:0][         Z-1:0][MSG_CODE_W-1:0] min2_rows;
+  logic [RowSlots-1:0][         Z-1:0][     POS_W-1:0] pos_rows;
+  logic [RowSlots-1:0][         Z-1:0]                 sign_rows;
+  logic [       Z-1:0][MSG_CODE_W-1:0]                 code_d;
+  logic [       Z-1:0]                                 sign_d;
+
+  for (genvar r = 0; r < RowSlots; r++) begin : g_row
+    if (r < MB_MAX) begin : g_used
+      assign min1_rows[r] = min1_i[r];
+      assign min2_rows[r] = min2_i[r];
+      assign pos_rows[r]  = pos_i[r];
+      assign sign_rows[r] = sign_i[r];
+    end else begin : g_spare
+      assign min1_rows[r] = '0;
+      assign min2_rows[r] = '0;
+      assign pos_rows[r]  = '0;
+      assign sign_rows[r] = '0;
+    end
+  end
 
   always_comb begin
-    for (int r = 0; r < MB_MAX; r++) begin
-      row_hit[r] = (row_i == ROW_W'(r));
-    end
     for (int i = 0; i < Z; i++) begin
-      code_d[i] = '0;
-      sign_d[i] = 1'b0;
-      for (int r = 0; r < MB_MAX; r++) begin
-        if (row_hit[r]) begin
-          code_d[i] = code_d[i] | ((pos_i[r][i] == edge_pos_i) ? min2_i[r][i] : min1_i[r][i]);
-          sign_d[i] = sign_d[i] | sign_i[r][i];
-        end
-      end
+      code_d[i] = (pos_rows[row_i][i] == edge_pos_i) ? min2_rows[row_i][i] : min1_rows[row_i][i];
+      sign_d[i] = sign_rows[row_i][i];
     end
   end
 
