@@ -1,0 +1,766 @@
+// Layer sequencer of the min-sum decoder with its hazard scoreboard and termination.
+`include "dgn_assert.svh"
+
+module dgn_layer_seq
+  import dgn_pkg::*;
+#(
+    parameter int unsigned OUT_CREDITS = 4,  // entries of the shell's decision FIFO
+    parameter int unsigned WINDOW = 4,  // lookahead over the unissued edges of a row
+    localparam int unsigned CreditW = $clog2(OUT_CREDITS + 1)
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Stage control
+    input  logic                        start_i,
+    input  logic           [SLOT_W-1:0] slot_i,
+    input  logic           [  MB_W-1:0] mb_i,
+    input  dgn_geom_t                   geom_i,
+    input  logic           [ITER_W-1:0] cap_i,
+    output logic                        view_done_o,
+    input  logic                        decode_i,
+    output logic                        decode_done_o,
+    output dgn_ms_result_t              result_o,
+    input  logic                        out_pass_i,
+    input  logic                        out_all_i,
+    output logic                        out_pass_done_o,
+    input  logic                        out_free_i,
+    input  logic                        abort_i,
+    output logic                        busy_o,
+    output logic           [  EDGE_W:0] edges_o,
+
+    // Code table
+    output logic                        ct_req_valid_o,
+    output logic           [SLOT_W-1:0] ct_req_slot_o,
+    output logic           [ COL_W-1:0] ct_req_col_o,
+    input  logic                        ct_req_ready_i,
+    input  dgn_col_circs_t              ct_rsp_circs_i,
+
+    // Datapath
+    output logic                         op_valid_o,
+    output dgn_ms_op_t                   op_o,
+    input  logic                         wb_valid_i,
+    input  logic             [COL_W-1:0] wb_col_i,
+    input  logic                         row_done_valid_i,
+    input  dgn_ms_row_done_t             row_done_i
+);
+
+  localparam int unsigned GroupEdgesMax = KB + 2 * ROWS_PER_GROUP_MAX + 1;
+  localparam int unsigned BankAddrW = $clog2(GroupEdgesMax);
+  localparam int unsigned RowCountW = POS_W + 1;
+  localparam int unsigned GroupW = $clog2(GROUPS);
+  localparam int unsigned SlotW = (WINDOW > 1) ? $clog2(WINDOW) : 1;
+  localparam int unsigned FillW = $clog2(WINDOW + 1);
+  localparam int unsigned RowsOutW = $clog2(MB_MAX + 1);
+  localparam logic [COL_W-1:0] ColP0 = COL_W'(KB);
+  localparam logic [GroupW-1:0] LastGroup = GroupW'(GROUPS - 1);
+  localparam logic [CreditW-1:0] CreditsFull = CreditW'(OUT_CREDITS);
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE,
+    SEQ_PASS,
+    SEQ_DRAIN,
+    SEQ_OUT
+  } seq_state_e;
+
+  seq_state_e state_q;
+
+  // STAGE SETUP
+  logic [SLOT_W-1:0] slot_q;
+  logic [MB_W-1:0] mb_q;
+  logic [COL_W-1:0] n_info_q;
+  logic [ITER_W-1:0] cap_q;
+  logic build_q;
+  logic view_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q   <= '0;
+      mb_q     <= '0;
+      n_info_q <= '0;
+      cap_q    <= '0;
+      build_q  <= 1'b0;
+    end else begin
+      if (start_i) begin
+        slot_q   <= slot_i;
+        mb_q     <= mb_i;
+        n_info_q <= info_cols(geom_i);
+        cap_q    <= cap_i;
+        build_q  <= 1'b1;
+      end else if (view_done) begin
+        build_q <= 1'b0;
+      end
+    end
+  end
+
+  // CODE VIEW
+  logic [MB_MAX-1:0][RowCountW-1:0] row_count;
+  logic view_rd_en;
+  logic [GroupW-1:0] view_rd_group;
+  logic [BankAddrW-1:0] view_rd_addr;
+  logic [COL_W-1:0] view_col;
+  logic [SHIFT_W-1:0] view_shift;
+
+  dgn_ms_view #(
+      .BANK_DEPTH(GroupEdgesMax)
+  ) u_view (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .slot_i        (slot_q),
+      .mb_i          (mb_q),
+      .n_info_i      (n_info_q),
+      .done_o        (view_done),
+      .edges_o       (edges_o),
+      .row_count_o   (row_count),
+      .rd_en_i       (view_rd_en),
+      .rd_group_i    (view_rd_group),
+      .rd_addr_i     (view_rd_addr),
+      .rd_col_o      (view_col),
+      .rd_shift_o    (view_shift),
+      .ct_req_valid_o(ct_req_valid_o),
+      .ct_req_slot_o (ct_req_slot_o),
+      .ct_req_col_o  (ct_req_col_o),
+      .ct_req_ready_i(ct_req_ready_i),
+      .ct_rsp_circs_i(ct_rsp_circs_i)
+  );
+
+  assign view_done_o = view_done;
+
+  // DATAPATH EVENTS
+  // Write-backs and row commits are registered here, so they free an issue one cycle later
+  // than the datapath allows and no input reaches the window select.
+  logic wb_valid_q;
+  logic [COL_W-1:0] wb_col_q;
+  logic row_done_valid_q;
+  dgn_ms_row_done_t row_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q       <= 1'b0;
+      row_done_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q       <= wb_valid_i;
+      row_done_valid_q <= row_done_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_col_q   <= wb_col_i;
+    row_done_q <= row_done_i;
+  end
+
+  // SCOREBOARD AND LAST WRITERS
+  logic [NB_MAX-1:0] col_pending_q;
+  logic [MB_MAX-1:0] row_pending_q;
+  logic [MB_MAX-1:0] fresh_q;
+  logic [NB_MAX-1:0] writer_valid_q;
+  logic [NB_MAX-1:0][ROW_W-1:0] writer_row_q;
+  logic [NB_MAX-1:0][SHIFT_W-1:0] writer_shift_q;
+  logic [NB_MAX-1:0][POS_W-1:0] writer_pos_q;
+
+  logic row_done_iter;
+  assign row_done_iter = row_done_valid_q && (row_done_q.kind == MS_OP_ITER);
+
+  // Issue of this cycle, registered into op_o
+  logic issue;
+  logic issue_iter;
+  dgn_ms_op_t issue_op;
+  dgn_ms_writer_t issue_writer;  // what the issued op leaves as the column's writer
+
+  assign issue_writer = '{
+          valid: 1'b1,
+          row: issue_op.row,
+          shift: issue_op.shift,
+          pos: issue_op.pos
+      };
+
+  // A write-back or commit seen this cycle frees its column or row for this cycle's issue.
+  logic [NB_MAX-1:0] col_pending_now;
+  logic [MB_MAX-1:0] row_pending_now;
+
+  always_comb begin
+    col_pending_now = col_pending_q;
+    row_pending_now = row_pending_q;
+    if (wb_valid_q) begin
+      col_pending_now[wb_col_q] = 1'b0;
+    end
+    if (row_done_iter) begin
+      row_pending_now[row_done_q.row] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_pending_q  <= '0;
+      row_pending_q  <= '0;
+      fresh_q        <= '0;
+      writer_valid_q <= '0;
+    end else begin
+      if (wb_valid_q) begin
+        col_pending_q[wb_col_q] <= 1'b0;
+      end
+      if (row_done_iter) begin
+        row_pending_q[row_done_q.row] <= 1'b0;
+        fresh_q[row_done_q.row]       <= 1'b0;
+      end
+      if (issue_iter) begin
+        col_pending_q[issue_op.col]  <= 1'b1;
+        writer_valid_q[issue_op.col] <= 1'b1;
+        if (issue_op.row_first) begin
+          row_pending_q[issue_op.row] <= 1'b1;
+        end
+      end
+      if (start_i) begin
+        fresh_q        <= '1;
+        writer_valid_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_iter) begin
+      writer_row_q[issue_op.col]   <= issue_op.row;
+      writer_shift_q[issue_op.col] <= issue_op.shift;
+      writer_pos_q[issue_op.col]   <= issue_op.pos;
+    end
+  end
+
+  // One read port on the writers, shared by the load stage and the output pass
+  logic [COL_W-1:0] writer_rd_col;
+  dgn_ms_writer_t writer_rd;
+  logic out_active;
+  logic [COL_W-1:0] out_col_q;
+
+  assign writer_rd_col = out_active ? out_col_q : view_col;
+
+  // A column without a writer reads as all zero, so shift 0 reaches the datapath.
+  always_comb begin
+    writer_rd = '0;
+    if (writer_valid_q[writer_rd_col]) begin
+      writer_rd = '{
+          valid: 1'b1,
+          row: writer_row_q[writer_rd_col],
+          shift: writer_shift_q[writer_rd_col],
+          pos: writer_pos_q[writer_rd_col]
+      };
+    end
+  end
+
+  // PASS CONTROL
+  dgn_ms_op_e pass_kind_q;
+  logic pass_start;
+  dgn_ms_op_e pass_start_kind;
+  logic pass_stop;  // abort at a row boundary
+  logic abort_seen_q;
+  logic abort_req;
+
+  assign abort_req = abort_i || abort_seen_q;
+
+  // FETCH
+  // Rows of a group sit one after the other in its bank, so the fetch walks each bank from
+  // address 0 and the running count of fetched edges is the edge-sign address.
+  logic fetch_active_q;
+  logic [GroupW-1:0] fetch_group_q;
+  logic [ROW_W-1:0] fetch_row_q;
+  logic [POS_W-1:0] fetch_pos_q;
+  logic [BankAddrW-1:0] fetch_addr_q;
+  logic [EDGE_W-1:0] fetch_edge_q;
+  logic fetch_row_end;
+  logic fetch;
+
+  logic load_valid_q;
+  logic [ROW_W-1:0] load_row_q;
+  logic [POS_W-1:0] load_pos_q;
+  logic [EDGE_W-1:0] load_edge_q;
+
+  logic [FillW-1:0] fill_q;
+
+  assign fetch_row_end = (RowCountW'(fetch_pos_q) + RowCountW'(1) == row_count[fetch_row_q]);
+  assign fetch = fetch_active_q && (32'(fill_q) + 32'(load_valid_q) < WINDOW);
+  assign view_rd_en = fetch;
+  assign view_rd_group = fetch_group_q;
+  assign view_rd_addr = fetch_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_active_q <= 1'b0;
+      fetch_group_q  <= '0;
+      fetch_row_q    <= '0;
+      fetch_pos_q    <= '0;
+      fetch_addr_q   <= '0;
+      fetch_edge_q   <= '0;
+    end else if (pass_start) begin
+      fetch_active_q <= 1'b1;
+      fetch_group_q  <= '0;
+      fetch_row_q    <= '0;
+      fetch_pos_q    <= '0;
+      fetch_addr_q   <= '0;
+      fetch_edge_q   <= '0;
+    end else if (pass_stop) begin
+      fetch_active_q <= 1'b0;
+    end else if (fetch) begin
+      fetch_edge_q <= fetch_edge_q + EDGE_W'(1);
+      fetch_addr_q <= fetch_addr_q + BankAddrW'(1);
+      fetch_pos_q  <= fetch_pos_q + POS_W'(1);
+      if (fetch_row_end) begin
+        fetch_pos_q <= '0;
+        if (fetch_row_q + ROW_W'(GROUPS) < ROW_W'(mb_q)) begin
+          fetch_row_q <= fetch_row_q + ROW_W'(GROUPS);
+        end else begin
+          fetch_group_q  <= fetch_group_q + GroupW'(1);
+          fetch_row_q    <= ROW_W'(fetch_group_q) + ROW_W'(1);
+          fetch_addr_q   <= '0;
+          fetch_active_q <= (fetch_group_q != LastGroup);
+        end
+      end
+    end
+  end
+
+  // LOAD
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= 1'b0;
+    end else begin
+      load_valid_q <= fetch && !pass_stop && !pass_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch) begin
+      load_row_q  <= fetch_row_q;
+      load_pos_q  <= fetch_pos_q;
+      load_edge_q <= fetch_edge_q;
+    end
+  end
+
+  // The entry takes its column's writer and pending bit as of this cycle's issue, and the
+  // window keeps both current afterwards.
+  dgn_ms_op_t load_op;
+  logic load_busy;
+  logic load_hit;
+
+  assign load_hit = issue_iter && (issue_op.col == view_col);
+
+  always_comb begin
+    load_op          = '0;
+    load_op.col      = view_col;
+    load_op.row      = load_row_q;
+    load_op.shift    = view_shift;
+    load_op.pos      = load_pos_q;
+    load_op.edge_idx = load_edge_q;
+    load_op.writer   = load_hit ? issue_writer : writer_rd;
+    load_busy        = load_hit || col_pending_now[view_col];
+  end
+
+  // WINDOW
+  // Entries stay in fetch order from slot 0, so the first eligible slot is the lowest position
+  // and the head slot names the row being issued.
+  dgn_ms_op_t [WINDOW-1:0] entry_q;
+  logic [WINDOW-1:0] busy_q;
+  logic [WINDOW-1:0] eligible;
+  logic [SlotW-1:0] pick;
+  logic [ROW_W-1:0] head_row;
+  logic row_open_q;
+  logic [RowCountW-1:0] row_left_q;
+  logic can_issue;
+
+  assign head_row = entry_q[0].row;
+
+  for (genvar i = 0; i < WINDOW; i++) begin : g_eligible
+    logic in_row;
+    logic col_ready;
+    logic writer_ready;
+
+    assign in_row = (32'(fill_q) > i) && (entry_q[i].row == head_row);
+    assign col_ready = !busy_q[i] || (wb_valid_q && (wb_col_q == entry_q[i].col));
+    assign writer_ready = !entry_q[i].writer.valid || !row_pending_now[entry_q[i].writer.row];
+    assign eligible[i] = in_row && col_ready && writer_ready;
+  end
+
+  always_comb begin
+    pick = '0;
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (eligible[i]) begin
+        pick = SlotW'(i);
+      end
+    end
+  end
+
+  // A new row starts only when it is not pending itself, and never once an abort is seen.
+  assign can_issue = (state_q == SEQ_PASS) && (fill_q != '0)
+                     && (row_open_q || (!row_pending_now[head_row] && !abort_req));
+  assign issue = can_issue && (|eligible);
+  assign issue_iter = issue && (pass_kind_q == MS_OP_ITER);
+  assign pass_stop = (state_q == SEQ_PASS) && abort_req && !row_open_q;
+
+  always_comb begin
+    issue_op = entry_q[pick];
+    issue_op.kind = pass_kind_q;
+    issue_op.fresh = fresh_q[head_row];
+    issue_op.row_first = !row_open_q;
+    issue_op.row_last = row_open_q ? (row_left_q == RowCountW'(1))
+                                   : (row_count[head_row] == RowCountW'(1));
+  end
+
+  // Issue removes its slot and the entries behind it move up; the load joins at the end.
+  dgn_ms_op_t [WINDOW-1:0] entry_upd;
+  logic [WINDOW-1:0] busy_upd;
+  logic [FillW-1:0] fill_after;
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      entry_upd[i] = entry_q[i];
+      busy_upd[i]  = busy_q[i];
+      if (issue_iter && (entry_q[i].col == issue_op.col)) begin
+        entry_upd[i].writer = issue_writer;
+        busy_upd[i] = 1'b1;
+      end else if (wb_valid_q && (wb_col_q == entry_q[i].col)) begin
+        busy_upd[i] = 1'b0;
+      end
+    end
+    fill_after = fill_q - FillW'(issue);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+      busy_q <= '0;
+    end else if (pass_start || pass_stop) begin
+      fill_q <= '0;
+    end else begin
+      fill_q <= fill_after + FillW'(load_valid_q);
+      for (int i = 0; i < WINDOW; i++) begin
+        if (issue && (i >= 32'(pick)) && (i + 1 < WINDOW)) begin
+          busy_q[i] <= busy_upd[i+1];
+        end else begin
+          busy_q[i] <= busy_upd[i];
+        end
+      end
+      if (load_valid_q) begin
+        busy_q[SlotW'(fill_after)] <= load_busy;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < WINDOW; i++) begin
+      if (issue && (i >= 32'(pick)) && (i + 1 < WINDOW)) begin
+        entry_q[i] <= entry_upd[i+1];
+      end else begin
+        entry_q[i] <= entry_upd[i];
+      end
+    end
+    if (load_valid_q) begin
+      entry_q[SlotW'(fill_after)] <= load_op;
+    end
+  end
+
+  // ROW TRACKING
+  logic [RowsOutW-1:0] rows_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_open_q <= 1'b0;
+      row_left_q <= '0;
+      rows_out_q <= '0;
+    end else begin
+      if (issue) begin
+        row_open_q <= !issue_op.row_last;
+        row_left_q <= (row_open_q ? row_left_q : row_count[head_row]) - RowCountW'(1);
+      end
+      rows_out_q <= rows_out_q + RowsOutW'(issue && issue_op.row_last)
+                    - RowsOutW'(row_done_valid_q);
+    end
+  end
+
+  // TERMINATION
+  logic [ITER_W-1:0] iter_q;
+  logic iter_weight_q;  // some read-time check of the iteration was not zero
+  logic [SYND_WEIGHT_W-1:0] check_weight_q;
+  logic drained;
+  logic finish;
+  dgn_ms_result_t finish_result;
+  logic at_cap;
+
+  assign drained = (state_q == SEQ_DRAIN) && (rows_out_q == '0) && !(|col_pending_q);
+  assign at_cap  = (iter_q >= cap_q);
+
+  always_comb begin
+    pass_start      = 1'b0;
+    pass_start_kind = MS_OP_ITER;
+    finish          = 1'b0;
+    finish_result   = '0;
+    if (state_q == SEQ_IDLE && decode_i) begin
+      pass_start = 1'b1;
+    end else if (drained) begin
+      if (abort_req) begin
+        finish                = 1'b1;
+        finish_result.aborted = 1'b1;
+      end else if (pass_kind_q == MS_OP_ITER) begin
+        pass_start = 1'b1;
+        if (!iter_weight_q || at_cap) begin
+          pass_start_kind = MS_OP_CHECK;
+        end
+      end else if (check_weight_q == '0) begin
+        finish                   = 1'b1;
+        finish_result.converged  = 1'b1;
+        finish_result.iterations = ITER_COUNT_W'(iter_q);
+      end else if (at_cap) begin
+        finish                    = 1'b1;
+        finish_result.iterations  = ITER_COUNT_W'(iter_q);
+        finish_result.synd_weight = check_weight_q;
+      end else begin
+        pass_start = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_kind_q    <= MS_OP_ITER;
+      iter_q         <= '0;
+      iter_weight_q  <= 1'b0;
+      check_weight_q <= '0;
+      abort_seen_q   <= 1'b0;
+    end else begin
+      if (pass_start) begin
+        pass_kind_q    <= pass_start_kind;
+        iter_weight_q  <= 1'b0;
+        check_weight_q <= '0;
+        if (state_q == SEQ_IDLE) begin
+          iter_q <= ITER_W'(1);
+        end else if (pass_start_kind == MS_OP_ITER) begin
+          iter_q <= iter_q + ITER_W'(1);
+        end
+      end else if (row_done_valid_q) begin
+        if (row_done_q.kind == MS_OP_ITER) begin
+          iter_weight_q <= iter_weight_q || (row_done_q.synd_weight != '0);
+        end else begin
+          check_weight_q <= check_weight_q + SYND_WEIGHT_W'(row_done_q.synd_weight);
+        end
+      end
+      if (state_q == SEQ_PASS || state_q == SEQ_DRAIN) begin
+        abort_seen_q <= abort_req && !finish;
+      end else begin
+        abort_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUT PASS
+  logic out_all_q;
+  logic [CreditW-1:0] credits_q;
+  logic out_issue;
+  logic out_last;
+  logic out_stop;
+
+  assign out_active = (state_q == SEQ_OUT);
+  assign out_stop = out_active && abort_i;
+  assign out_issue = out_active && !abort_i && (credits_q != '0);
+  assign out_last = out_all_q ? (out_col_q == ColP0 + COL_W'(mb_q) - COL_W'(1))
+                              : (out_col_q == n_info_q - COL_W'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_all_q <= 1'b0;
+      out_col_q <= '0;
+    end else if (state_q == SEQ_IDLE && out_pass_i) begin
+      out_all_q <= out_all_i;
+      out_col_q <= '0;
+    end else if (out_issue) begin
+      out_col_q <= (out_col_q == n_info_q - COL_W'(1)) ? ColP0 : out_col_q + COL_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= CreditsFull;
+    end else if (start_i) begin
+      credits_q <= CreditsFull;
+    end else begin
+      credits_q <= credits_q - CreditW'(out_issue) + CreditW'(out_free_i);
+    end
+  end
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SEQ_IDLE;
+    end else begin
+      unique case (state_q)
+        SEQ_IDLE: begin
+          if (decode_i) begin
+            state_q <= SEQ_PASS;
+          end else if (out_pass_i) begin
+            state_q <= SEQ_OUT;
+          end
+        end
+        SEQ_PASS: begin
+          if (pass_stop || (!fetch_active_q && !load_valid_q && fill_q == '0)) begin
+            state_q <= SEQ_DRAIN;
+          end
+        end
+        SEQ_DRAIN: begin
+          if (finish) begin
+            state_q <= SEQ_IDLE;
+          end else if (pass_start) begin
+            state_q <= SEQ_PASS;
+          end
+        end
+        SEQ_OUT: begin
+          if (out_stop || (out_issue && out_last)) begin
+            state_q <= SEQ_IDLE;
+          end
+        end
+        default: state_q <= SEQ_IDLE;
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  dgn_ms_op_t out_op;
+
+  always_comb begin
+    out_op        = '0;
+    out_op.kind   = MS_OP_OUT;
+    out_op.col    = out_col_q;
+    out_op.writer = writer_rd;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_o      <= 1'b0;
+      decode_done_o   <= 1'b0;
+      out_pass_done_o <= 1'b0;
+      result_o        <= '0;
+    end else begin
+      op_valid_o      <= issue || out_issue;
+      decode_done_o   <= finish;
+      out_pass_done_o <= out_stop || (out_issue && out_last);
+      if (finish) begin
+        result_o <= finish_result;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue || out_issue) begin
+      op_o <= out_issue ? out_op : issue_op;
+    end
+  end
+
+  assign busy_o = (build_q && !view_done) || (state_q != SEQ_IDLE);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The scoreboard's own view of the issued column, independent of the window's copies
+  dgn_ms_writer_t writer_at_issue;
+  logic head_waits_writer;
+  logic [WINDOW-1:0] forward_hit;
+  logic data_op;
+
+  assign writer_at_issue = writer_valid_q[issue_op.col] ?
+      '{
+          valid: 1'b1,
+          row: writer_row_q[issue_op.col],
+          shift: writer_shift_q[issue_op.col],
+          pos: writer_pos_q[issue_op.col]
+      }
+      : '0;
+  assign head_waits_writer = can_issue && !issue && !busy_q[0] && entry_q[0].writer.valid
+      && row_pending_now[entry_q[0].writer.row];
+  assign data_op = op_valid_o && (op_o.kind != MS_OP_OUT);
+
+  for (genvar i = 0; i < WINDOW; i++) begin : g_forward_hit
+    assign forward_hit[i] = issue_iter && (32'(fill_q) > i) && (SlotW'(i) != pick)
+        && (entry_q[i].col == issue_op.col);
+  end
+
+  // Issued ops open and close rows in pairs, with exactly the row's edge count in between.
+  logic check_open_q;
+  logic [ROW_W-1:0] check_row_q;
+  logic [RowCountW-1:0] check_ops_q;
+  logic [RowCountW-1:0] check_ops;
+
+  assign check_ops = op_o.row_first ? RowCountW'(1) : check_ops_q + RowCountW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_open_q <= 1'b0;
+      check_row_q  <= '0;
+      check_ops_q  <= '0;
+    end else if (data_op) begin
+      check_open_q <= !op_o.row_last;
+      check_row_q  <= op_o.row;
+      check_ops_q  <= check_ops;
+    end
+  end
+
+  // Cycles since decode_i, against the release bound of a stage that fails at the cap
+  int unsigned decode_cycles_q;
+  int unsigned release_bound;
+  logic decoding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_cycles_q <= 0;
+      decoding_q      <= 1'b0;
+    end else if (decode_i) begin
+      decode_cycles_q <= 0;
+      decoding_q      <= 1'b1;
+    end else if (decoding_q) begin
+      decode_cycles_q <= decode_cycles_q + 1;
+      decoding_q      <= !decode_done_o;
+    end
+  end
+
+  assign release_bound = 32'(cap_q) * 2 * (32'(edges_o) + MS_ROW_BOUND * 32'(mb_q)) + 256;
+`endif
+
+  `DGN_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
+  `DGN_ASSERT_KNOWN(DoneKnown_A, {decode_done_o, out_pass_done_o, view_done_o, busy_o})
+  `DGN_ASSERT(OpKnown_A, op_valid_o |-> !$isunknown(op_o))
+  `DGN_ASSERT(DecodeWhenReady_A, decode_i |-> view_done_o && (state_q == SEQ_IDLE) && !out_pass_i)
+  `DGN_ASSERT(OutPassWhenReady_A, out_pass_i |-> view_done_o && (state_q == SEQ_IDLE))
+  `DGN_ASSERT(StartWhenIdle_A, start_i |-> (state_q == SEQ_IDLE))
+  `DGN_ASSERT(CapNotZero_A, start_i |-> (cap_i != '0))
+  `DGN_ASSERT(WriteBackPending_A, wb_valid_q |-> col_pending_q[wb_col_q])
+  `DGN_ASSERT(RowDonePending_A, row_done_iter |-> row_pending_q[row_done_q.row])
+  `DGN_ASSERT(RowDoneExpected_A, row_done_valid_q |-> (rows_out_q != '0))
+
+  // Scoreboard
+  `DGN_ASSERT(IssueColNotPending_A, issue |-> !col_pending_now[issue_op.col])
+  `DGN_ASSERT(IssueWriterNotPending_A,
+              issue |-> !writer_at_issue.valid || !row_pending_now[writer_at_issue.row])
+  `DGN_ASSERT(IssueWriterCurrent_A, issue |-> (issue_op.writer == writer_at_issue))
+  `DGN_ASSERT(RowStartNotPending_A,
+              (issue && issue_op.row_first) |-> !row_pending_now[issue_op.row])
+  `DGN_ASSERT(WindowOrdered_A, issue |-> (issue_op.row == head_row))
+  `DGN_ASSERT(FillInRange_A, 32'(fill_q) <= WINDOW)
+
+  // Rows of a pass
+  `DGN_ASSERT(RowFirstOpensRow_A, data_op |-> (op_o.row_first == !check_open_q))
+  `DGN_ASSERT(RowOpsContiguous_A, (data_op && check_open_q) |-> (op_o.row == check_row_q))
+  `DGN_ASSERT(RowOpsComplete_A, (data_op && op_o.row_last) |-> (check_ops == row_count[op_o.row]))
+  `DGN_ASSERT(NoRowOpenAtDone_A, decode_done_o |-> !check_open_q)
+  `DGN_ASSERT(ReleaseBound_A, decoding_q |-> (decode_cycles_q <= release_bound))
+
+  // Output credits
+  `DGN_ASSERT(CreditsInRange_A, credits_q <= CreditsFull)
+  `DGN_ASSERT(CreditFreeExpected_A, out_free_i |-> (credits_q != CreditsFull) || out_issue)
+  `DGN_ASSERT(OutOpHasCredit_A, out_issue |-> (credits_q != '0))
+  `DGN_ASSERT(OutOpShiftZero_A, (op_valid_o && op_o.kind == MS_OP_OUT) |-> (op_o.shift == '0))
+
+  `DGN_COVER(LaterEdgeFirst_C, issue && (pick != '0))
+  `DGN_COVER(RowWaitedOnWriter_C, head_waits_writer)
+  `DGN_COVER(WindowForward_C, |forward_hit)
+  `DGN_COVER(LoadForward_C, load_valid_q && load_hit)
+  `DGN_COVER(CheckPass_C, pass_start && (pass_start_kind == MS_OP_CHECK))
+  `DGN_COVER(OutOfCredits_C, out_active && (credits_q == '0))
+  `DGN_COVER(AbortInPass_C, pass_stop)
+
+endmodule
