@@ -337,17 +337,21 @@ module dgn_ms_datapath
   assign idle_o = !(|valid_q) && !part_valid_q && !weight_valid_q;
 
   // ASSERTIONS
-  // Rows of a pass arrive whole and one at a time.
+`ifndef SYNTHESIS
+  // Rows of a pass arrive whole and one at a time. OUT ops belong to no row.
+  logic row_op;
   logic row_open_q;
   logic [ROW_W-1:0] open_row_q;
   dgn_ms_op_e open_kind_q;
+
+  assign row_op = op_valid_i && (op_i.kind != MS_OP_OUT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_open_q  <= 1'b0;
       open_row_q  <= '0;
       open_kind_q <= MS_OP_ITER;
-    end else if (op_valid_i) begin
+    end else if (row_op) begin
       row_open_q <= !op_i.row_last;
       if (op_i.row_first) begin
         open_row_q  <= op_i.row;
@@ -356,7 +360,6 @@ module dgn_ms_datapath
     end
   end
 
-`ifndef SYNTHESIS
   // ITER ops in stages 1 to 4 whose write-back or commit is still ahead
   logic col_in_flight;
   logic writer_in_flight;
@@ -381,13 +384,14 @@ module dgn_ms_datapath
   `DGN_ASSERT(OpKindLegal_A, op_valid_i |-> (op_i.kind inside {MS_OP_ITER, MS_OP_CHECK, MS_OP_OUT}))
   `DGN_ASSERT(OpRowInRange_A, op_valid_i |-> (32'(op_i.row) < MB_MAX))
   `DGN_ASSERT(OpColInRange_A, op_valid_i |-> (32'(op_i.col) < NB_MAX))
-  `DGN_ASSERT(RowStartsWithFirst_A, (op_valid_i && !row_open_q) |-> op_i.row_first)
-  `DGN_ASSERT(RowFirstOnlyOnce_A, (op_valid_i && row_open_q) |-> !op_i.row_first)
+  `DGN_ASSERT(RowStartsWithFirst_A, (row_op && !row_open_q) |-> op_i.row_first)
+  `DGN_ASSERT(RowFirstOnlyOnce_A, (row_op && row_open_q) |-> !op_i.row_first)
   `DGN_ASSERT(RowOpsContiguous_A,
-              (op_valid_i && row_open_q) |-> (op_i.row == open_row_q && op_i.kind == open_kind_q))
+              (row_op && row_open_q) |-> (op_i.row == open_row_q && op_i.kind == open_kind_q))
+  `DGN_ASSERT_NEVER(OutOpInsideRow_A, op_valid_i && (op_i.kind == MS_OP_OUT) && row_open_q)
   `DGN_ASSERT_NEVER(ColumnPending_A, op_valid_i && col_in_flight)
   `DGN_ASSERT_NEVER(WriterRowPending_A, op_valid_i && op_i.writer.valid && writer_in_flight)
-  `DGN_ASSERT_NEVER(RowStartPending_A, op_valid_i && op_i.row_first && row_in_flight)
+  `DGN_ASSERT_NEVER(RowStartPending_A, row_op && op_i.row_first && row_in_flight)
   `DGN_ASSERT_NEVER(AppReadWhileBusy_A, app_re_i && (op_valid_i || !idle_o))
   `DGN_ASSERT_NEVER(AppWriteWhileBusy_A, app_we_i && (op_valid_i || !idle_o))
   `DGN_ASSERT(OffsetStableInFlight_A, !idle_o |-> $stable(offset_i))
@@ -398,8 +402,8 @@ module dgn_ms_datapath
   `DGN_ASSERT_KNOWN(EventsKnown_A, {wb_valid_o, row_done_valid_o, out_valid_o, idle_o})
   `DGN_ASSERT_KNOWN(OutBitsKnown_A, !out_valid_o || !$isunknown(out_bits_o))
   `DGN_ASSERT_KNOWN(RowDoneKnown_A, !row_done_valid_o || !$isunknown(row_done_o))
-  `DGN_COVER(BackToBackRows_C, op_valid_i && op_i.row_last ##1 op_valid_i && op_i.row_first)
-  `DGN_COVER(SingleOpRow_C, op_valid_i && op_i.row_first && op_i.row_last)
+  `DGN_COVER(BackToBackRows_C, row_op && op_i.row_last ##1 row_op && op_i.row_first)
+  `DGN_COVER(SingleOpRow_C, row_op && op_i.row_first && op_i.row_last)
   `DGN_COVER(WriterRightAfterCommit_C,
              iter_done ##1 op_valid_i && op_i.writer.valid && op_i.writer.row == $past
              (row_q[WriteStage]))

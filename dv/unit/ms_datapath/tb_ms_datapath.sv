@@ -408,8 +408,6 @@ module tb_ms_datapath;
       o = '0;
       o.kind = MS_OP_OUT;
       o.col = COL_W'(stage_cols[j]);
-      o.row_first = 1'b1;
-      o.row_last = 1'b1;
       ops.push_back(o);
     end
     run_ops(ops);
