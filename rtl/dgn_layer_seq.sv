@@ -754,6 +754,8 @@ module dgn_layer_seq
   `DGN_ASSERT(CreditFreeExpected_A, out_free_i |-> (credits_q != CreditsFull) || out_issue)
   `DGN_ASSERT(OutOpHasCredit_A, out_issue |-> (credits_q != '0))
   `DGN_ASSERT(OutOpShiftZero_A, (op_valid_o && op_o.kind == MS_OP_OUT) |-> (op_o.shift == '0))
+  `DGN_ASSERT(OutOpInNoRow_A,
+              (op_valid_o && op_o.kind == MS_OP_OUT) |-> !op_o.row_first && !op_o.row_last)
 
   `DGN_COVER(LaterEdgeFirst_C, issue && (pick != '0))
   `DGN_COVER(RowWaitedOnWriter_C, head_waits_writer)

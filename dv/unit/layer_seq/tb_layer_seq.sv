@@ -317,6 +317,7 @@ module tb_layer_seq;
         if (int'(op.col) != out_exp_col)
           fail($sformatf("output op col %0d, expected %0d", op.col, out_exp_col));
         if (op.shift != '0) fail("output op with a shift");
+        if (op.row_first || op.row_last) fail("output op marks a row");
         if (op.writer != writer[op.col]) fail("output op writer differs");
         fifo_count++;
         if (fifo_count > OutCredits) fail("output op without a credit");
