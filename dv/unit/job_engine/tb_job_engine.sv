@@ -95,6 +95,8 @@ module tb_job_engine;
   bit enc_rsp_hold;
   bit ms_hold;
   bit ms_rsp_hold;
+  int ms_hold_stage;  // results of this stage are held
+  bit ignore_abort;  // units return their normal result after an abort
   int fail_pct;  // chance that a decode stage fails
   int wr_ready_pct;
   int b_delay_max;
@@ -122,6 +124,7 @@ module tb_job_engine;
   int expect_alt[int];  // second allowed status, or -1
   int seen[int];
   bit fetch_done[int];  // completes at fetch
+  int want_abort_stage[int];  // stage of an ABORTED completion, where a test fixes it
   int submitted;
   int consumed;
   int errors;
@@ -516,7 +519,12 @@ module tb_job_engine;
     now = status == ST_ABORTED || fetch_done[cid];
 
     // An aborted job gives the stage it had reached, or 0 when the abort met it at fetch
-    if (status == ST_ABORTED) begin
+    if (status == ST_ABORTED && want_abort_stage.exists(cid)) begin
+      if (int'(cqe.stage) != want_abort_stage[cid]) begin
+        fail($sformatf("CID %0d aborted at stage %0d, expected %0d", cid, cqe.stage,
+                       want_abort_stage[cid]));
+      end
+    end else if (status == ST_ABORTED) begin
       if (cqe.stage != 2'd0 &&
           (int'(cqe.stage) < int'(desc_by_cid[cid].first) || int'(cqe.stage) > expect_stage[cid])) begin
         fail($sformatf("CID %0d aborted at stage %0d", cid, cqe.stage));
@@ -814,7 +822,7 @@ module tb_job_engine;
           job = fp_jobs.pop_front();
           fp_rsp_valid <= 1'b1;
           fp_rsp <= unit_rsp(job.tag, job.cid, 1'b0, 0);
-          if (job.aborted) fp_rsp.status <= ST_ABORTED;
+          if (job.aborted && !ignore_abort) fp_rsp.status <= ST_ABORTED;
           else stage_result(job.cid, 0, dgn_status_e'(outcome[job.cid][0]));
         end
       end
@@ -888,13 +896,13 @@ module tb_job_engine;
         tag_in_unit[ms_rsp.tag] = 1'b0;
         ms_job_valid = 1'b0;
         unit_responses++;
-      end else if (!ms_rsp_valid && ms_job_valid && !ms_rsp_hold) begin
+      end else if (!ms_rsp_valid && ms_job_valid && !ms_rsp_hold && ms_job_stage != ms_hold_stage) begin
         if (ms_job.wait_cycles > 0 && !ms_job.aborted) begin
           ms_job.wait_cycles--;
         end else begin
           ms_rsp_valid <= 1'b1;
           ms_rsp <= unit_rsp(ms_job.tag, ms_job.cid, 1'b0, ms_job_stage);
-          if (ms_job.aborted) begin
+          if (ms_job.aborted && !ignore_abort) begin
             ms_rsp <= '{tag: ms_job.tag, status: ST_ABORTED, default: '0};
           end else begin
             stage_result(ms_job.cid, ms_job_stage, dgn_status_e'(outcome[ms_job.cid][ms_job_stage]));
@@ -902,6 +910,15 @@ module tb_job_engine;
         end
       end
       ms_cmd_ready <= !ms_hold && !ms_job_valid && (int'($urandom_range(99)) < unit_ready_pct);
+    end
+  end
+
+  // Min-sum entries held back by a response that may escalate
+  int entry_push_waits;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.entry_valid && u_dut.entry_ms && !u_dut.entry_now &&
+        !u_dut.ms_push_ready) begin
+      entry_push_waits++;
     end
   end
 
@@ -1081,6 +1098,43 @@ module tb_job_engine;
     end
   endtask
 
+  // MIN-SUM HELPERS
+  task automatic wait_ms_stage(int cid, int stage);
+    for (int n = 0; n < 5000 && !(ms_job_valid && ms_job.cid == cid && ms_job_stage == stage); n++)
+      @(posedge clk);
+    if (!(ms_job_valid && ms_job.cid == cid && ms_job_stage == stage)) begin
+      fail($sformatf("CID %0d never ran stage %0d", cid, stage));
+    end
+  endtask
+
+  task automatic wait_fetched(int count);
+    for (int n = 0; n < 5000 && !(int'(status.busy_tags) == count && int'(status.sq_head) == sw_tail);
+         n++)
+      @(posedge clk);
+    if (int'(status.busy_tags) != count) fail($sformatf("%0d jobs not fetched", count));
+  endtask
+
+  // Abort in the cycle a held stage result is taken, one cycle before (-1) or after it
+  task automatic abort_at_answer(int cid, int offset);
+    while (status.abort_pending) @(posedge clk);
+    @(posedge clk);
+    ms_hold_stage <= -1;
+    if (offset < 0) begin
+      abort_valid <= 1'b1;
+      abort_cid   <= 16'(cid);
+    end
+    @(posedge clk);
+    if (offset < 0) begin
+      abort_valid <= 1'b0;
+    end else begin
+      repeat (offset) @(posedge clk);
+      abort_valid <= 1'b1;
+      abort_cid   <= 16'(cid);
+      @(posedge clk);
+      abort_valid <= 1'b0;
+    end
+  endtask
+
   task automatic defaults();
     ring_ready_pct    = 60;
     beat_gap_max      = 3;
@@ -1093,6 +1147,8 @@ module tb_job_engine;
     enc_rsp_hold      = 1'b0;
     ms_hold           = 1'b0;
     ms_rsp_hold       = 1'b0;
+    ms_hold_stage     = -1;
+    ignore_abort      = 1'b0;
     fail_pct          = 40;
     wr_ready_pct      = 60;
     b_delay_max       = 20;
@@ -1160,6 +1216,175 @@ module tb_job_engine;
     // Mixed traffic with every descriptor fault
     submit_mix(120, 40);
     wait_done("mixed");
+
+    if (ms_accepted[STAGE_HARD] == 0 || ms_accepted[STAGE_SOFT] == 0) begin
+      fail("mixed: min-sum stages not exercised");
+    end
+
+    // Min-sum first stages, escalation through the stages and LAST limiting it
+    begin
+      int cases[17][5];
+      int want_ms;
+      int ms_before;
+      cases = '{
+          '{1, 1, ST_OK, ST_OK, ST_OK},
+          '{1, 1, ST_OK, ST_UNCORRECTABLE, ST_OK},
+          '{1, 2, ST_OK, ST_UNCORRECTABLE, ST_OK},
+          '{1, 2, ST_OK, ST_UNCORRECTABLE, ST_UNCORRECTABLE},
+          '{1, 2, ST_OK, ST_CRC_MISMATCH, ST_OK},
+          '{2, 2, ST_OK, ST_OK, ST_OK},
+          '{2, 2, ST_OK, ST_OK, ST_BAD_DESC},
+          '{0, 0, ST_UNCORRECTABLE, ST_OK, ST_OK},
+          '{0, 1, ST_UNCORRECTABLE, ST_UNCORRECTABLE, ST_OK},
+          '{0, 1, ST_UNCORRECTABLE, ST_OK, ST_OK},
+          '{0, 2, ST_OK, ST_OK, ST_OK},
+          '{0, 2, ST_UNCORRECTABLE, ST_OK, ST_OK},
+          '{0, 2, ST_UNCORRECTABLE, ST_UNCORRECTABLE, ST_OK},
+          '{0, 2, ST_UNCORRECTABLE, ST_UNCORRECTABLE, ST_UNCORRECTABLE},
+          '{0, 2, ST_UNCORRECTABLE, ST_READ_ERROR, ST_OK},
+          '{0, 2, ST_UNCORRECTABLE, ST_UNCORRECTABLE, ST_WRITE_ERROR},
+          '{0, 2, ST_CRC_MISMATCH, ST_OK, ST_OK}
+      };
+      want_ms = 0;
+      ms_before = ms_accepted[STAGE_HARD] + ms_accepted[STAGE_SOFT];
+      for (int round = 0; round < 3; round++) begin
+        for (int k = 0; k < 17; k++) begin
+          submit_stages(cases[k][0], cases[k][1], cases[k][2], cases[k][3], cases[k][4], cid);
+          for (int st = (cases[k][0] > 1) ? cases[k][0] : 1; st <= expect_stage[cid]; st++) begin
+            want_ms++;
+          end
+          if ($urandom_range(2) == 0) ring_doorbell();
+        end
+        ring_doorbell();
+        wait_done("stages");
+      end
+      if (ms_accepted[STAGE_HARD] + ms_accepted[STAGE_SOFT] - ms_before != want_ms) begin
+        fail($sformatf("stages: %0d min-sum commands, expected %0d",
+                       ms_accepted[STAGE_HARD] + ms_accepted[STAGE_SOFT] - ms_before, want_ms));
+      end
+    end
+
+    // Min-sum cap and offset are those of the fetch, not of later register writes
+    cfg.ms_cap    <= 6'd13;
+    cfg.ms_offset <= 4'd5;
+    repeat (2) @(posedge clk);
+    ms_hold = 1'b1;
+    for (int n = 0; n < 3; n++) submit_stages(1, 2, ST_OK, ST_UNCORRECTABLE, ST_OK, cid);
+    for (int n = 0; n < 3; n++) submit_stages(0, 1, ST_UNCORRECTABLE, ST_OK, ST_OK, cid);
+    ring_doorbell();
+    wait_fetched(6);
+    for (int n = 0; n < 2000 && unit_responses - responses < 3; n++) @(posedge clk);
+    cfg.ms_cap    <= 6'd41;
+    cfg.ms_offset <= 4'd11;
+    repeat (20) @(posedge clk);
+    ms_hold = 1'b0;
+    wait_done("ms capture");
+    submit_stages(2, 2, ST_OK, ST_OK, ST_OK, cid);
+    ring_doorbell();
+    wait_done("ms capture after write");
+    cfg.ms_cap    <= MS_ITER_CAP_RESET;
+    cfg.ms_offset <= MS_OFFSET_RESET;
+    @(posedge clk);
+
+    // Abort while each stage runs. The units may still return their own result, and the
+    // job must complete as ABORTED at that stage without going on.
+    for (int st = 0; st < STAGES; st++) begin
+      int ms_before;
+      ignore_abort = 1'b1;
+      if (st == 0) fp_rsp_hold = 1'b1;
+      else ms_hold_stage = st;
+      submit_stages(0, 2, ST_UNCORRECTABLE, ST_UNCORRECTABLE, ST_OK, a);
+      ring_doorbell();
+      if (st == 0) begin
+        for (int n = 0; n < 2000 && fp_jobs.size() == 0; n++) @(posedge clk);
+      end else begin
+        wait_ms_stage(a, st);
+      end
+      ms_before = ms_accepted[STAGE_HARD] + ms_accepted[STAGE_SOFT];
+      expect_status[a]    = ST_ABORTED;
+      want_abort_stage[a] = st;
+      do_abort(a);
+      expect_abort("abort running stage", 1'b0, 1'b1, 1'b0, 1'b0);
+      repeat (5) @(posedge clk);
+      if (st == 0 && !fp_jobs[0].aborted) fail("abort not broadcast to the fast path");
+      if (st != 0 && !ms_job.aborted) fail("abort not broadcast to the min-sum engine");
+      fp_rsp_hold   = 1'b0;
+      ms_hold_stage = -1;
+      wait_done("abort running stage");
+      if (ms_accepted[STAGE_HARD] + ms_accepted[STAGE_SOFT] != ms_before) begin
+        fail($sformatf("aborted job went on from stage %0d", st));
+      end
+    end
+    ignore_abort = 1'b0;
+
+    // Abort while the job waits in the min-sum queue, as a min-sum first job and after
+    // bit flipping has failed
+    for (int first = 1; first >= 0; first--) begin
+      ms_hold = 1'b1;
+      responses = unit_responses;
+      submit_stages(first, 2, ST_UNCORRECTABLE, ST_OK, ST_OK, a);
+      ring_doorbell();
+      wait_fetched(1);
+      for (int n = 0; n < 2000 && first == 0 && unit_responses == responses; n++) @(posedge clk);
+      repeat (10) @(posedge clk);
+      expect_status[a]    = ST_ABORTED;
+      want_abort_stage[a] = 1;
+      do_abort(a);
+      expect_abort("abort in min-sum queue", 1'b0, 1'b1, 1'b0, 1'b0);
+      ms_hold = 1'b0;
+      wait_done("abort in min-sum queue");
+    end
+
+    // Abort in the cycle a stage result is taken, a cycle ms_before and a cycle after, for a
+    // result that ends the job and for one that escalates
+    unit_delay_max = 0;
+    for (int escalates = 0; escalates < 2; escalates++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        int met;
+        ms_hold_stage = 1;
+        submit_stages(1, escalates ? 2 : 1, ST_OK, escalates ? ST_UNCORRECTABLE : ST_OK, ST_OK, a);
+        ring_doorbell();
+        wait_ms_stage(a, 1);
+        repeat (3) @(posedge clk);
+        met = ms_rsp_abort_cycles;
+        if (escalates || offset < 0) begin
+          expect_status[a] = ST_ABORTED;
+          want_abort_stage[a] = (escalates && offset >= 0) ? 2 : 1;
+        end else begin
+          expect_alt[a] = ST_ABORTED;
+          want_abort_stage[a] = 1;
+        end
+        abort_at_answer(a, offset);
+        wait_done("abort at result");
+        if (offset == 0 && ms_rsp_abort_cycles == met) fail("abort missed the result cycle");
+        if ((seen_status[a] == ST_ABORTED) != status.abort_found ||
+            (seen_status[a] != ST_ABORTED) != status.abort_late) begin
+          fail($sformatf("abort at result %0d: status %0d with FOUND %0d LATE %0d", offset,
+                         seen_status[a], status.abort_found, status.abort_late));
+        end
+      end
+    end
+    defaults();
+
+    // Min-sum entries fetched while bit-flipping failures escalate into the same queue
+    unit_delay_max = 0;
+    unit_ready_pct = 100;
+    ring_ready_pct = 100;
+    beat_gap_max   = 0;
+    fp_rsp_hold    = 1'b1;
+    for (int n = 0; n < 16; n++) submit_stages(0, 1, ST_UNCORRECTABLE, ST_OK, ST_OK, cid);
+    ring_doorbell();
+    for (int n = 0; n < 2000 && fp_jobs.size() != 16; n++) @(posedge clk);
+    ring_hold = 1'b1;
+    for (int n = 0; n < 12; n++) submit_stages(1, 1, ST_OK, ST_OK, ST_OK, cid);
+    ring_doorbell();
+    repeat (10) @(posedge clk);
+    entry_push_waits = 0;
+    fp_rsp_hold      = 1'b0;
+    ring_hold        = 1'b0;
+    wait_done("min-sum entries with escalations");
+    if (entry_push_waits == 0) fail("no min-sum entry waited for an escalation");
+    defaults();
 
     // More jobs than tags with slow units
     restart_rings(99, 99);
@@ -1410,6 +1635,8 @@ module tb_job_engine;
     submit_mix(200, 25);
     wait_done("soak");
 
+    $display("min-sum stages run: %0d hard, %0d soft", ms_accepted[STAGE_HARD],
+             ms_accepted[STAGE_SOFT]);
     if (errors == 0) $display("PASS tb_job_engine seed %0d", seed);
     else $error("FAIL tb_job_engine: %0d errors", errors);
     $finish;
