@@ -616,7 +616,6 @@ module dgn_layer_seq
             state_q <= SEQ_IDLE;
           end
         end
-        default: state_q <= SEQ_IDLE;
       endcase
     end
   end
