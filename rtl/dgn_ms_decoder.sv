@@ -158,62 +158,72 @@ module dgn_ms_decoder
   end
 
   // SUB-UNIT WIRES
-  logic                                                view_done;
-  logic                                                decode_pulse;
-  logic                                                decode_done;
-  dgn_ms_result_t                                      seq_result;
-  logic                                                out_pass;
-  logic                                                out_all;
-  logic                                                out_pass_done;
-  logic                                                out_free;
-  logic                                                seq_busy;
-  logic             [        EDGE_W:0]                 seq_edges;
-  logic                                                op_valid;
-  dgn_ms_op_t                                          op;
-  logic                                                wb_valid;
-  logic             [       COL_W-1:0]                 wb_col;
-  logic                                                row_done_valid;
-  dgn_ms_row_done_t                                    row_done;
-  logic                                                dec_valid;
-  logic             [       COL_W-1:0]                 dec_col;
-  logic             [           Z-1:0]                 dec_bits;
-  logic                                                app_re;
-  logic             [     Z*APP_W-1:0]                 app_rdata;
-  logic                                                app_we;
-  logic             [     Z*APP_W-1:0]                 app_wdata;
-  logic                                                datapath_idle;
+  logic                                                  view_done;
+  logic                                                  decode_pulse;
+  logic                                                  decode_done;
+  dgn_ms_result_t                                        seq_result;
+  logic                                                  out_pass;
+  logic                                                  out_all;
+  logic                                                  out_pass_done;
+  logic                                                  out_free;
+  logic                                                  seq_busy;
+  logic             [        EDGE_W:0]                   seq_edges;
+  logic                                                  op_valid;
+  dgn_ms_op_t                                            op;
+  logic                                                  wb_valid;
+  logic             [       COL_W-1:0]                   wb_col;
+  logic                                                  row_done_valid;
+  dgn_ms_row_done_t                                      row_done;
+  logic                                                  dec_valid;
+  logic             [       COL_W-1:0]                   dec_col;
+  logic             [           Z-1:0]                   dec_bits;
+  logic                                                  app_re;
+  logic             [     Z*APP_W-1:0]                   app_rdata;
+  logic                                                  app_we;
+  logic             [     Z*APP_W-1:0]                   app_wdata;
+  logic                                                  datapath_idle;
 
   // IMAGE LIST
   // Images 1 to 4 are checked one a cycle against the destination once the list is in.
-  logic             [LIST_ENTRIES-1:0][IMG_ADDR_W-1:0] list_addr_q;
-  logic             [LIST_ENTRIES-1:0]                 list_bad_q;
-  logic             [      NIMG_W-1:0]                 check_idx_q;
-  logic             [  LIST_IDX_W-1:0]                 check_entry;
-  logic             [    AXI_ADDR_W:0]                 dst_end_q;
-  logic signed      [      SPAN_W-1:0]                 dst_low_q;
-  logic                                                list_beat;
-  logic             [    AXI_ADDR_W:0]                 check_addr;
-  logic                                                check_bad;
-  logic                                                check_last;
-  logic                                                bad_desc_q;
+  logic             [LIST_ENTRIES-1:0][  IMG_ADDR_W-1:0] list_addr_q;
+  logic             [LIST_ENTRIES-1:0]                   list_bad_q;
+  logic             [LIST_ENTRIES-1:0][LIST_ENTRY_W-1:0] list_entry;
+  logic             [      NIMG_W-1:0]                   check_idx_q;
+  logic             [  LIST_IDX_W-1:0]                   check_entry;
+  logic             [    AXI_ADDR_W:0]                   dst_end_q;
+  logic signed      [      SPAN_W-1:0]                   dst_low_q;
+  logic                                                  list_beat;
+  logic             [    AXI_ADDR_W:0]                   check_addr;
+  logic                                                  check_below_end;
+  logic                                                  check_above_low;
+  logic                                                  check_bad;
+  logic                                                  check_last;
+  logic                                                  bad_desc_q;
 
   assign list_beat = (state_q == LIST) && rd_beat_valid_i;
   assign check_entry = LIST_IDX_W'(check_idx_q - NIMG_W'(1));
   assign check_addr = {1'b0, list_addr_q[check_entry], {BYTE_IDX_W{1'b0}}};
-  assign check_bad = list_bad_q[check_entry] || ((check_addr < dst_end_q) && ($signed(
-      {1'b0, check_addr}
-  ) > dst_low_q));
+  assign check_below_end = check_addr < dst_end_q;
+  assign check_above_low = $signed({1'b0, check_addr}) > dst_low_q;
+  assign check_bad = list_bad_q[check_entry] || (check_below_end && check_above_low);
   assign check_last = check_idx_q == nimg_q - NIMG_W'(1);
 
-  // The destination bounds settle two cycles after intake, well before the list returns.
+  assign list_entry = rd_beat_i.data;
+
+  // The destination bounds settle two cycles after intake, well before the list returns, so
+  // they need no enable.
   always_ff @(posedge clk_i) begin
+    if (list_beat) begin
+      for (int j = 0; j < LIST_ENTRIES; j++) begin
+        list_addr_q[j] <= list_entry[j][AXI_ADDR_W-1:BYTE_IDX_W];
+      end
+    end
     dst_end_q <= {1'b0, cmd_q.dst} + (AXI_ADDR_W + 1)'(info_bytes(cmd_q.geom));
     dst_low_q <= $signed({2'b0, cmd_q.dst}) - $signed(SPAN_W'(image_len_q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_addr_q <= '0;
       list_bad_q  <= '0;
       check_idx_q <= '0;
       bad_desc_q  <= 1'b0;
@@ -224,11 +234,8 @@ module dgn_ms_decoder
       end
       if (list_beat) begin
         for (int j = 0; j < LIST_ENTRIES; j++) begin
-          logic [LIST_ENTRY_W-1:0] entry;
-          entry = rd_beat_i.data[j*LIST_ENTRY_W+:LIST_ENTRY_W];
-          list_addr_q[j] <= entry[AXI_ADDR_W-1:BYTE_IDX_W];
-          list_bad_q[j]  <= (entry[BYTE_IDX_W-1:0] != '0)
-              || (entry[LIST_ENTRY_W-1:AXI_ADDR_W] != '0);
+          list_bad_q[j] <= (list_entry[j][BYTE_IDX_W-1:0] != '0)
+              || (list_entry[j][LIST_ENTRY_W-1:AXI_ADDR_W] != '0);
         end
       end
       if (state_q == CHECK) begin
