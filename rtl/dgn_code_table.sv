@@ -37,7 +37,14 @@ module dgn_code_table
     // Encoder column port
     input  logic           [SLOT_W-1:0] enc_slot_i,
     input  logic           [ COL_W-1:0] enc_col_i,
-    output dgn_col_circs_t              enc_circs_o
+    output dgn_col_circs_t              enc_circs_o,
+
+    // Min-sum view build port
+    input  logic                        ms_req_valid_i,
+    input  logic           [SLOT_W-1:0] ms_slot_i,
+    input  logic           [ COL_W-1:0] ms_col_i,
+    output logic                        ms_req_ready_o,
+    output dgn_col_circs_t              ms_circs_o
 );
 
   `include "dgn_assert.svh"
@@ -153,6 +160,8 @@ module dgn_code_table
   dgn_col_circs_t ld_circs_q;
   dgn_col_circs_t enc_circs_d;
   dgn_col_circs_t enc_circs_q;
+  dgn_col_circs_t ms_circs_d;
+  dgn_col_circs_t ms_circs_q;
 
   // REQUEST DECODE
   logic window_read;
@@ -384,6 +393,7 @@ module dgn_code_table
   col_entries_t [BF_LANES-1:0] bf_entries;
   col_entries_t ld_entries;
   col_entries_t enc_entries;
+  col_entries_t ms_entries;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -396,6 +406,7 @@ module dgn_code_table
 
   assign ld_entries  = (ld_col_i < COL_W'(KB)) ? table_q[ld_slot_i][ld_col_i] : '0;
   assign enc_entries = (enc_col_i < COL_W'(KB)) ? table_q[enc_slot_i][enc_col_i] : '0;
+  assign ms_entries  = (ms_col_i < COL_W'(KB)) ? table_q[ms_slot_i][ms_col_i] : '0;
 
   always_comb begin
     for (int l = 0; l < BF_LANES; l++) begin
@@ -405,6 +416,7 @@ module dgn_code_table
 
   assign ld_circs_d  = column_view(ld_col_i, ld_entries, cfg_q[ld_slot_i]);
   assign enc_circs_d = column_view(enc_col_i, enc_entries, cfg_q[enc_slot_i]);
+  assign ms_circs_d  = column_view(ms_col_i, ms_entries, cfg_q[ms_slot_i]);
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -443,6 +455,7 @@ module dgn_code_table
       bf_circs_q      <= '0;
       ld_circs_q      <= '0;
       enc_circs_q     <= '0;
+      ms_circs_q      <= '0;
     end else begin
       enabled_q       <= enabled_d;
       checking_q      <= checking_d;
@@ -462,6 +475,9 @@ module dgn_code_table
       bf_circs_q      <= bf_circs_d;
       ld_circs_q      <= ld_circs_d;
       enc_circs_q     <= enc_circs_d;
+      if (ms_req_valid_i) begin
+        ms_circs_q <= ms_circs_d;
+      end
     end
   end
 
@@ -483,6 +499,8 @@ module dgn_code_table
   assign bf_circs_o     = bf_circs_q;
   assign ld_circs_o     = ld_circs_q;
   assign enc_circs_o    = enc_circs_q;
+  assign ms_req_ready_o = 1'b1;
+  assign ms_circs_o     = ms_circs_q;
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(CtReqValidKnown, ct_req_valid_i)
@@ -490,6 +508,7 @@ module dgn_code_table
   `DGN_ASSERT_KNOWN(SlotStatusKnown, slot_status_o)
   `DGN_ASSERT_KNOWN(SlotEventKnown, slot_event_o)
   `DGN_ASSERT_KNOWN(CtRspValidKnown, ct_rsp_valid_o)
+  `DGN_ASSERT(MsColumnInCode_A, ms_req_valid_i |-> (ms_col_i < COL_W'(NB_MAX)))
 
   // One request at a time: the response leaves the cycle after its request.
   `DGN_ASSERT(OneRequest, ct_req_valid_i |-> !ct_rsp_valid_o)

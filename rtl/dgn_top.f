@@ -28,4 +28,13 @@ rtl/dgn_rate_match_out.sv
 rtl/dgn_regs.sv
 rtl/dgn_result_writer.sv
 rtl/dgn_sq_fetch.sv
+rtl/dgn_app_mem.sv
+rtl/dgn_circ_shift.sv
+rtl/dgn_ms_msg.sv
+rtl/dgn_ms_cnu.sv
+rtl/dgn_ms_datapath.sv
+rtl/dgn_ms_view.sv
+rtl/dgn_layer_seq.sv
+rtl/dgn_soft_combine.sv
+rtl/dgn_ms_decoder.sv
 rtl/dgn_top.sv

@@ -1,4 +1,4 @@
-// Dungun-LDPC codec instance: registers, job engine, AXI manager and the fast path.
+// Dungun-LDPC codec instance: registers, job engine, AXI manager, fast path, encoder and min-sum engine.
 module dgn_top
   import dgn_pkg::*;
 (
@@ -102,6 +102,11 @@ module dgn_top
   logic             [    SLOT_W-1:0] ct_enc_slot;
   logic             [     COL_W-1:0] ct_enc_col;
   dgn_col_circs_t                    ct_enc_circs;
+  logic                              ct_ms_valid;
+  logic             [    SLOT_W-1:0] ct_ms_slot;
+  logic             [     COL_W-1:0] ct_ms_col;
+  logic                              ct_ms_ready;
+  dgn_col_circs_t                    ct_ms_circs;
 
   // JOBS
   logic                              fp_cmd_valid;
@@ -116,6 +121,13 @@ module dgn_top
   logic                              enc_rsp_valid;
   dgn_job_rsp_t                      enc_rsp;
   logic                              enc_rsp_ready;
+  logic                              ms_cmd_valid;
+  dgn_ms_cmd_t                       ms_cmd;
+  logic                              ms_cmd_ready;
+  logic                              ms_rsp_valid;
+  dgn_job_rsp_t                      ms_rsp;
+  logic                              ms_rsp_ready;
+  logic                              ms_busy;
   logic                              abort_tag_valid;
   logic             [     TAG_W-1:0] abort_tag;
 
@@ -145,16 +157,6 @@ module dgn_top
   logic             [WR_CLIENTS-1:0] wr_rsp_valid;
   logic             [WR_CLIENTS-1:0] wr_rsp_err;
   logic             [WR_CLIENTS-1:0] wr_rsp_ready;
-
-  // The min-sum engine is not built yet, so its AXI clients stay idle.
-  assign rd_req_valid[RD_MS]  = 1'b0;
-  assign rd_req[RD_MS]        = '0;
-  assign rd_beat_ready[RD_MS] = 1'b1;
-  assign wr_req_valid[WR_MS]  = 1'b0;
-  assign wr_req[WR_MS]        = '0;
-  assign wr_beat_valid[WR_MS] = 1'b0;
-  assign wr_beat[WR_MS]       = '0;
-  assign wr_rsp_ready[WR_MS]  = 1'b1;
 
   // REGISTERS
   dgn_regs u_regs (
@@ -212,7 +214,12 @@ module dgn_top
       .ld_circs_o     (ct_ld_circs),
       .enc_slot_i     (ct_enc_slot),
       .enc_col_i      (ct_enc_col),
-      .enc_circs_o    (ct_enc_circs)
+      .enc_circs_o    (ct_enc_circs),
+      .ms_req_valid_i (ct_ms_valid),
+      .ms_slot_i      (ct_ms_slot),
+      .ms_col_i       (ct_ms_col),
+      .ms_req_ready_o (ct_ms_ready),
+      .ms_circs_o     (ct_ms_circs)
   );
 
   // JOB ENGINE
@@ -259,6 +266,12 @@ module dgn_top
       .enc_rsp_valid_i  (enc_rsp_valid),
       .enc_rsp_i        (enc_rsp),
       .enc_rsp_ready_o  (enc_rsp_ready),
+      .ms_cmd_valid_o   (ms_cmd_valid),
+      .ms_cmd_o         (ms_cmd),
+      .ms_cmd_ready_i   (ms_cmd_ready),
+      .ms_rsp_valid_i   (ms_rsp_valid),
+      .ms_rsp_i         (ms_rsp),
+      .ms_rsp_ready_o   (ms_rsp_ready),
       .abort_tag_valid_o(abort_tag_valid),
       .abort_tag_o      (abort_tag)
   );
@@ -318,6 +331,8 @@ module dgn_top
       .rsp_o          (fp_rsp),
       .rsp_ready_i    (fp_rsp_ready),
       .stat_clr_i     (stat_clr),
+      .ms_stat_valid_i(ms_rsp_valid && ms_rsp_ready),
+      .ms_stat_rsp_i  (ms_rsp),
       .stats_o        (stats)
   );
 
@@ -350,6 +365,45 @@ module dgn_top
       .rsp_o          (enc_rsp),
       .rsp_ready_i    (enc_rsp_ready)
   );
+
+  // MIN-SUM ENGINE
+  dgn_ms_decoder u_ms_decoder (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (ms_cmd_valid),
+      .cmd_i            (ms_cmd),
+      .cmd_ready_o      (ms_cmd_ready),
+      .rsp_valid_o      (ms_rsp_valid),
+      .rsp_o            (ms_rsp),
+      .rsp_ready_i      (ms_rsp_ready),
+      .abort_tag_valid_i(abort_tag_valid),
+      .abort_tag_i      (abort_tag),
+      .ct_req_valid_o   (ct_ms_valid),
+      .ct_req_slot_o    (ct_ms_slot),
+      .ct_req_col_o     (ct_ms_col),
+      .ct_req_ready_i   (ct_ms_ready),
+      .ct_rsp_circs_i   (ct_ms_circs),
+      .rd_req_valid_o   (rd_req_valid[RD_MS]),
+      .rd_req_o         (rd_req[RD_MS]),
+      .rd_req_ready_i   (rd_req_ready[RD_MS]),
+      .rd_beat_valid_i  (rd_beat_valid[RD_MS]),
+      .rd_beat_i        (rd_beat),
+      .rd_beat_ready_o  (rd_beat_ready[RD_MS]),
+      .wr_req_valid_o   (wr_req_valid[WR_MS]),
+      .wr_req_o         (wr_req[WR_MS]),
+      .wr_req_ready_i   (wr_req_ready[WR_MS]),
+      .wr_beat_valid_o  (wr_beat_valid[WR_MS]),
+      .wr_beat_o        (wr_beat[WR_MS]),
+      .wr_beat_ready_i  (wr_beat_ready[WR_MS]),
+      .wr_rsp_valid_i   (wr_rsp_valid[WR_MS]),
+      .wr_rsp_err_i     (wr_rsp_err[WR_MS]),
+      .wr_rsp_ready_o   (wr_rsp_ready[WR_MS]),
+      .busy_o           (ms_busy)
+  );
+
+  // The job engine tracks every stage by its tag, so the engine's busy flag has no reader here.
+  logic unused_ms_busy;
+  assign unused_ms_busy = ms_busy;
 
   // AXI MANAGER
   dgn_axi_mgr u_axi_mgr (
