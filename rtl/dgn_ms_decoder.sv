@@ -57,7 +57,7 @@ module dgn_ms_decoder
   localparam int unsigned LIST_ENTRIES = IMAGES_MAX - 1;  // images 1 to 4
   localparam int unsigned LIST_IDX_W = $clog2(LIST_ENTRIES);
   localparam int unsigned IMG_ADDR_W = AXI_ADDR_W - BYTE_IDX_W;  // aligned address bits
-  localparam int unsigned SPAN_W = AXI_ADDR_W + 2;  // signed, holds DST - L
+  localparam int unsigned SPAN_W = IMG_ADDR_W + 2;  // signed beat count, holds DST - L
   localparam int unsigned OPEN_W = 2;  // read transfers in flight, two at most
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned CHUNKS = Z / CHUNK_W;
@@ -100,14 +100,12 @@ module dgn_ms_decoder
   logic   [      NIMG_W-1:0] nimg_q;
   logic   [       COL_W-1:0] last_info_q;
   logic   [       COL_W-1:0] last_parity_q;
-  logic   [ IMAGE_LEN_W-1:0] image_len_q;
-  logic   [XFER_BEATS_W-1:0] image_beats;
+  logic   [XFER_BEATS_W-1:0] image_beats_q;
   logic   [             1:0] tail;
 
   assign cmd_ready_o = state_q == IDLE;
   assign accept = cmd_valid_i && cmd_ready_o;
   assign list_needed = (cmd_i.stage == STAGE_SOFT) && (cmd_i.nimg > NIMG_W'(1));
-  assign image_beats = XFER_BEATS_W'((image_len_q + IMAGE_LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
   assign tail = cmd_q.geom.mq[1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,7 +115,7 @@ module dgn_ms_decoder
       nimg_q        <= '0;
       last_info_q   <= '0;
       last_parity_q <= '0;
-      image_len_q   <= '0;
+      image_beats_q <= '0;
     end else if (accept) begin
       cmd_q <= '{
           tag: cmd_i.tag,
@@ -134,7 +132,9 @@ module dgn_ms_decoder
       nimg_q <= (cmd_i.stage == STAGE_SOFT) ? cmd_i.nimg : NIMG_W'(1);
       last_info_q <= info_cols(cmd_i.geom) - COL_W'(1);
       last_parity_q <= ColP0 + COL_W'(cmd_i.code.mb) - COL_W'(1);
-      image_len_q <= image_bytes(cmd_i.geom, cmd_i.code.mb);
+      image_beats_q <= XFER_BEATS_W'((image_bytes(
+          cmd_i.geom, cmd_i.code.mb
+      ) + IMAGE_LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
     end
   end
 
@@ -184,16 +184,17 @@ module dgn_ms_decoder
   logic                                                  datapath_idle;
 
   // IMAGE LIST
-  // Images 1 to 4 are checked one a cycle against the destination once the list is in.
+  // Images 1 to 4 are checked one a cycle against the destination once the list is in. Both
+  // ranges start on a beat boundary, so the bounds are kept in beats.
   logic             [LIST_ENTRIES-1:0][  IMG_ADDR_W-1:0] list_addr_q;
   logic             [LIST_ENTRIES-1:0]                   list_bad_q;
   logic             [LIST_ENTRIES-1:0][LIST_ENTRY_W-1:0] list_entry;
   logic             [      NIMG_W-1:0]                   check_idx_q;
   logic             [  LIST_IDX_W-1:0]                   check_entry;
-  logic             [    AXI_ADDR_W:0]                   dst_end_q;
+  logic             [    IMG_ADDR_W:0]                   dst_last_q;
   logic signed      [      SPAN_W-1:0]                   dst_low_q;
   logic                                                  list_beat;
-  logic             [    AXI_ADDR_W:0]                   check_addr;
+  logic             [  IMG_ADDR_W-1:0]                   check_addr;
   logic                                                  check_below_end;
   logic                                                  check_above_low;
   logic                                                  check_bad;
@@ -202,9 +203,9 @@ module dgn_ms_decoder
 
   assign list_beat = (state_q == LIST) && rd_beat_valid_i;
   assign check_entry = LIST_IDX_W'(check_idx_q - NIMG_W'(1));
-  assign check_addr = {1'b0, list_addr_q[check_entry], {BYTE_IDX_W{1'b0}}};
-  assign check_below_end = check_addr < dst_end_q;
-  assign check_above_low = $signed({1'b0, check_addr}) > dst_low_q;
+  assign check_addr = list_addr_q[check_entry];
+  assign check_below_end = {1'b0, check_addr} <= dst_last_q;
+  assign check_above_low = $signed({2'b0, check_addr}) > dst_low_q;
   assign check_bad = list_bad_q[check_entry] || (check_below_end && check_above_low);
   assign check_last = check_idx_q == nimg_q - NIMG_W'(1);
 
@@ -218,8 +219,12 @@ module dgn_ms_decoder
         list_addr_q[j] <= list_entry[j][AXI_ADDR_W-1:BYTE_IDX_W];
       end
     end
-    dst_end_q <= {1'b0, cmd_q.dst} + (AXI_ADDR_W + 1)'(info_bytes(cmd_q.geom));
-    dst_low_q <= $signed({2'b0, cmd_q.dst}) - $signed(SPAN_W'(image_len_q));
+    dst_last_q <= {1'b0, cmd_q.dst[AXI_ADDR_W-1:BYTE_IDX_W]} + (IMG_ADDR_W + 1)'(last_info_q);
+    dst_low_q <= $signed(
+        {2'b0, cmd_q.dst[AXI_ADDR_W-1:BYTE_IDX_W]}
+    ) - $signed(
+        SPAN_W'(image_beats_q)
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,10 +292,10 @@ module dgn_ms_decoder
         rd_req_q       <= '{addr: cmd_i.imglist, beats: XFER_BEATS_W'(1)};
       end else if (issue_image) begin
         rd_req_valid_q <= 1'b1;
-        rd_req_q       <= '{addr: image_addr, beats: image_beats};
+        rd_req_q       <= '{addr: image_addr, beats: image_beats_q};
       end else if (count_start_q) begin
         rd_req_valid_q <= 1'b1;
-        rd_req_q       <= '{addr: cmd_q.img0, beats: image_beats};
+        rd_req_q       <= '{addr: cmd_q.img0, beats: image_beats_q};
       end else if (rd_req_ready_i) begin
         rd_req_valid_q <= 1'b0;
       end
