@@ -587,7 +587,7 @@ module tb_ms_decoder;
     for (int slot = 0; slot < 3; slot++) begin
       void'(add_job("rate", slot, 4096, 64, 0, 1, 1, KindHard, BerGood, 30));
       void'(add_job("rate", slot, 4096, 0, 8 * rand_range(1, 32), 1, rand_range(1, 5), KindHard,
-                    BerHigh, 30));
+                    BerHigh, 12));
       void'(add_job("rate fail", slot, 4096, 64, 0, 1, 1, KindHard, BerBad, rand_range(2, 4)));
     end
   endtask
@@ -607,7 +607,9 @@ module tb_ms_decoder;
     for (int slot = 0; slot < 3; slot++) begin
       void'(add_job("shortest", slot, 512, 0, 256, 1, 1, KindHard, BerGood, 30));
       void'(add_job("partial", slot, 512 * rand_range(1, 8), 8 * (slot + 1), 8 * rand_range(0, 32),
-                    1 + slot % 2, 2, KindVt, SigmaSoft, 30));
+                    1, 2, KindHard, BerGood, 30));
+      void'(add_job("partial soft", slot, 512 * rand_range(1, 8), 8 * (3 - slot),
+                    8 * rand_range(0, 32), 2, 2, KindVt, SigmaSoft, 30));
     end
     void'(add_job("shortest soft", 1, 512, 0, 256, 2, 3, KindVt, SigmaSoft, 30));
     void'(add_job("partial", 0, 1024, 24 + 32, 8, 1, 1, KindHard, BerGood, 30));
@@ -1215,7 +1217,9 @@ module tb_ms_decoder;
     void'($urandom(seed));
     set_bus(BusRandom);
 
-    rst_n = 1'b0;
+    // A random start state may hold rst_n at 0 already, so the reset needs a real falling edge.
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     enable_slots();
