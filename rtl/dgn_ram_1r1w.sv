@@ -45,7 +45,7 @@ module dgn_ram_1r1w #(
   logic [RegionW-1:0] write_region;
   logic [RegionW-1:0] read_region_q;
 
-  if (AddrW <= BigAddrW) begin : g_one_region
+  if ((AddrW <= BigAddrW) || AllFlops) begin : g_one_region
     assign read_region  = '0;
     assign write_region = '0;
   end else begin : g_regions
