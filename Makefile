@@ -127,13 +127,15 @@ formal_sva_TOP := formal_sim_tb
 
 # Top-level tests share one testbench and one Verilator build.
 TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob \
-  crc_mismatch reset bad_desc throughput random spec
+  crc_mismatch reset bad_desc throughput random spec ms_hard ms_soft escalate ms_layer_share \
+  ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft
 
 define top_test
 TOP_TESTS += top_$(1)
 top_$(1)_FILES := dv/tb/tb_top.f
 top_$(1)_TOP := tb_top
-top_$(1)_C := dv/model/dgn_model.c dv/model/dgn_tlm.c dv/model/dgn_dpi.c
+top_$(1)_C := dv/model/dgn_model.c dv/model/dgn_tlm.c dv/model/dgn_dpi.c dv/model/dgn_channel.c \
+  dv/model/dgn_ms_model.c
 top_$(1)_SEEDS := 1 2
 top_$(1)_DUT := dgn_top
 top_$(1)_ARGS := +TEST=test_$(1)

@@ -1,8 +1,11 @@
+#include <math.h>
 #include <stdint.h>
 #include <stdlib.h>
 #include <string.h>
 
+#include "dgn_channel.h"
 #include "dgn_model.h"
+#include "dgn_ms_model.h"
 #include "dgn_tlm.h"
 #include "svdpi.h"
 
@@ -144,6 +147,60 @@ int dgn_dpi_channel_hard(const svOpenArrayHandle image, int len, int ber_ppb) {
   return flipped;
 }
 
+/* Reads of a stored image at shifted thresholds. Noise and step are given in thousandths of
+   the distance from a cell to the read threshold 0. The reads stay here until the next call. */
+static uint8_t vt_reads[DGN_READS_MAX][DGN_IMAGE_BYTES_MAX];
+
+void dgn_dpi_channel_vt(const svOpenArrayHandle image, int len, int sigma_milli, int step_milli,
+                        int reads) {
+  static uint8_t page[DGN_IMAGE_BYTES_MAX];
+  uint8_t *out[DGN_READS_MAX];
+  dgn_vt_t vt;
+  codes_init();
+  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  if (reads < 1) reads = 1;
+  if (reads > DGN_READS_MAX) reads = DGN_READS_MAX;
+  vt.sigma = sigma_milli * 1e-3;
+  vt.step = step_milli * 1e-3;
+  vt.reads = reads;
+  for (int k = 0; k < DGN_READS_MAX; k++) out[k] = vt_reads[k];
+  array_in(image, page, len);
+  dgn_vt_read(&vt, page, len, &channel_rng, out);
+}
+
+void dgn_dpi_channel_vt_image(int read, const svOpenArrayHandle image, int len) {
+  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  array_out(image, vt_reads[read % DGN_READS_MAX], len);
+}
+
+/* Nearest channel code of a value in APP units, with the sign toward a stored 1 in bit 3 */
+static unsigned llr_code(double app) {
+  static const int mag[DGN_MS_LLR_ENTRIES] = {1, 3, 5, 8, 10, 13, 18, 27};
+  unsigned best = 0;
+  for (unsigned j = 1; j < DGN_MS_LLR_ENTRIES; j++)
+    if (fabs(fabs(app) - mag[j]) < fabs(fabs(app) - mag[best])) best = j;
+  return (app < 0 ? 8u : 0u) | best;
+}
+
+/* Descriptor LLR table of a noise level: entries 0 to reads by region, 6 and 7 for one read.
+   The LLRs are scaled so that a single read lands at hard_app units, because a channel value
+   above the largest message would outvote every check. */
+int dgn_dpi_channel_llr(int sigma_milli, int step_milli, int reads, int hard_app) {
+  double llr[DGN_REGIONS_MAX], scale;
+  uint32_t table = 0;
+  dgn_vt_t vt;
+  vt.sigma = sigma_milli * 1e-3;
+  vt.step = step_milli * 1e-3;
+  vt.reads = 1;
+  dgn_vt_region_llr(&vt, llr);
+  scale = hard_app / fabs(llr[0]);
+  table |= llr_code(scale * llr[0]) << 24 | llr_code(scale * llr[1]) << 28;
+  vt.reads = reads < 1 ? 1 : reads > DGN_READS_MAX ? DGN_READS_MAX : reads;
+  dgn_vt_region_llr(&vt, llr);
+  for (int r = 0; r <= vt.reads && r < 6; r++) table |= llr_code(scale * llr[r]) << (4 * r);
+  return (int)table;
+}
+
 int dgn_dpi_random(void) {
   codes_init();
   return (int)(uint32_t)dgn_rng_next(&channel_rng);
@@ -153,6 +210,8 @@ int dgn_dpi_random(void) {
 void dgn_dpi_tlm_reset(void) { dgn_tlm_reset(); }
 void dgn_dpi_tlm_slot_enable(int slot, int enabled) { dgn_tlm_slot_enable(slot, enabled); }
 void dgn_dpi_tlm_set_bf_cap(int cap) { dgn_tlm_set_bf_cap(cap); }
+void dgn_dpi_tlm_set_ms_cap(int cap) { dgn_tlm_set_ms_cap(cap); }
+void dgn_dpi_tlm_set_ms_offset(int offset) { dgn_tlm_set_ms_offset(offset); }
 void dgn_dpi_tlm_set_sched(int n, int value) { dgn_tlm_set_sched(n, (uint32_t)value); }
 void dgn_dpi_tlm_set_cq(long long base, int entries) { dgn_tlm_set_cq((uint64_t)base, entries); }
 
@@ -170,6 +229,17 @@ void dgn_dpi_tlm_error_range(long long lo, long long hi, int write) {
 void dgn_dpi_tlm_error_clear(void) { dgn_tlm_error_clear(); }
 int dgn_dpi_tlm_submit(long long addr, int index) { return dgn_tlm_submit((uint64_t)addr, index); }
 void dgn_dpi_tlm_abort(int cid, int must) { dgn_tlm_abort(cid, must); }
+
+int dgn_dpi_tlm_predict(long long addr, int *stage, int *iterations) {
+  return dgn_tlm_predict((uint64_t)addr, stage, iterations);
+}
+
+int dgn_dpi_tlm_job_reads(int cid, int k, long long *addr, int *len) {
+  uint64_t a = 0;
+  int found = dgn_tlm_job_reads(cid, k, &a, len);
+  *addr = (long long)a;
+  return found;
+}
 void dgn_dpi_tlm_drop_unfinished(void) { dgn_tlm_drop_unfinished(); }
 int dgn_dpi_tlm_write_allowed(long long addr) { return dgn_tlm_write_allowed((uint64_t)addr); }
 

@@ -1,5 +1,7 @@
 #include "dgn_tlm.h"
 
+#include "dgn_ms_model.h"
+
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -52,7 +54,7 @@ void dgn_tlm_mem_read(uint64_t addr, uint8_t *buf, int len) {
 /* REGISTER STATE */
 static dgn_code_t codes[4];
 static int slot_enabled[4];
-static int bf_cap = 20, ms_cap = 30;
+static int bf_cap = 20, ms_cap = 30, ms_offset = 2;
 static uint32_t sched[4] = {0x6DB6E4u, 0x6DB6DCu, 0x6DB6DBu, 0x6DB924u};
 static uint64_t cq_base;
 static int cq_entries;
@@ -72,6 +74,7 @@ dgn_code_t *dgn_tlm_code(int slot) {
 void dgn_tlm_slot_enable(int slot, int enabled) { slot_enabled[slot & 3] = enabled; }
 void dgn_tlm_set_bf_cap(int cap) { bf_cap = cap; }
 void dgn_tlm_set_ms_cap(int cap) { ms_cap = cap; }
+void dgn_tlm_set_ms_offset(int offset) { ms_offset = offset & 15; }
 void dgn_tlm_set_sched(int n, uint32_t value) { sched[n & 3] = value; }
 
 void dgn_tlm_set_cq(uint64_t base, int entries) {
@@ -108,13 +111,28 @@ static int range_hits_error(uint64_t addr, int len, int write) {
 }
 
 /* JOBS */
+#define STAGES 3
+#define IMAGES 5
+
+/* One stage result as the decoder hands it to the job engine */
+typedef struct {
+  int stage, status, iterations, corrected;
+  int uncertain; /* the specification leaves open whether it is counted */
+} stage_result_t;
+
 typedef struct {
   int done, cid, index, opcode;
   int status;       /* expected status without abort */
   int abort_may, abort_must;
   int writes;       /* the expected outcome writes the destination */
-  int first_ms;     /* decode that starts in min-sum (not built) */
-  uint64_t src, dst;
+  int first, last, nimg;
+  int stage;        /* last stage run */
+  int results;
+  stage_result_t result[STAGES];
+  uint64_t src, dst, list;
+  uint64_t image[IMAGES];
+  int images;       /* images the stages read: 1, or NIMG once the soft stage read the list */
+  int list_used, list_read;
   int src_len, dst_len;
   int iterations, corrected, synd_weight, cap;
   int corrected_info; /* flips on data and metadata bits alone */
@@ -140,23 +158,27 @@ void dgn_tlm_stats_bounds(int which, uint32_t *lo, uint32_t *hi) {
   *hi = stat_hi[which];
 }
 
-/* A fast-path result the writer hands back is counted once; an ABORTED completion may hide one */
-static void stats_count(const job_t *j, int certain) {
-  uint32_t add[DGN_STATS];
-  memset(add, 0, sizeof(add));
-  add[DGN_STAT_DECODES] = 1;
-  if (j->status == DGN_ST_OK) add[DGN_STAT_CORRECTED] = 1;
-  if (j->status == DGN_ST_UNCORRECTABLE) add[DGN_STAT_UNCORR] = 1;
-  if (j->status == DGN_ST_CRC_MISMATCH) add[DGN_STAT_CRC_FAIL] = 1;
-  if (j->status == DGN_ST_OK || j->status == DGN_ST_CRC_MISMATCH) {
-    add[DGN_STAT_BITS] = (uint32_t)j->corrected;
-    add[DGN_STAT_ITERS] = (uint32_t)j->iterations;
-  } else if (j->status == DGN_ST_UNCORRECTABLE) {
-    add[DGN_STAT_ITERS] = (uint32_t)j->cap;
-  }
-  for (int k = 0; k < DGN_STATS; k++) {
-    if (certain) stat_lo[k] += add[k];
-    stat_hi[k] += add[k];
+/* Every stage result is counted once. An ABORTED completion may hide any of them, because
+   the abort can reach the job before or after each stage handed its result. */
+static void stats_count(const job_t *j, int aborted) {
+  for (int r = 0; r < j->results; r++) {
+    const stage_result_t *res = &j->result[r];
+    uint32_t add[DGN_STATS];
+    memset(add, 0, sizeof(add));
+    add[DGN_STAT_DECODES] = 1;
+    if (res->status == DGN_ST_OK) add[DGN_STAT_CORRECTED] = 1;
+    if (res->status == DGN_ST_UNCORRECTABLE) add[DGN_STAT_UNCORR] = 1;
+    if (res->status == DGN_ST_CRC_MISMATCH) add[DGN_STAT_CRC_FAIL] = 1;
+    if (res->status == DGN_ST_OK || res->status == DGN_ST_CRC_MISMATCH) {
+      add[DGN_STAT_BITS] = (uint32_t)res->corrected;
+      add[DGN_STAT_ITERS] = (uint32_t)res->iterations;
+    } else if (res->status == DGN_ST_UNCORRECTABLE) {
+      add[DGN_STAT_ITERS] = (uint32_t)res->iterations;
+    }
+    for (int k = 0; k < DGN_STATS; k++) {
+      if (!aborted && !res->uncertain) stat_lo[k] += add[k];
+      stat_hi[k] += add[k];
+    }
   }
 }
 
@@ -211,33 +233,157 @@ static int descriptor_bad(const uint8_t *e, int *slot_out) {
   return 0;
 }
 
-int dgn_tlm_submit(uint64_t addr, int index) {
+static int popcount8(uint8_t v) {
+  int n = 0;
+  for (; v; v &= (uint8_t)(v - 1)) n++;
+  return n;
+}
+
+static void stage_record(job_t *j, int stage, int status, int iterations, int corrected,
+                         int uncertain) {
+  stage_result_t *res = &j->result[j->results++];
+  res->stage = stage;
+  res->status = status;
+  res->iterations = iterations;
+  res->corrected = corrected;
+  res->uncertain = uncertain;
+}
+
+/* Image list of the soft stage: entries 1 to NIMG - 1, checked like IMG0. Returns 0 when
+   the list passes. */
+static int image_list_read(job_t *j, int image_len) {
+  uint8_t list[32];
+  dgn_tlm_mem_read(j->list, list, 32);
+  for (int k = 1; k < j->nimg; k++) {
+    uint64_t addr = get64(list + 8 * (k - 1));
+    if ((addr & 31) || (addr >> 40)) return 1;
+    if (overlap(j->dst, j->dst_len, addr, image_len)) return 1;
+    j->image[k] = addr;
+  }
+  j->images = j->nimg;
+  j->list_read = 1;
+  return 0;
+}
+
+/* Stages FIRST to LAST of a decode. A stage that fails below LAST hands the job on, every
+   other outcome ends it. */
+static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int s, int m,
+                        int p) {
+  uint32_t dw1 = get32(e + 4);
+  uint32_t llr = get32(e + 40);
+  uint32_t desc_crc = get32(e + 12);
+  int len = dgn_image_bytes(code, s, m, p);
+  uint8_t *images[IMAGES];
+  uint8_t thr[8];
+
+  memset(images, 0, sizeof(images));
+  j->first = (dw1 >> 4) & 3;
+  j->last = (dw1 >> 8) & 3;
+  j->nimg = (dw1 >> 12) & 7;
+  j->list = get64(e + 24);
+  j->src_len = len;
+  j->dst_len = s + m;
+  j->image[0] = j->src;
+  j->images = 1;
+  j->expect = (uint8_t *)malloc((size_t)j->dst_len);
+  images[0] = (uint8_t *)malloc((size_t)len);
+  dgn_tlm_mem_read(j->src, images[0], len);
+  dgn_sched_unpack(sched[(dw1 >> 16) & 3], thr);
+
+  for (int stage = j->first; stage <= j->last; stage++) {
+    int converged = 0, read_error = 0;
+    j->stage = stage;
+
+    if (stage == 0) {
+      dgn_bf_result_t res;
+      read_error = range_hits_error(j->src, len, 0);
+      if (!read_error) {
+        dgn_bf_decode(code, s, m, p, images[0], thr, bf_cap, j->expect, &res);
+        j->cap = bf_cap;
+        converged = res.converged;
+        j->iterations = res.iterations;
+        j->corrected = res.corrected;
+        j->synd_weight = res.synd_weight;
+      }
+    } else {
+      dgn_ms_result_t res;
+      int reads = stage == DGN_MS_STAGE_SOFT ? j->nimg : 1;
+      if (stage == DGN_MS_STAGE_SOFT && !j->list_read) {
+        j->list_used = 1;
+        if (range_hits_error(j->list, 32, 0)) {
+          read_error = 1;
+        } else if (image_list_read(j, len)) {
+          /* whether the engine hands this to the statistics is not specified */
+          j->status = DGN_ST_BAD_DESC;
+          stage_record(j, stage, DGN_ST_BAD_DESC, 0, 0, 1);
+          break;
+        }
+        for (int k = 1; k < j->images && !read_error; k++) {
+          images[k] = (uint8_t *)malloc((size_t)len);
+          dgn_tlm_mem_read(j->image[k], images[k], len);
+        }
+      }
+      for (int k = 0; k < reads && !read_error; k++)
+        read_error = range_hits_error(j->image[k], len, 0);
+      if (!read_error) {
+        dgn_ms_decode(code, s, m, p, stage, reads, (const uint8_t *const *)images, llr, ms_cap,
+                      ms_offset, j->expect, &res);
+        j->cap = ms_cap;
+        converged = res.converged;
+        j->iterations = res.iterations;
+        j->corrected = res.corrected;
+        j->synd_weight = res.synd_weight;
+      }
+    }
+
+    if (read_error) {
+      j->status = DGN_ST_READ_ERROR;
+      j->iterations = j->corrected = j->synd_weight = 0;
+      stage_record(j, stage, DGN_ST_READ_ERROR, 0, 0, 0);
+      break;
+    }
+    if (converged) {
+      j->crc = dgn_crc32(j->expect, j->dst_len);
+      j->status = j->crc == desc_crc ? DGN_ST_OK : DGN_ST_CRC_MISMATCH;
+      j->writes = 1;
+      j->corrected_info = 0;
+      for (int b = 0; b < j->dst_len; b++)
+        j->corrected_info += popcount8((uint8_t)(j->expect[b] ^ images[0][b]));
+      if (range_hits_error(j->dst, j->dst_len, 1)) {
+        j->status = DGN_ST_WRITE_ERROR;
+        stage_record(j, stage, DGN_ST_WRITE_ERROR, 0, 0, 0);
+      } else {
+        stage_record(j, stage, j->status, j->iterations, j->corrected, 0);
+      }
+      break;
+    }
+    stage_record(j, stage, DGN_ST_UNCORRECTABLE, j->cap, 0, 0);
+    if (stage == j->last) {
+      j->status = DGN_ST_UNCORRECTABLE;
+      j->corrected = 0;
+    }
+  }
+  for (int k = 0; k < IMAGES; k++) free(images[k]);
+}
+
+/* Expected outcome of the entry at addr, as the block sees it at fetch */
+static void job_eval(job_t *j, uint64_t addr, int index) {
   uint8_t e[64];
-  job_t *j;
   int slot, bad;
-  uint32_t dw1, dw2;
-  int size, mq, pq, s, m, p;
+  uint32_t dw2;
+  int s, m, p;
   const dgn_code_t *code;
 
   dgn_tlm_mem_read(addr, e, 64);
-  if (job_count == job_cap) {
-    job_cap = job_cap ? 2 * job_cap : 256;
-    jobs = (job_t *)realloc(jobs, sizeof(job_t) * (size_t)job_cap);
-  }
-  j = &jobs[job_count];
   memset(j, 0, sizeof(*j));
   j->cid = (int)(get32(e) >> 16);
   j->index = index;
   j->opcode = e[0];
   bad = descriptor_bad(e, &slot);
-  dw1 = get32(e + 4);
   dw2 = get32(e + 8);
-  size = dw2 & 7;
-  mq = (dw2 >> 4) & 0xF;
-  pq = (dw2 >> 8) & 0x3F;
-  s = 512 * (size + 1);
-  m = 8 * mq;
-  p = 8 * pq;
+  s = 512 * ((dw2 & 7) + 1);
+  m = 8 * ((dw2 >> 4) & 0xF);
+  p = 8 * ((dw2 >> 8) & 0x3F);
   code = dgn_tlm_code(slot);
   j->src = get64(e + 16);
   j->dst = get64(e + 32);
@@ -247,7 +393,6 @@ int dgn_tlm_submit(uint64_t addr, int index) {
   } else if (!slot_enabled[slot]) {
     j->status = DGN_ST_BAD_SLOT;
   } else if (j->opcode == 1) {
-    /* encode */
     uint8_t *info = (uint8_t *)malloc((size_t)(s + m));
     j->src_len = s + m;
     j->dst_len = dgn_image_bytes(code, s, m, p);
@@ -263,49 +408,32 @@ int dgn_tlm_submit(uint64_t addr, int index) {
     } else if (range_hits_error(j->dst, j->dst_len, 1)) {
       j->status = DGN_ST_WRITE_ERROR;
     }
-  } else if (((dw1 >> 4) & 3) != 0) {
-    /* min-sum first: not built, completes uncorrectable with no data access */
-    j->status = DGN_ST_UNCORRECTABLE;
-    j->first_ms = 1;
-    j->dst_len = s + m;
   } else {
-    /* bit-flipping decode */
-    uint8_t thr[8];
-    uint8_t *image;
-    dgn_bf_result_t res;
-    j->src_len = dgn_image_bytes(code, s, m, p);
-    j->dst_len = s + m;
-    image = (uint8_t *)malloc((size_t)j->src_len);
-    j->expect = (uint8_t *)malloc((size_t)j->dst_len);
-    dgn_tlm_mem_read(j->src, image, j->src_len);
-    dgn_sched_unpack(sched[(dw1 >> 16) & 3], thr);
-    dgn_bf_decode(code, s, m, p, image, thr, bf_cap, j->expect, &res);
-    j->cap = bf_cap;
-    j->iterations = res.iterations;
-    j->corrected = res.corrected;
-    j->synd_weight = res.synd_weight;
-    j->crc = dgn_crc32(j->expect, j->dst_len);
-    for (int b = 0; b < j->dst_len; b++)
-      for (uint8_t v = (uint8_t)(j->expect[b] ^ image[b]); v; v &= (uint8_t)(v - 1)) j->corrected_info++;
-    free(image);
-    if (!res.converged) {
-      j->status = DGN_ST_UNCORRECTABLE;
-    } else {
-      j->status = j->crc == get32(e + 12) ? DGN_ST_OK : DGN_ST_CRC_MISMATCH;
-      j->writes = 1;
-    }
-    if (range_hits_error(j->src, j->src_len, 0)) {
-      j->status = DGN_ST_READ_ERROR;
-      j->writes = 0;
-    } else if (j->writes && range_hits_error(j->dst, j->dst_len, 1)) {
-      j->status = DGN_ST_WRITE_ERROR;
-    }
+    decode_eval(j, e, code, s, m, p);
   }
   if (j->dst_len) {
     j->before = (uint8_t *)malloc((size_t)j->dst_len);
     dgn_tlm_mem_read(j->dst, j->before, j->dst_len);
   }
+}
+
+int dgn_tlm_submit(uint64_t addr, int index) {
+  if (job_count == job_cap) {
+    job_cap = job_cap ? 2 * job_cap : 256;
+    jobs = (job_t *)realloc(jobs, sizeof(job_t) * (size_t)job_cap);
+  }
+  job_eval(&jobs[job_count], addr, index);
   return job_count++;
+}
+
+int dgn_tlm_predict(uint64_t addr, int *stage, int *iterations) {
+  job_t j;
+  job_eval(&j, addr, 0);
+  free(j.expect);
+  free(j.before);
+  *stage = j.stage;
+  *iterations = j.iterations;
+  return j.status;
 }
 
 void dgn_tlm_abort(int cid, int must) {
@@ -325,7 +453,7 @@ int dgn_tlm_write_allowed(uint64_t addr) {
   for (int i = 0; i < job_count; i++) {
     job_t *j = &jobs[i];
     if (j->done || !(j->writes || j->abort_may)) continue;
-    if (j->status == DGN_ST_BAD_DESC || j->status == DGN_ST_BAD_SLOT || j->first_ms) continue;
+    if (j->status == DGN_ST_BAD_DESC || j->status == DGN_ST_BAD_SLOT) continue;
     if (j->status == DGN_ST_READ_ERROR && j->opcode == 2) continue;
     if (addr >= j->dst && addr < j->dst + (uint64_t)j->dst_len) return 1;
   }
@@ -352,6 +480,21 @@ int dgn_tlm_job_src(int cid, uint64_t *addr, int *len) {
   *addr = j->src;
   *len = j->src_len;
   return 1;
+}
+
+int dgn_tlm_job_reads(int cid, int k, uint64_t *addr, int *len) {
+  job_t *j = job_by_cid(cid);
+  *addr = 0;
+  *len = 0;
+  if (!j || j->opcode != 2 || j->src_len == 0) return 0;
+  if (k < j->images) {
+    *addr = j->image[k];
+    *len = j->src_len;
+  } else if (k == IMAGES && j->list_used) {
+    *addr = j->list;
+    *len = 32;
+  }
+  return *len > 0;
 }
 
 int dgn_tlm_jobs_with_cid(int cid) {
@@ -420,17 +563,25 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
     fails++;
   }
 
-  /* statistics: fast-path results, never the jobs that complete at fetch */
-  if (j->opcode == 2 && !j->first_ms && j->status != DGN_ST_BAD_DESC &&
-      j->status != DGN_ST_BAD_SLOT) {
-    if (status != DGN_ST_ABORTED)
-      stats_count(j, 1);
-    else
-      stats_count(j, 0);
+  /* statistics: stage results, never the jobs that complete at fetch */
+  if (j->opcode == 2) stats_count(j, status == DGN_ST_ABORTED);
+
+  /* stage: the last one run, anything up to it for an abort */
+  {
+    int stage = (dw0 >> 20) & 3;
+    int want = j->opcode == 2 ? j->stage : 0;
+    if (status == DGN_ST_ABORTED && j->abort_may) {
+      if (stage != 0 && (stage < j->first || stage > want)) {
+        printf("TLM: CID %d aborted with stage %d, expected 0 or %d to %d\n", cid, stage,
+               j->first, want);
+        fails++;
+      }
+    } else {
+      FIELD("stage", stage, want);
+    }
   }
 
-  /* reserved fields, stage */
-  FIELD("stage", (dw0 >> 20) & 3, 0);
+  /* reserved fields */
   FIELD("dw0 reserved", (dw0 >> 22) & 0x1FF, 0);
   FIELD("dw1 reserved", dw1 >> 29, 0);
   FIELD("dw3 reserved", (dw3 >> 12 & 0xF) | (dw3 >> 24) << 4, 0);
@@ -464,13 +615,8 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
         FIELD("crc", dw2, j->crc);
         break;
       case DGN_ST_UNCORRECTABLE:
-        if (j->first_ms) {
-          FIELD("iterations", iterations, 0);
-          FIELD("syndrome weight", synd, 0);
-        } else {
-          FIELD("iterations", iterations, j->cap);
-          FIELD("syndrome weight", synd, j->synd_weight);
-        }
+        FIELD("iterations", iterations, j->cap);
+        FIELD("syndrome weight", synd, j->synd_weight);
         FIELD("corrected", corrected, 0);
         FIELD("crc", dw2, 0);
         break;

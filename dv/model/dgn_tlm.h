@@ -29,6 +29,7 @@ dgn_code_t *dgn_tlm_code(int slot);
 void dgn_tlm_slot_enable(int slot, int enabled);
 void dgn_tlm_set_bf_cap(int cap);
 void dgn_tlm_set_ms_cap(int cap);
+void dgn_tlm_set_ms_offset(int offset);
 void dgn_tlm_set_sched(int n, uint32_t value);
 void dgn_tlm_set_cq(uint64_t base, int entries);
 
@@ -42,6 +43,10 @@ void dgn_tlm_error_clear(void);
 
 /* Submission entry at addr, ring index; returns the job number (0..) or -1 */
 int dgn_tlm_submit(uint64_t addr, int index);
+
+/* Outcome of the entry at addr without submitting it: returns the status and gives the last
+   stage run and its iterations */
+int dgn_tlm_predict(uint64_t addr, int *stage, int *iterations);
 
 /* Abort of a CID: every unfinished job with that CID may (must=0) or must (must=1) abort */
 void dgn_tlm_abort(int cid, int must);
@@ -57,6 +62,10 @@ int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len);
 
 /* Source (image 0 or encode input) of the oldest unfinished job with this CID */
 int dgn_tlm_job_src(int cid, uint64_t *addr, int *len);
+
+/* Read k of the oldest unfinished decode with this CID: images 0 to 4 as far as its stages
+   read them, 5 the image list. 0 when there is no such read. */
+int dgn_tlm_job_reads(int cid, int k, uint64_t *addr, int *len);
 
 /* Unfinished jobs with this CID; several only when software reuses a CID */
 int dgn_tlm_jobs_with_cid(int cid);
@@ -76,7 +85,8 @@ int dgn_tlm_outstanding(void);
 /* Expected status of the oldest unfinished job with this CID, or -1 */
 int dgn_tlm_expected_status(int cid);
 
-/* Statistics registers in address order, as bounds: an ABORTED completion may or may not be counted */
+/* Statistics registers in address order, as bounds: an ABORTED completion may or may not
+   count the results of its stages */
 enum {
   DGN_STAT_DECODES = 0,
   DGN_STAT_CORRECTED,

@@ -49,6 +49,7 @@ module tb_buffer_mem
   int unsigned ready_percent = 100;  // chance an AR/AW/W ready is high
   int unsigned valid_percent = 100;  // chance an R/B beat is offered
   bit          interleave = 1'b0;  // R beats of different IDs interleave
+  bit          in_order = 1'b0;  // bursts are served in the order they were accepted
   int unsigned aw_wait_percent = 50;  // 512-byte windows whose AWREADY waits for WVALID
   bit          wlast_after_aw = 1'b1;  // WLAST is accepted only once its AW is
   bit          check_writes = 1'b1;
@@ -200,6 +201,7 @@ module tb_buffer_mem
       end
     end
     if (candidates.size() == 0) return -1;
+    if (in_order) return candidates[0];
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 

@@ -67,6 +67,24 @@ package tb_dpi_pkg;
     input int len,
     input int ber_ppb
   );
+  import "DPI-C" function void dgn_dpi_channel_vt(
+    input byte unsigned image[],
+    input int len,
+    input int sigma_milli,
+    input int step_milli,
+    input int reads
+  );
+  import "DPI-C" function void dgn_dpi_channel_vt_image(
+    input int read,
+    output byte unsigned image[],
+    input int len
+  );
+  import "DPI-C" function int dgn_dpi_channel_llr(
+    input int sigma_milli,
+    input int step_milli,
+    input int reads,
+    input int hard_app
+  );
 
   // TRANSACTION-LEVEL MODEL
   import "DPI-C" function void dgn_dpi_tlm_reset();
@@ -75,6 +93,8 @@ package tb_dpi_pkg;
     input int enabled
   );
   import "DPI-C" function void dgn_dpi_tlm_set_bf_cap(input int cap);
+  import "DPI-C" function void dgn_dpi_tlm_set_ms_cap(input int cap);
+  import "DPI-C" function void dgn_dpi_tlm_set_ms_offset(input int offset);
   import "DPI-C" function void dgn_dpi_tlm_set_sched(
     input int n,
     input int value
@@ -102,6 +122,11 @@ package tb_dpi_pkg;
     input int cid,
     input int must
   );
+  import "DPI-C" function int dgn_dpi_tlm_predict(
+    input longint addr,
+    output int stage,
+    output int iterations
+  );
   import "DPI-C" function void dgn_dpi_tlm_drop_unfinished();
   import "DPI-C" function int dgn_dpi_tlm_write_allowed(input longint addr);
   import "DPI-C" function int dgn_dpi_tlm_job_dst(
@@ -111,6 +136,12 @@ package tb_dpi_pkg;
   );
   import "DPI-C" function int dgn_dpi_tlm_job_src(
     input int cid,
+    output longint addr,
+    output int len
+  );
+  import "DPI-C" function int dgn_dpi_tlm_job_reads(
+    input int cid,
+    input int k,
     output longint addr,
     output int len
   );
@@ -142,5 +173,6 @@ package tb_dpi_pkg;
   import "DPI-C" function int dgn_dpi_tlm_errors();
 
   localparam int unsigned IMAGE_MAX = 4800;
+  localparam int unsigned READS_MAX = 5;
 
 endpackage

@@ -858,8 +858,8 @@ task automatic test_bad_desc();
   good = make_decode(1, 3, 2, 8, 0, IMG_CLEAN);
 
   // none of these may read or write data
-  data_events = axi_events[EV_AR][RD_LOAD] + axi_events[EV_AR][RD_ENC] +
-                             axi_events[EV_AW][WR_FAST] + axi_events[EV_AW][WR_ENC];
+  data_events = axi_events[EV_AR][RD_LOAD] + axi_events[EV_AR][RD_ENC] + axi_events[EV_AR][RD_MS] +
+                axi_events[EV_AW][WR_FAST] + axi_events[EV_AW][WR_ENC] + axi_events[EV_AW][WR_MS];
 
   e = good; e.opcode = 0; e.cid = new_cid(); submit(e);
   e = good; e.opcode = 3; e.cid = new_cid(); submit(e);
@@ -886,12 +886,14 @@ task automatic test_bad_desc();
   e = good; e.slot = 3; e.cid = new_cid(); submit(e);
   e = good; e.slot = 3; e.mq = 15; e.cid = new_cid(); submit(e);
 
-  // a min-sum first stage completes uncorrectable with no data access
+  wait_all();
+  if (axi_events[EV_AR][RD_LOAD] + axi_events[EV_AR][RD_ENC] + axi_events[EV_AR][RD_MS] +
+      axi_events[EV_AW][WR_FAST] + axi_events[EV_AW][WR_ENC] + axi_events[EV_AW][WR_MS] != data_events)
+    fail("a job rejected at fetch read or wrote data");
+
+  // a decode that starts in min-sum is an ordinary job
   e = good; e.first = 1; e.last = 2; e.nimg = 3; e.cid = new_cid(); submit(e);
   wait_all();
-  if (axi_events[EV_AR][RD_LOAD] + axi_events[EV_AR][RD_ENC] + axi_events[EV_AW][WR_FAST] +
-      axi_events[EV_AW][WR_ENC] != data_events)
-    fail("a job rejected at fetch read or wrote data");
 
   // fields a decode of one image does not use: an unaligned list, any LLR table
   // (one at a time, because they share a destination)

@@ -171,6 +171,8 @@ module tb_top;
     .rready_i (rready)
   );
 
+  tb_flash_ctrl u_flash ();
+
   // PORT CHECKS
   int unsigned errors = 0;
 
@@ -198,13 +200,26 @@ module tb_top;
     EV_B
   } axi_event_e;
   int unsigned axi_events[5][4];
+  longint unsigned axi_event_cycle[5][4];  // cycle of the latest event
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (arvalid && arready) axi_events[EV_AR][arid[3:2]]++;
-      if (rvalid && rready && rlast) axi_events[EV_RLAST][rid[3:2]]++;
-      if (awvalid && awready) axi_events[EV_AW][awid[3:2]]++;
-      if (bvalid && bready) axi_events[EV_B][bid[3:2]]++;
+      if (arvalid && arready) begin
+        axi_events[EV_AR][arid[3:2]]++;
+        axi_event_cycle[EV_AR][arid[3:2]] = cycle;
+      end
+      if (rvalid && rready && rlast) begin
+        axi_events[EV_RLAST][rid[3:2]]++;
+        axi_event_cycle[EV_RLAST][rid[3:2]] = cycle;
+      end
+      if (awvalid && awready) begin
+        axi_events[EV_AW][awid[3:2]]++;
+        axi_event_cycle[EV_AW][awid[3:2]] = cycle;
+      end
+      if (bvalid && bready) begin
+        axi_events[EV_B][bid[3:2]]++;
+        axi_event_cycle[EV_B][bid[3:2]] = cycle;
+      end
     end
   end
 
@@ -218,6 +233,7 @@ module tb_top;
       if (wvalid && wready && wlast && w_owner.size() > 0) begin
         automatic int owner = w_owner.pop_front();
         axi_events[EV_WLAST][owner]++;
+        axi_event_cycle[EV_WLAST][owner] = cycle;
       end
     end
   end
@@ -417,7 +433,7 @@ module tb_top;
     IMG_CLEAN
   } img_kind_e;
 
-  // Decode job: random sector, encoded, hard errors from the channel model
+  // Decode job: random sector, encoded and read by the flash controller with hard errors
   function automatic sqe_t make_decode(int slot, int size, int mq, int pq, int ber_ppb,
                                        img_kind_e kind = IMG_CHANNEL, int sched = 0);
     sqe_t e;
@@ -426,10 +442,11 @@ module tb_top;
     for (int b = 0; b < s + m; b++) info_buf[b] = 8'($urandom);
     e.crc = dgn_dpi_crc32(info_buf, s + m);
     dgn_dpi_encode(slot, s, m, p, info_buf, image_buf);
-    if (kind == IMG_ERASED) for (int b = 0; b < len; b++) image_buf[b] = 8'hFF;
-    else if (kind == IMG_CHANNEL) void'(dgn_dpi_channel_hard(image_buf, len, ber_ppb));
-    e.img0 = alloc(len);
-    mem_put(e.img0, image_buf, len);
+    u_flash.program_page(image_buf, len);
+    if (kind == IMG_ERASED) u_flash.read_erased(1);
+    else if (kind == IMG_CHANNEL) void'(u_flash.read_hard(ber_ppb));
+    else u_flash.read_clean(1);
+    u_flash.place(e.img0, e.imglist);
     e.dst = alloc(s + m);
     mem_fill_random(e.dst, s + m);
     e.opcode = int'(OP_DECODE);
@@ -442,8 +459,43 @@ module tb_top;
     e.size = size;
     e.mq = mq;
     e.pq = pq;
-    e.imglist = 64'(alloc(32));
     e.llr = $urandom;
+    return e;
+  endfunction
+
+  // Decode job through the stages FIRST to LAST. The controller reads the page nimg times at
+  // shifted thresholds with noise sigma (thousandths of the cell distance to threshold 0), and
+  // the LLR table follows that noise. The noise is given for MB 16 and shifted for the other
+  // rates, so that one figure gives about the same stage outcome at every rate.
+  function automatic sqe_t make_stages(int slot, int size, int mq, int pq, int first, int last,
+                                       int nimg, int sigma_milli, img_kind_e kind = IMG_CHANNEL,
+                                       int sched = 0);
+    sqe_t e;
+    int s = 512 * (size + 1), m = 8 * mq, p = 8 * pq;
+    int len = dgn_dpi_image_bytes(slot, s, m, p);
+    int mb = dgn_dpi_code_get_cfg(slot) & 32'h1F;
+    sigma_milli += mb == 12 ? -30 : mb == 20 ? 20 : 0;
+    for (int b = 0; b < s + m; b++) info_buf[b] = 8'($urandom);
+    e.crc = dgn_dpi_crc32(info_buf, s + m);
+    dgn_dpi_encode(slot, s, m, p, info_buf, image_buf);
+    u_flash.program_page(image_buf, len);
+    if (kind == IMG_ERASED) u_flash.read_erased(nimg);
+    else if (kind == IMG_CHANNEL) u_flash.read_vt(sigma_milli, sigma_milli / 2, nimg);
+    else u_flash.read_clean(nimg);
+    u_flash.place(e.img0, e.imglist);
+    e.dst = alloc(s + m);
+    mem_fill_random(e.dst, s + m);
+    e.opcode = int'(OP_DECODE);
+    e.cid = new_cid();
+    e.slot = slot;
+    e.first = first;
+    e.last = last;
+    e.nimg = nimg;
+    e.sched = sched;
+    e.size = size;
+    e.mq = mq;
+    e.pq = pq;
+    e.llr = u_flash.llr_table(nimg);
     return e;
   endfunction
 
@@ -487,6 +539,12 @@ module tb_top;
   longint unsigned last_cpl_cycle = 0;
   int status_count[8];
   int cpl_status[int];  // latest completion status by CID
+  int cpl_stage[int];
+  longint unsigned cpl_cycle[int];
+  logic [31:0] desc_crc[int];  // CRC field of the latest entry by CID
+  int desc_opcode[int];
+  int stage_count[3];  // decodes completed at each stage, other than ABORTED
+  int corrected_checked = 0;  // OK decodes whose syndrome and CRC were checked
 
   // Entry placed at the tail and checked by the model; the doorbell is separate
   function automatic int queue_entry(sqe_t e);
@@ -494,6 +552,8 @@ module tb_top;
     sqe_pack(e);
     mem_put_sqe(addr);
     void'(dgn_dpi_tlm_submit(addr, sq_tail));
+    desc_crc[e.cid] = e.crc;
+    desc_opcode[e.cid] = e.opcode;
     sq_tail = (sq_tail + 1) % sq_entries;
     submitted++;
     return e.cid;
@@ -567,9 +627,17 @@ module tb_top;
         if (!drained)
           fail($sformatf("CID %0d completed while each of its %0d jobs has an access outstanding",
                          cid, jobs));
-      end else if (dgn_dpi_tlm_job_src(cid, src_addr, src_len) != 0 && src_len > 0 &&
-                   u_mem.range_busy(src_addr, src_addr + src_len)) begin
-        fail($sformatf("CID %0d completed with a read of its source still outstanding", cid));
+      end else begin
+        // every read its stages issued: images 0 to 4 and the image list
+        for (int k = 0; k <= READS_MAX; k++) begin
+          if (dgn_dpi_tlm_job_reads(cid, k, src_addr, src_len) != 0 &&
+              u_mem.range_busy(src_addr, src_addr + src_len))
+            fail($sformatf("CID %0d completed with a read of its %s still outstanding", cid,
+                           k == READS_MAX ? "image list" : $sformatf("image %0d", k)));
+        end
+        if (dgn_dpi_tlm_job_src(cid, src_addr, src_len) != 0 && src_len > 0 &&
+            u_mem.range_busy(src_addr, src_addr + src_len))
+          fail($sformatf("CID %0d completed with a read of its source still outstanding", cid));
       end
     end
     if (dgn_dpi_tlm_job_dst(cid, dst_addr, dst_len) != 0) begin
@@ -580,11 +648,28 @@ module tb_top;
     end else begin
       dst_len = 0;
     end
+    // A decode completes as corrected only with a zero syndrome and a CRC that passes, seen in
+    // the entry and in the bytes written
+    if (status == int'(ST_OK) && desc_opcode.exists(cid) && desc_opcode[cid] == int'(OP_DECODE) &&
+        dgn_tlm_jobs_with_cid(cid) == 1) begin
+      logic [31:0] written = 32'(dgn_dpi_crc32(out_buf, dst_len));
+      logic [31:0] field = {cqe_buf[11], cqe_buf[10], cqe_buf[9], cqe_buf[8]};
+      logic [12:0] syndrome = {cqe_buf[7][4:0], cqe_buf[6]};
+      if (syndrome != 0 || field != desc_crc[cid] || written != desc_crc[cid])
+        fail($sformatf("CID %0d completed OK with syndrome %0d, CRC field %h, CRC of the data %h, descriptor CRC %h",
+                       cid, syndrome, field, written, desc_crc[cid]));
+      corrected_checked++;
+    end
     if (dgn_dpi_tlm_complete(cqe_buf, out_buf, dst_len, sq_tail, sq_entries) != 0)
       fail($sformatf("completion of CID %0d at CQ index %0d disagrees with the model", cid,
                      cq_head));
     status_count[status & 7]++;
     cpl_status[cid] = status;
+    cpl_stage[cid] = int'(dw0[21:20]);
+    cpl_cycle[cid] = cycle;
+    if (status != int'(ST_ABORTED) && desc_opcode.exists(cid) &&
+        desc_opcode[cid] == int'(OP_DECODE) && dw0[21:20] != 2'd3)
+      stage_count[dw0[21:20]]++;
     completed++;
     last_cpl_cycle = cycle;
     cq_head = (cq_head + 1) % cq_entries;
@@ -727,6 +812,12 @@ module tb_top;
     if (u_mem.errors != 0) fail($sformatf("%0d AXI protocol or write-range errors", u_mem.errors));
     if (completed != submitted)
       fail($sformatf("%0d completions for %0d submissions", completed, submitted));
+    // nothing may complete twice, even well after the drain
+    repeat (200) @(posedge clk_i);
+    if (completed != submitted)
+      fail($sformatf("%0d completions for %0d submissions after the drain", completed, submitted));
+    $display("tb: decodes ending at stages 0, 1, 2: %0d %0d %0d, %0d OK decodes checked for syndrome and CRC",
+             stage_count[0], stage_count[1], stage_count[2], corrected_checked);
     $display("tb: %0d jobs, %0d completions checked, status counts OK %0d UNC %0d CRC %0d ABT %0d RD %0d WR %0d BAD %0d SLOT %0d",
              submitted, dgn_dpi_tlm_checked(), status_count[0], status_count[1], status_count[2],
              status_count[3], status_count[4], status_count[5], status_count[6], status_count[7]);
@@ -734,6 +825,7 @@ module tb_top;
 
   `include "tb_tests.svh"
   `include "tb_tests_spec.svh"
+  `include "tb_tests_ms.svh"
 
   // TEST SELECTION
   // Each test runs in an initial block of its own. Verilator inlines every task, and one block
@@ -771,7 +863,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_random", "test_one", "test_spec"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -800,6 +892,17 @@ module tb_top;
 
   // Placed after the selection block, so the seeds of the other tests stay as they were
   `TB_TEST(test_spec, "test_spec")
+  `TB_TEST(test_ms_hard, "test_ms_hard")
+  `TB_TEST(test_ms_soft, "test_ms_soft")
+  `TB_TEST(test_escalate, "test_escalate")
+  `TB_TEST(test_ms_layer_share, "test_ms_layer_share")
+  `TB_TEST(test_ms_erased, "test_ms_erased")
+  `TB_TEST(test_ms_abort, "test_ms_abort")
+  `TB_TEST(test_ms_slot, "test_ms_slot")
+  `TB_TEST(test_ms_short, "test_ms_short")
+  `TB_TEST(test_ms_reset, "test_ms_reset")
+  `TB_TEST(test_ms_random, "test_ms_random")
+  `TB_TEST(test_throughput_soft, "test_throughput_soft")
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
