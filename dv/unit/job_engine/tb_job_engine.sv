@@ -913,6 +913,17 @@ module tb_job_engine;
     end
   end
 
+  // Cycles in which all three units take a command or offer a result
+  int all_cmds;
+  int all_rsps;
+  always @(posedge clk) begin
+    if (rst_n && fp_cmd_valid && fp_cmd_ready && enc_cmd_valid && enc_cmd_ready && ms_cmd_valid &&
+        ms_cmd_ready) begin
+      all_cmds++;
+    end
+    if (rst_n && fp_rsp_valid && enc_rsp_valid && ms_rsp_valid) all_rsps++;
+  end
+
   // Min-sum entries held back by a response that may escalate
   int entry_push_waits;
   always @(posedge clk) begin
@@ -1386,6 +1397,32 @@ module tb_job_engine;
     if (entry_push_waits == 0) fail("no min-sum entry waited for an escalation");
     defaults();
 
+    // All three units take a command in one cycle and answer in one cycle
+    unit_delay_max = 0;
+    unit_ready_pct = 100;
+    fp_hold        = 1'b1;
+    enc_hold       = 1'b1;
+    ms_hold        = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      submit_stages(0, 0, ST_OK, ST_OK, ST_OK, cid);
+      submit(K_ENC, cid);
+      submit_stages(1, 1, ST_OK, ST_OK, ST_OK, cid);
+    end
+    ring_doorbell();
+    wait_fetched(6);
+    repeat (10) @(posedge clk);
+    all_cmds = 0;
+    all_rsps = 0;
+    fp_hold  = 1'b0;
+    enc_hold = 1'b0;
+    ms_hold  = 1'b0;
+    wait_done("three units");
+    if (all_cmds == 0 || all_rsps == 0) begin
+      fail($sformatf("three units: %0d cycles with three commands, %0d with three results",
+                     all_cmds, all_rsps));
+    end
+    defaults();
+
     // More jobs than tags with slow units
     restart_rings(99, 99);
     unit_delay_max    = 200;
@@ -1394,6 +1431,7 @@ module tb_job_engine;
     submit_mix(90, 0);
     for (int n = 0; n < 2000 && status.busy_tags != 7'(TAGS); n++) @(posedge clk);
     if (status.busy_tags != 7'(TAGS)) fail("tags did not fill");
+
     wait_done("tags");
     defaults();
 
@@ -1536,7 +1574,18 @@ module tb_job_engine;
     fp_rsp_hold    = 1'b0;
     enc_rsp_hold   = 1'b0;
     ring_hold      = 1'b0;
+
+    // An abort that meets a waiting entry matches nothing and stays pending
+    for (int n = 0; n < 2000 && !(u_dut.entry_valid && u_dut.entry_wait); n++) @(posedge clk);
+    if (!(u_dut.entry_valid && u_dut.entry_wait)) fail("entry stall: no entry waits");
+    abort_valid <= 1'b1;
+    abort_cid   <= 16'hFFF0;
+    @(posedge clk);
+    abort_valid <= 1'b0;
+    expect_abort("abort with a waiting entry", 1'b1, 1'b0, 1'b0, 1'b0);
     wait_done("entry stall");
+    wait_status(2000);
+    expect_abort("abort with a waiting entry", 1'b0, 1'b0, 1'b1, 1'b0);
     $display("entry stall: ring beats held up to %0d cycles", beat_stall_max);
     if (beat_stall_max < 3) fail("entry stall: the entry pipeline never filled");
     defaults();
