@@ -47,10 +47,6 @@ module dgn_ms_view
   // storage than the flops.
   localparam int unsigned EntryW = COL_W + SHIFT_W;
   localparam int unsigned RowsPerGroupW = $clog2(ROWS_PER_GROUP_MAX);
-  localparam int unsigned LowDepth = 128;
-  localparam int unsigned LowAddrW = $clog2(LowDepth);
-  localparam int unsigned HighDepth = BANK_DEPTH - LowDepth;
-  localparam int unsigned HighAddrW = $clog2(HighDepth);
   localparam logic [COL_W-1:0] ColP0 = COL_W'(KB);
   localparam logic [RowsPerGroupW-1:0] LastStep = RowsPerGroupW'(ROWS_PER_GROUP_MAX - 1);
 
@@ -241,63 +237,33 @@ module dgn_ms_view
   assign row_count_o = count_q;
 
   // GROUP BANKS
-  // Each bank is split at row 128 because the wrapper takes address bit 7 as a macro block
-  // select even when the whole array stays in flops, which drops rows 128 and up.
   logic [GROUPS-1:0][EntryW-1:0] bank_rdata;
   logic [GroupW-1:0] rd_group_q;
-  logic rd_high_q;
 
   always_ff @(posedge clk_i) begin
     if (rd_en_i) begin
       rd_group_q <= rd_group_i;
-      rd_high_q  <= (32'(rd_addr_i) >= LowDepth);
     end
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_bank
-    logic we;
-    logic re;
-    logic [BankAddrW-1:0] waddr;
-    logic [EntryW-1:0] wdata;
-    logic [EntryW-1:0] low_rdata;
-    logic [EntryW-1:0] high_rdata;
     logic [RowsPerGroupW-1:0] row_step;
 
-    assign row_step = RowsPerGroupW'(circ_q[g].row >> 2);
-    assign we = (state_q == VIEW_PLACE) && circ_valid_q && circ_q[g].valid;
-    assign waddr = next_q[GROUPS*row_step+g];
-    assign wdata = {circ_col_q, circ_q[g].shift};
-    assign re = rd_en_i && (rd_group_i == GroupW'(g));
+    assign row_step = RowsPerGroupW'(circ_q[g].row >> GroupW);
 
     dgn_ram_1r1w #(
-        .DEPTH  (LowDepth),
+        .DEPTH  (BANK_DEPTH),
         .WIDTH  (EntryW),
         .TAIL_RF(1'b0)
-    ) u_low (
+    ) u_bank (
         .clk_i  (clk_i),
-        .we_i   (we && (32'(waddr) < LowDepth)),
-        .waddr_i(LowAddrW'(waddr)),
-        .wdata_i(wdata),
-        .re_i   (re && (32'(rd_addr_i) < LowDepth)),
-        .raddr_i(LowAddrW'(rd_addr_i)),
-        .rdata_o(low_rdata)
+        .we_i   ((state_q == VIEW_PLACE) && circ_valid_q && circ_q[g].valid),
+        .waddr_i(next_q[GROUPS*row_step+g]),
+        .wdata_i({circ_col_q, circ_q[g].shift}),
+        .re_i   (rd_en_i && (rd_group_i == GroupW'(g))),
+        .raddr_i(rd_addr_i),
+        .rdata_o(bank_rdata[g])
     );
-
-    dgn_ram_1r1w #(
-        .DEPTH  (HighDepth),
-        .WIDTH  (EntryW),
-        .TAIL_RF(1'b0)
-    ) u_high (
-        .clk_i  (clk_i),
-        .we_i   (we && (32'(waddr) >= LowDepth)),
-        .waddr_i(HighAddrW'(32'(waddr) - LowDepth)),
-        .wdata_i(wdata),
-        .re_i   (re && (32'(rd_addr_i) >= LowDepth)),
-        .raddr_i(HighAddrW'(32'(rd_addr_i) - LowDepth)),
-        .rdata_o(high_rdata)
-    );
-
-    assign bank_rdata[g] = rd_high_q ? high_rdata : low_rdata;
   end
 
   assign rd_col_o   = bank_rdata[rd_group_q][EntryW-1:SHIFT_W];
