@@ -125,6 +125,7 @@ module tb_job_engine;
   int seen[int];
   bit fetch_done[int];  // completes at fetch
   int want_abort_stage[int];  // stage of an ABORTED completion, where a test fixes it
+  int cid_jobs[int];  // jobs submitted with one CID, where more than one
   int submitted;
   int consumed;
   int errors;
@@ -504,7 +505,9 @@ module tb_job_engine;
       return;
     end
     seen[cid]++;
-    if (seen[cid] != 1) fail($sformatf("CID %0d completed %0d times", cid, seen[cid]));
+    if (seen[cid] > (cid_jobs.exists(cid) ? cid_jobs[cid] : 1)) begin
+      fail($sformatf("CID %0d completed %0d times", cid, seen[cid]));
+    end
     status = int'(cqe.status);
     if (status != expect_status[cid] && status != expect_alt[cid]) begin
       fail($sformatf("CID %0d status %0d, expected %0d", cid, status, expect_status[cid]));
@@ -1474,6 +1477,35 @@ module tb_job_engine;
     if (fp_jobs.size() != 1 || !fp_jobs[0].aborted) fail("abort was not broadcast to the unit");
     fp_rsp_hold = 1'b0;
     wait_done("abort in unit");
+
+    // Two jobs with one CID, both aborted by one request
+    begin
+      dgn_sqe_t twin;
+      int expected;
+      fp_hold = 1'b1;
+      submit_stages(0, 1, ST_UNCORRECTABLE, ST_OK, ST_OK, a);
+      b = next_cid++;
+      twin = make_desc(b, K_DEC, expected);
+      twin.first = 2'd0;
+      twin.last = 2'd0;
+      outcome[b] = '{ST_OK, ST_OK, ST_OK};
+      submit_desc(twin, ST_OK, -1);
+      // The twin is known by its addresses to the unit model and by CID a to the ring
+      twin.cid = 16'(a);
+      mem[longint'((SQ_BASE + AXI_ADDR_W'(((sw_tail + int'(cfg.sq_size)) % (int'(cfg.sq_size) + 1)) *
+                                          SQE_BYTES)) >> 5)] = twin[255:0];
+      desc_by_cid[b] = twin;
+      cid_jobs[a] = 2;
+      ring_doorbell();
+      wait_fetched(2);
+      expect_status[a] = ST_ABORTED;
+      want_abort_stage[a] = 0;
+      do_abort(a);
+      expect_abort("abort of two jobs", 1'b0, 1'b1, 1'b0, 1'b0);
+      fp_hold = 1'b0;
+      wait_done("abort of two jobs");
+      if (seen[a] != 2) fail($sformatf("abort of two jobs: %0d completions", seen[a]));
+    end
 
     // Late abort: response taken, completion not yet written
     cpl_hold = 1'b1;
