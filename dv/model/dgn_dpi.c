@@ -251,6 +251,17 @@ int dgn_dpi_tlm_job_dst(int cid, long long *addr, int *len) {
   return found;
 }
 
+int dgn_dpi_tlm_cpl_dst(const svOpenArrayHandle cqe, long long *addr, int *len) {
+  uint8_t entry[16];
+  uint64_t a = 0;
+  int found;
+  array_in(cqe, entry, 16);
+  found = dgn_tlm_cpl_dst(entry, &a, len);
+  *addr = (long long)a;
+  if (!found) *len = 0;
+  return found;
+}
+
 int dgn_dpi_tlm_job_src(int cid, long long *addr, int *len) {
   uint64_t a = 0;
   int found = dgn_tlm_job_src(cid, &a, len);

@@ -466,6 +466,35 @@ static job_t *job_by_cid(int cid) {
   return NULL;
 }
 
+/* A completion and an unfinished job fit when the job can end with that status and stage. An
+   abort may also complete a job with STAGE 0 before its first stage, which fits loosely. */
+static int job_fits(const job_t *j, int status, int stage, int loose) {
+  int want = j->opcode == 2 ? j->stage : 0;
+  if (status == j->status && stage == want) return 1;
+  if (status != DGN_ST_ABORTED || !j->abort_may) return 0;
+  return (stage >= j->first && stage <= want) || (loose && stage == 0);
+}
+
+/* Job of a completion: the oldest unfinished job with its CID that fits it, else the oldest.
+   Several jobs share a CID only when software reuses one. */
+static job_t *job_of_completion(const uint8_t cqe[16]) {
+  uint32_t dw0 = get32(cqe);
+  int cid = dw0 & 0xFFFF, status = (dw0 >> 16) & 0xF, stage = (dw0 >> 20) & 3;
+  for (int loose = 0; loose < 2; loose++)
+    for (int i = 0; i < job_count; i++)
+      if (!jobs[i].done && jobs[i].cid == cid && job_fits(&jobs[i], status, stage, loose))
+        return &jobs[i];
+  return job_by_cid(cid);
+}
+
+int dgn_tlm_cpl_dst(const uint8_t cqe[16], uint64_t *addr, int *len) {
+  job_t *j = job_of_completion(cqe);
+  if (!j) return 0;
+  *addr = j->dst;
+  *len = j->dst_len;
+  return 1;
+}
+
 int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len) {
   job_t *j = job_by_cid(cid);
   if (!j) return 0;
@@ -541,7 +570,7 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
   int cid = dw0 & 0xFFFF, status = (dw0 >> 16) & 0xF;
   int corrected = dw1 & 0xFFFF, synd = (dw1 >> 16) & 0x1FFF, iterations = (dw3 >> 16) & 0xFF;
   int sq_head = dw3 & 0xFFF;
-  job_t *j = job_by_cid(cid);
+  job_t *j = job_of_completion(cqe);
   int fails = 0;
   int allowed;
 

@@ -60,6 +60,9 @@ int dgn_tlm_write_allowed(uint64_t addr);
 /* Destination of the oldest unfinished job with this CID */
 int dgn_tlm_job_dst(int cid, uint64_t *addr, int *len);
 
+/* Destination of the unfinished job that a completion entry belongs to */
+int dgn_tlm_cpl_dst(const uint8_t cqe[16], uint64_t *addr, int *len);
+
 /* Source (image 0 or encode input) of the oldest unfinished job with this CID */
 int dgn_tlm_job_src(int cid, uint64_t *addr, int *len);
 

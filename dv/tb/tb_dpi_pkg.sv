@@ -134,6 +134,11 @@ package tb_dpi_pkg;
     output longint addr,
     output int len
   );
+  import "DPI-C" function int dgn_dpi_tlm_cpl_dst(
+    input byte unsigned cqe[],
+    output longint addr,
+    output int len
+  );
   import "DPI-C" function int dgn_dpi_tlm_job_src(
     input int cid,
     output longint addr,

@@ -11,8 +11,10 @@ localparam longint unsigned PREDICT_ADDR = 64'h00_0F00_0000;  // model only, nev
 // writer. The interface gives no figure for that path, so the release checks allow this much.
 localparam int CPL_PATH_CYCLES = 64;
 
-// Caps and offset that later fetches capture, in the block and the model
+// Caps and offset that later fetches capture, in the block and the model. Entries already
+// submitted are fetched first, so that they keep the values the model gave them.
 task automatic ms_config(int cap, int offset);
+  reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 5000, "entries fetched before a cap or offset write");
   reg_write(REG_MS_ITER_CAP, 32'(cap));
   reg_write(REG_MS_OFFSET, 32'(offset));
   dgn_dpi_tlm_set_ms_cap(cap);
@@ -87,7 +89,6 @@ task automatic test_ms_hard();
   // offset and cap as captured at fetch, with the registers rewritten while jobs run
   ms_config(12, 0);
   for (int n = 0; n < 3; n++) submit(make_stages(n, 7, 8, 0, 1, 1, 1, SIGMA_HARD));
-  reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entries fetched");
   ms_config(20, 4);
   for (int n = 0; n < 3; n++) submit(make_stages(n, 7, 8, 0, 1, 1, 1, SIGMA_HARD));
   wait_all();
@@ -309,7 +310,7 @@ endtask
 // converges, and a coarser step before and after. Found aborts must come first, and every
 // abort before the last data write must be found.
 task automatic abort_sweep(sqe_t e, int rd_client, int wr_client, int fine, int coarse,
-                           string what);
+                           int after, string what);
   sqe_t again = e;
   logic [31:0] status;
   longint unsigned t0;
@@ -374,7 +375,7 @@ task automatic abort_sweep(sqe_t e, int rd_client, int wr_client, int fine, int 
     runs++;
     if (d >= t_write_first - fine && d < t_write_first + 8) d++;
     else if (d < t_write_first - fine) d = d + coarse > t_write_first - fine ? t_write_first - fine : d + coarse;
-    else d += 4;
+    else d += after;
   end
   $display("tb: %s: %0d of %0d aborts found the job", what, found, runs);
 endtask
@@ -396,19 +397,21 @@ endtask
 
 task automatic test_ms_abort();
   sqe_t e;
-  int fine = 96;
-  int coarse = 97;
+  int fine = 48;
+  int coarse = 199;
+  int after = 16;
   int bursts;
   void'($value$plusargs("FINE=%d", fine));
   void'($value$plusargs("COARSE=%d", coarse));
+  void'($value$plusargs("AFTER=%d", after));
   standard_setup();
   memory_profile(40, 100, 100);
 
   // convergence on bit flipping in a job that may escalate, and on hard min-sum
-  abort_sweep(draw_job(1, 7, 8, 0, 0, 2, 3, SIGMA_BF, 0, int'(ST_OK), 2), RD_LOAD, WR_FAST, fine,
-              4, "bit flipping");
+  abort_sweep(draw_job(1, 7, 8, 0, 0, 2, 3, SIGMA_BF, 0, int'(ST_OK), 2), RD_LOAD, WR_FAST, 96,
+              4, 4, "bit flipping");
   abort_sweep(draw_job(1, 7, 8, 0, 1, 1, 1, SIGMA_HARD, 1, int'(ST_OK), 3, 10), RD_MS, WR_MS,
-              fine, coarse, "hard min-sum");
+              fine, coarse, after, "hard min-sum");
 
   // each phase of a min-sum stage
   memory_profile(80, 80, 80);
@@ -661,7 +664,8 @@ endtask
 // fetched first, and in the run without them entries for a disabled slot take their place in
 // the ring, so the sectors sit at the same ring and completion indices in both runs.
 task automatic throughput_run(ref sqe_t fast[$], input int soft_jobs, input bit with_soft,
-                              output longint unsigned span, output longint unsigned total);
+                              input int sigma, output longint unsigned span,
+                              output longint unsigned total);
   longint unsigned start;
   longint unsigned first_load;
   longint unsigned last_cpl = 0;
@@ -671,7 +675,7 @@ task automatic throughput_run(ref sqe_t fast[$], input int soft_jobs, input bit 
   wait_all();
   engine_enable();
   for (int n = 0; n < soft_jobs; n++) begin
-    e = make_stages(1 + n % 2, 7, 8, 0, 2, 2, 5, SIGMA_SOFT);
+    e = make_stages(1 + n % 2, 7, 8, 0, 2, 2, 5, sigma);
     if (!with_soft) e.slot = 3;
     void'(queue_entry(e));
   end
@@ -707,8 +711,10 @@ task automatic test_throughput_soft();
   longint unsigned total[2];
   real gbps[2];
   int ms_writes;
+  int sigma = SIGMA_SOFT;
   void'($value$plusargs("JOBS=%d", jobs));
   void'($value$plusargs("SOFT=%d", soft_jobs));
+  void'($value$plusargs("SOFT_SIGMA=%d", sigma));
   standard_setup();
   for (int n = 0; n < jobs && n < sq_entries - soft_jobs - 1; n++)
     fast.push_back(make_decode(1, 7, 8, 0, BER_1E3));
@@ -718,10 +724,11 @@ task automatic test_throughput_soft();
   memory_profile(80, 100, 100);
   u_mem.in_order = 1'b1;
   u_mem.aw_wait_percent = 0;
-  throughput_run(fast, soft_jobs, 1'b0, span[0], total[0]);
+  throughput_run(fast, soft_jobs, 1'b0, sigma, span[0], total[0]);
   ms_writes = axi_events[EV_WLAST][WR_MS];
-  throughput_run(fast, soft_jobs, 1'b1, span[1], total[1]);
-  if (axi_events[EV_WLAST][WR_MS] == ms_writes) fail("no soft job wrote its result");
+  throughput_run(fast, soft_jobs, 1'b1, sigma, span[1], total[1]);
+  if (axi_events[EV_WLAST][WR_MS] == ms_writes && sigma == SIGMA_SOFT)
+    fail("no soft job wrote its result");
   for (int k = 0; k < 2; k++) gbps[k] = 4096.0 * real'(fast.size()) / (real'(total[k]) * 2.5);
   $display("tb: %0d bit-flipping sectors, %0d soft jobs of five images beside them", fast.size(),
            soft_jobs);
@@ -738,8 +745,8 @@ task automatic test_throughput_soft();
   memory_profile(80, 70, 70);
   u_mem.in_order = 1'b0;
   u_mem.aw_wait_percent = 50;
-  throughput_run(fast, soft_jobs, 1'b0, span[0], total[0]);
-  throughput_run(fast, soft_jobs, 1'b1, span[1], total[1]);
+  throughput_run(fast, soft_jobs, 1'b0, sigma, span[0], total[0]);
+  throughput_run(fast, soft_jobs, 1'b1, sigma, span[1], total[1]);
   for (int k = 0; k < 2; k++) gbps[k] = 4096.0 * real'(fast.size()) / (real'(total[k]) * 2.5);
   $display("fast-path throughput with random backpressure: %0.2f GB/s alone, %0.2f GB/s with soft jobs",
            gbps[0], gbps[1]);

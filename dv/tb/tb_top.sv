@@ -640,7 +640,7 @@ module tb_top;
           fail($sformatf("CID %0d completed with a read of its source still outstanding", cid));
       end
     end
-    if (dgn_dpi_tlm_job_dst(cid, dst_addr, dst_len) != 0) begin
+    if (dgn_dpi_tlm_cpl_dst(cqe_buf, dst_addr, dst_len) != 0) begin
       if (dgn_tlm_jobs_with_cid(cid) == 1 && dst_len > 0 &&
           u_mem.range_busy(dst_addr, dst_addr + dst_len))
         fail($sformatf("CID %0d completed with a write to its destination outstanding", cid));
