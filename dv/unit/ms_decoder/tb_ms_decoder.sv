@@ -62,12 +62,18 @@ module tb_ms_decoder;
   typedef enum int {
     FaultNone,
     FaultReadError,  // arg: image with the failing beat
+    FaultReadErrorCount,  // image 0 fails only once the input passes are done
     FaultWriteError,
-    FaultBadList,  // arg: 0 image over the destination, 1 misaligned, 2 above 40 bits
+    FaultBadList,  // arg: 0 image inside the destination, 1 misaligned, 2 above 40 bits,
+                   // 3 image overlapping the destination's first beat
+    FaultListEdge,  // arg: 0 image right after the destination, 1 right before it
     FaultAbortInput,
     FaultAbortDecode,  // arg: cycles after the last image beat
     FaultAbortOutput,
-    FaultReset  // arg: cycles after the last image beat
+    FaultAbortCount,  // at the second read beat once the output has started
+    FaultAbortRandom,  // arg: cycles after the command
+    FaultReset,  // arg: cycles after the last image beat
+    FaultResetOutput  // at the first write request
   } fault_e;
 
   typedef enum int {
@@ -122,6 +128,7 @@ module tb_ms_decoder;
     int first_wr_cycle;
     int rsp_cycle;
     int abort_cycle;
+    int count_beats;  // read beats after the output started
   } track_t;
 
   typedef struct {
@@ -426,12 +433,15 @@ module tb_ms_decoder;
   int      next_id;
   int      planned;
   int      answered;
+  int      cut_by_reset;
+  int      resets;
   int      cycles;
   int      errors;
   int      checks;
   int      seed;
   int      reset_epoch;
   int      wr_rsp_owner  [$];
+  int      next_offset = -1;  // offset of the next planned stage, random when negative
   int      abort_id = -1;  // job to abort
   int      abort_due;
   int      reset_due = -1;
@@ -513,11 +523,12 @@ module tb_ms_decoder;
     job.kind = kind;
     job.noise = noise;
     job.cap = cap;
-    job.offset = (rand_range(0, 3) == 0) ? rand_range(0, 4) : 2;
+    job.offset = (next_offset >= 0) ? next_offset : int'(MS_OFFSET_RESET);
+    next_offset = -1;
     job.fault = fault;
     job.arg = arg;
     job.bus = bus;
-    job.wait_idle = (source >= 0) || (fault == FaultReset);
+    job.wait_idle = (source >= 0) || (fault == FaultReset) || (fault == FaultResetOutput);
     job.no_gap = (bus == BusFast);
     job.timed = 1'b0;
     job.bad_image = -1;
@@ -544,8 +555,16 @@ module tb_ms_decoder;
       case (arg)
         0: job.img[job.bad_image] = job.dst + 64'(32 * rand_range(0, (s + m) / 32 - 1));
         1: job.img[job.bad_image] = job.img[job.bad_image] + 64'(8 * rand_range(1, 3));
-        default: job.img[job.bad_image] = job.img[job.bad_image] | (64'h1 << rand_range(40, 63));
+        2: job.img[job.bad_image] = job.img[job.bad_image] | (64'h1 << rand_range(40, 63));
+        default: job.img[job.bad_image] = job.dst - 64'(32 * job.beats) + 64'(32);
       endcase
+    end
+    // Images that touch the destination without overlapping it
+    if (fault == FaultListEdge) begin
+      int edge_image;
+      edge_image = rand_range(1, nimg - 1);
+      if (arg == 0) job.img[edge_image] = job.dst + 64'((s + m + 31) / 32 * 32);
+      else job.img[edge_image] = job.dst - 64'(32 * job.beats);
     end
     if (source < 0) begin
       for (int k = 0; k < nimg; k++) begin
@@ -657,11 +676,41 @@ module tb_ms_decoder;
     void'(add_job("after aborts", 0, 512, 0, 0, 1, 1, KindHard, BerGood, 30));
   endtask
 
+  task automatic plan_edges();
+    int first;
+    for (int variant = 0; variant < 2; variant++) begin
+      void'(add_job("list edge", 2 - variant, 4096, 64, 0, 2, 2 + 2 * variant, KindVt, SigmaSoft, 30,
+                    FaultListEdge, variant));
+    end
+    void'(add_job("bad list", 1, 4096, 64, 0, 2, 3, KindVt, SigmaSoft, 30, FaultBadList, 3));
+    void'(add_job("cap 1", 0, 1024, 0, 0, 1, 1, KindHard, BerGood, 1));
+    void'(add_job("cap 1 clean", 2, 2048, 8, 64, 1, 1, KindHard, 0, 1));
+    // The same images converging exactly at the cap, and failing one iteration short of it
+    first = add_job("cap source", 1, 4096, 64, 0, 1, 1, KindHard, BerHigh, 30);
+    if (tb_ms_expect(first, ExpConverged) != 0 && tb_ms_expect(first, ExpIterations) > 1) begin
+      void'(add_job("cap exact", 1, 4096, 64, 0, 1, 1, KindHard, BerHigh,
+                    tb_ms_expect(first, ExpIterations), FaultNone, 0, BusRandom, 0, first));
+      void'(add_job("cap short", 1, 4096, 64, 0, 1, 1, KindHard, BerHigh,
+                    tb_ms_expect(first, ExpIterations) - 1, FaultNone, 0, BusRandom, 0, first));
+    end
+    next_offset = 15;
+    void'(add_job("offset 15", 0, 4096, 64, 0, 2, 5, KindVt, SigmaSoft, 6));
+    next_offset = 0;
+    void'(add_job("offset 0", 2, 4096, 64, 0, 1, 1, KindHard, BerGood, 30));
+    void'(add_job("abort count", 1, 2048, 64, 64, 1, 1, KindHard, BerGood, 30, FaultAbortCount, 0,
+                  BusSlow));
+    void'(add_job("read error count", 2, 4096, 64, 0, 1, 1, KindHard, BerGood, 30,
+                  FaultReadErrorCount));
+  endtask
+
   task automatic plan_reset();
     void'(add_job("reset", 1, 4096, 64, 0, 1, 1, KindHard, BerBad, 30, FaultReset,
                   rand_range(20, 600)));
     void'(add_job("after reset", 2, 2048, 24, 8, 2, 3, KindVt, SigmaSoft, 30));
     void'(add_job("after reset", 0, 512, 0, 256, 1, 1, KindHard, BerGood, 30));
+    void'(add_job("reset output", 2, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultResetOutput, 0,
+                  BusSlow));
+    void'(add_job("after reset", 1, 4096, 64, 0, 2, 4, KindVt, SigmaSoft, 30));
   endtask
 
   // Failing stages at every rate, full size and the shortest sector
@@ -681,11 +730,44 @@ module tb_ms_decoder;
   task automatic plan_random(input int count);
     for (int k = 0; k < count; k++) begin
       int stage;
+      int nimg;
+      int roll;
+      fault_e fault;
+      int arg;
       stage = rand_range(1, 2);
+      nimg = (stage == 2) ? rand_range(2, 5) : rand_range(1, 5);
+      roll = rand_range(0, 19);
+      fault = FaultNone;
+      arg = 0;
+      case (roll)
+        0: begin
+          fault = FaultReadError;
+          arg = (stage == 2) ? rand_range(0, nimg - 1) : 0;
+        end
+        1: fault = FaultWriteError;
+        2, 3: begin
+          fault = FaultAbortRandom;
+          arg = rand_range(0, 6000);
+        end
+        4: begin
+          if (stage == 2) begin
+            fault = FaultBadList;
+            arg = rand_range(0, 3);
+          end
+        end
+        5: begin
+          if (stage == 2) begin
+            fault = FaultListEdge;
+            arg = rand_range(0, 1);
+          end
+        end
+        default: ;
+      endcase
+      if (rand_range(0, 3) == 0) next_offset = rand_range(0, 15);
       void'(add_job("random", rand_range(0, 2), 512 * rand_range(1, 8), 8 * rand_range(0, 8),
-                    8 * rand_range(0, 32), stage, (stage == 2) ? rand_range(2, 5) : rand_range(1, 5),
-                    (stage == 2) ? KindVt : KindHard, (stage == 2) ? SigmaSoft : BerGood, 30,
-                    FaultNone, 0, bus_e'(rand_range(0, 2))));
+                    8 * rand_range(0, 32), stage, nimg, (stage == 2) ? KindVt : KindHard,
+                    (stage == 2) ? SigmaSoft : BerGood, rand_range(1, 40), fault, arg,
+                    bus_e'(rand_range(0, 2)), (rand_range(0, 9) == 0) ? 1 : 0));
     end
   endtask
 
@@ -766,7 +848,7 @@ module tb_ms_decoder;
     track[job.id] = entry;
     active_by_addr[job.addr_id] = job.id;
     active_by_addr[job.id] = job.id;
-    if (job.fault == FaultReset) reset_held = 1'b1;
+    if (job.fault == FaultReset || job.fault == FaultResetOutput) reset_held = 1'b1;
     sent.push_back(job);
     set_bus(job.bus);
   endfunction
@@ -789,6 +871,10 @@ module tb_ms_decoder;
         send = 1'b0;
         if (cmd_valid && presented_id >= 0) begin
           track[presented_id].accept_cycle = cycles;
+          if (jobs[presented_id].fault == FaultAbortRandom) begin
+            abort_id  = presented_id;
+            abort_due = cycles + jobs[presented_id].arg;
+          end
           presented_id = -1;
         end
         if (gap > 0) begin
@@ -823,9 +909,10 @@ module tb_ms_decoder;
         continue;
       end
       if (abort_id >= 0 && cycles >= abort_due) begin
-        pulse = 1'b1;
-        abort_tag <= TAG_W'(jobs[abort_id].addr_id);
+        // A stage that has answered or was cut by reset is not aborted any more
         if (track.exists(abort_id) && track[abort_id].rsp_cycle < 0) begin
+          pulse = 1'b1;
+          abort_tag <= TAG_W'(jobs[abort_id].addr_id);
           track[abort_id].abort_cycle = cycles;
         end
         abort_id = -1;
@@ -916,6 +1003,17 @@ module tb_ms_decoder;
         abort_due = cycles + jobs[id].arg;
       end
       if (jobs[id].fault == FaultReset) reset_due = cycles + jobs[id].arg;
+      if (jobs[id].fault == FaultReadErrorCount) begin
+        err_ranges.push_back('{write: 1'b0, base: addr_t'(jobs[id].img[0]),
+                               limit: addr_t'(jobs[id].img[0] + 32), resp: AXI_RESP_SLVERR});
+      end
+    end
+    if (jobs[id].fault == FaultAbortCount && track[id].first_wr_cycle >= 0) begin
+      track[id].count_beats++;
+      if (track[id].count_beats == 2) begin
+        abort_id  = id;
+        abort_due = cycles;
+      end
     end
     if (jobs[id].fault == FaultAbortInput && track[id].rd_beats_got == 3) begin
       abort_id  = id;
@@ -947,6 +1045,7 @@ module tb_ms_decoder;
       abort_id  = id;
       abort_due = cycles;
     end
+    if (jobs[id].fault == FaultResetOutput && track[id].wr_xfers == 1) reset_due = cycles;
   endfunction
 
   function automatic void on_wr_beat(input dgn_wbeat_t beat);
@@ -1013,7 +1112,7 @@ module tb_ms_decoder;
     track_t state;
     int converged;
     dgn_status_e expected;
-    bit abort_window;
+    dgn_status_e normal;  // status without the abort
     bit writes_allowed;
     if (sent.size() == 0) begin
       fail($sformatf("response for tag %0d with no stage outstanding", got.tag));
@@ -1027,19 +1126,18 @@ module tb_ms_decoder;
           $sformatf("job %0d: response tag %0d, expected %0d", job.id, got.tag, job.addr_id));
 
     converged = tb_ms_expect(job.id, ExpConverged);
-    abort_window = 1'b0;
-    if (job.fault == FaultBadList) expected = ST_BAD_DESC;
-    else if (job.fault == FaultReadError) expected = ST_READ_ERROR;
-    else if (state.abort_cycle >= 0) begin
+    if (job.fault == FaultBadList) normal = ST_BAD_DESC;
+    else if (job.fault == FaultReadError) normal = ST_READ_ERROR;
+    else if (job.fault == FaultReadErrorCount && converged != 0) normal = ST_READ_ERROR;
+    else if (job.fault == FaultWriteError && converged != 0) normal = ST_WRITE_ERROR;
+    else if (converged == 0) normal = ST_UNCORRECTABLE;
+    else if (32'(tb_ms_expect(job.id, ExpCrcOut)) == job.crc) normal = ST_OK;
+    else normal = ST_CRC_MISMATCH;
+    expected = normal;
+    if (state.abort_cycle >= 0) begin
       expected = ST_ABORTED;
       // An abort seen in the cycle the response was decided may go either way
-      abort_window = (state.rsp_cycle - state.abort_cycle <= 1);
-    end else if (job.fault == FaultWriteError && converged != 0) expected = ST_WRITE_ERROR;
-    else if (converged == 0) expected = ST_UNCORRECTABLE;
-    else if (32'(tb_ms_expect(job.id, ExpCrcOut)) == job.crc) expected = ST_OK;
-    else expected = ST_CRC_MISMATCH;
-    if (abort_window && got.status != ST_ABORTED) begin
-      expected = got.status;
+      if (state.rsp_cycle - state.abort_cycle <= 1 && got.status == normal) expected = normal;
     end
     if (expected == ST_ABORTED) aborts_effective++;
 
@@ -1078,7 +1176,8 @@ module tb_ms_decoder;
     // Writes only for a decoded stage, and every burst drained before the response
     writes_allowed = (expected == ST_OK || expected == ST_CRC_MISMATCH
                       || expected == ST_WRITE_ERROR
-                      || (expected == ST_ABORTED && job.fault == FaultAbortOutput));
+                      || expected == ST_ABORTED
+                      || (expected == ST_READ_ERROR && job.fault == FaultReadErrorCount));
     check(writes_allowed || state.wr_xfers == 0,
           $sformatf("job %0d (%s): %0d write transfers for status %s", job.id, job.name,
                     state.wr_xfers, expected.name()));
@@ -1087,9 +1186,7 @@ module tb_ms_decoder;
           $sformatf("job %0d (%s): response with %0d of %0d read beats, %0d of %0d write beats and %0d of %0d write responses",
                     job.id, job.name, state.rd_beats_got, state.rd_beats_req, state.wr_beats_got,
                     state.wr_beats_req, state.wr_rsps, state.wr_xfers));
-    if (expected == ST_READ_ERROR || expected == ST_BAD_DESC || expected == ST_UNCORRECTABLE) begin
-      check(state.wr_xfers == 0, $sformatf("job %0d: destination written", job.id));
-    end
+
 
     if (job.timed && expected == ST_UNCORRECTABLE && state.input_done_cycle >= 0) begin
       int measured;
@@ -1155,6 +1252,8 @@ module tb_ms_decoder;
         @(negedge clk);
         rst_n = 1'b0;
         reset_epoch++;
+        cut_by_reset += sent.size();
+        resets++;
         sent.delete();
         presented_id = -1;
         rd_xfers.delete();
@@ -1193,13 +1292,14 @@ module tb_ms_decoder;
   initial begin
     int random_jobs;
     int watchdog;
-    int reset_jobs;
     errors = 0;
     checks = 0;
     cycles = 0;
     next_id = 0;
     planned = 0;
     answered = 0;
+    cut_by_reset = 0;
+    resets = 0;
     reset_epoch = 0;
     abort_due = 0;
     aborts_effective = 0;
@@ -1240,16 +1340,15 @@ module tb_ms_decoder;
       if (test_name == "bus" || test_name == "all") plan_bus();
       if (test_name == "faults" || test_name == "all") plan_faults();
       if (test_name == "release" || test_name == "all") plan_timed(timed_cap);
+      if (test_name == "edges" || test_name == "all") plan_edges();
       if (test_name == "reset" || test_name == "all") plan_reset();
       plan_random(random_jobs);
     end
     if (planned == 0) fail($sformatf("test %s plans no job", test_name));
 
     // One stage a time, so the watchdog follows the oldest stage in flight
-    reset_jobs = 0;
-    foreach (jobs[id]) if (jobs[id].fault == FaultReset) reset_jobs++;
     watchdog = 0;
-    while (answered + reset_jobs < planned) begin
+    while (answered + cut_by_reset < planned) begin
       int oldest;
       @(posedge clk);
       oldest = (sent.size() != 0) ? sent[0].id : -1;
@@ -1276,13 +1375,12 @@ module tb_ms_decoder;
     end
     errors += int'(tb_axi_pkg::errors);
     $display(
-        "tb_ms_decoder %s seed %0d: %0d of %0d stages answered (%0d OK, %0d CRC_MISMATCH, %0d UNCORRECTABLE, %0d ABORTED, %0d READ_ERROR, %0d WRITE_ERROR, %0d BAD_DESC), %0d release bounds, %0d checks, %0d cycles, %0d errors",
-        test_name, seed, answered, planned - reset_jobs, status_count[ST_OK],
+        "tb_ms_decoder %s seed %0d: %0d of %0d stages answered (%0d OK, %0d CRC_MISMATCH, %0d UNCORRECTABLE, %0d ABORTED, %0d READ_ERROR, %0d WRITE_ERROR, %0d BAD_DESC), %0d aborts, %0d resets, %0d release bounds, %0d checks, %0d cycles, %0d errors",
+        test_name, seed, answered, planned - cut_by_reset, status_count[ST_OK],
         status_count[ST_CRC_MISMATCH], status_count[ST_UNCORRECTABLE],
         status_count[ST_ABORTED], status_count[ST_READ_ERROR], status_count[ST_WRITE_ERROR],
-        status_count[ST_BAD_DESC],
-        bound_checks, checks, cycles, errors);
-    if (errors != 0 || checks == 0 || answered + reset_jobs < planned) $fatal(1, "FAIL tb_ms_decoder");
+        status_count[ST_BAD_DESC], aborts_effective, resets, bound_checks, checks, cycles, errors);
+    if (errors != 0 || checks == 0 || answered + cut_by_reset < planned) $fatal(1, "FAIL tb_ms_decoder");
     $display("PASS tb_ms_decoder");
     $finish;
   end
