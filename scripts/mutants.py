@@ -25,12 +25,14 @@ FIELDS = ["id", "draw", "unit", "class", "file", "line", "operator", "test", "ol
 CONTROL_UNITS = [
     "dgn_regs", "dgn_code_table", "dgn_job_engine", "dgn_sq_fetch", "dgn_job_table",
     "dgn_job_dispatch", "dgn_cq_writer", "dgn_axi_mgr", "dgn_axi_rd", "dgn_axi_wr",
-    "dgn_burst_split", "dgn_axi_issue", "dgn_fifo", "dgn_ram_1r1w",
+    "dgn_burst_split", "dgn_axi_issue", "dgn_fifo", "dgn_ram_1r1w", "dgn_ms_decoder",
+    "dgn_layer_seq", "dgn_ms_view",
 ]
 DATAPATH_UNITS = [
     "dgn_rate_match_in", "dgn_rate_match_out", "dgn_crc32", "dgn_encoder", "dgn_enc_accum",
     "dgn_result_writer", "dgn_bf_decoder", "dgn_bf_loader", "dgn_bf_syndrome", "dgn_bf_core",
-    "dgn_bf_lane", "dgn_bf_flip_plane",
+    "dgn_bf_lane", "dgn_bf_flip_plane", "dgn_ms_datapath", "dgn_ms_cnu", "dgn_ms_msg",
+    "dgn_circ_shift", "dgn_app_mem", "dgn_soft_combine",
 ]
 UNIT_TEST = {
     "dgn_regs": "regs_ct",
@@ -59,6 +61,15 @@ UNIT_TEST = {
     "dgn_bf_core": "bf_decoder",
     "dgn_bf_lane": "bf_decoder",
     "dgn_bf_flip_plane": "bf_decoder",
+    "dgn_ms_decoder": "ms_decoder",
+    "dgn_layer_seq": "ms_decoder",
+    "dgn_ms_view": "ms_decoder",
+    "dgn_ms_datapath": "ms_decoder",
+    "dgn_ms_cnu": "ms_decoder",
+    "dgn_ms_msg": "ms_decoder",
+    "dgn_circ_shift": "ms_decoder",
+    "dgn_app_mem": "ms_decoder",
+    "dgn_soft_combine": "ms_decoder",
 }
 TOP_TEST = "top_random"
 
@@ -495,7 +506,11 @@ def cmd_draw(args):
     with tempfile.TemporaryDirectory() as folder:
         for kind, units, want in (("control", CONTROL_UNITS, args.control),
                                   ("datapath", DATAPATH_UNITS, args.datapath)):
-            have = sum(1 for r in rows if r["class"] == kind)
+            if args.units:
+                units = [unit for unit in units if unit in args.units]
+                have = sum(1 for r in rows if r["class"] == kind and r["unit"] in args.units)
+            else:
+                have = sum(1 for r in rows if r["class"] == kind)
             need = max(0, want - have)
             if need == 0:
                 continue
@@ -799,6 +814,8 @@ def main():
     draw = sub.add_parser("draw", help="append drawn rows until each class holds its count")
     draw.add_argument("--control", type=int, default=15)
     draw.add_argument("--datapath", type=int, default=15)
+    draw.add_argument("--units", nargs="+", default=[],
+                      help="draw from these units only; the counts are then theirs")
 
     for name, text in (("check", "report rows whose line is gone or that do not build"),
                        ("prune", "remove rows whose line is gone or that do not build"),
