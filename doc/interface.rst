@@ -480,7 +480,8 @@ throughout, and is fetched once. Each min-sum stage reads its images again from 
   mismatch ends the job as ``CRC_MISMATCH``, with the decoded bytes of that stage in the
   destination, because a further stage would start from the same reads.
 * The completion gives in STAGE the last stage run, and ITERATIONS, CORRECTED and
-  SYNDROME of that stage.
+  SYNDROME of that stage. An ``ABORTED`` completion gives the stage the job had reached,
+  running or queued.
 * Bit flipping uses ``BF_ITER_CAP`` and the schedule selected by SCHED, and min-sum
   uses ``MS_ITER_CAP`` and ``MS_OFFSET``, all as captured at fetch.
 * The min-sum engine builds its view of the code from the code table at the start of
