@@ -52,7 +52,9 @@ module dgn_ms_decoder
   localparam int unsigned OUT_CREDITS = 4;  // decision FIFO entries and sequencer credits
   localparam int unsigned FIFO_COUNT_W = $clog2(OUT_CREDITS + 1);
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
-  localparam int unsigned QWORDS = Z / 64;
+  localparam int unsigned QWORD_W = 64;
+  localparam int unsigned QWORDS = Z / QWORD_W;
+  localparam int unsigned TAIL_W = 2;  // quadwords of a partial column
   localparam int unsigned LIST_ENTRY_W = 64;
   localparam int unsigned LIST_ENTRIES = IMAGES_MAX - 1;  // images 1 to 4
   localparam int unsigned LIST_IDX_W = $clog2(LIST_ENTRIES);
@@ -101,12 +103,12 @@ module dgn_ms_decoder
   logic   [       COL_W-1:0] last_info_q;
   logic   [       COL_W-1:0] last_parity_q;
   logic   [XFER_BEATS_W-1:0] image_beats_q;
-  logic   [             1:0] tail;
+  logic   [      TAIL_W-1:0] tail;
 
   assign cmd_ready_o = state_q == IDLE;
   assign accept = cmd_valid_i && cmd_ready_o;
   assign list_needed = (cmd_i.stage == STAGE_SOFT) && (cmd_i.nimg > NIMG_W'(1));
-  assign tail = cmd_q.geom.mq[1:0];
+  assign tail = cmd_q.geom.mq[TAIL_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -608,7 +610,7 @@ module dgn_ms_decoder
 
   always_comb begin
     for (int b = 0; b < Z; b++) begin
-      stored[b] = !(count_partial && ((b / 64) >= int'(tail)))
+      stored[b] = !(count_partial && ((b / QWORD_W) >= int'(tail)))
           && !(count_parity && (((Z - 1 - b) / 8) < int'(cmd_q.geom.pq)));
     end
     for (int c = 0; c < CHUNKS; c++) begin

@@ -3,7 +3,9 @@
 
 module dgn_soft_combine
   import dgn_pkg::*;
-(
+#(
+    localparam int unsigned TailW = 2
+) (
     input logic clk_i,
     // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
     /* verilator lint_off SYNCASYNCNET */
@@ -16,7 +18,7 @@ module dgn_soft_combine
     input logic last_i,  // count goes through the table
     input logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr_i,
     input logic partial_i,  // column n_info - 1, short tail
-    input logic [1:0] tail_i,  // stored quadwords of that column
+    input logic [TailW-1:0] tail_i,  // stored quadwords of that column
     input logic last_parity_i,
     input logic [PQ_W-1:0] pq_i,
     input logic [Z-1:0] bits_i,
