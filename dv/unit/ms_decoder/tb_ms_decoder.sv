@@ -430,6 +430,8 @@ module tb_ms_decoder;
   xfer_t   rd_xfers      [$];
   xfer_t   wr_xfers      [$];
   string   report_rows   [$];
+  int      timed_cycles  [string];  // release cycles by MB, S + M and cap
+  int      timed_edges   [string];
   int      next_id;
   int      planned;
   int      answered;
@@ -1205,6 +1207,8 @@ module tb_ms_decoder;
             $sformatf("job %0d: release took %0d cycles, bound %0d + %0d", job.id, measured, bound,
                       allowance));
       bound_checks++;
+      timed_cycles[$sformatf("%0d %0d %0d", mb_of(job.slot), job.s + job.m, job.cap)] = measured;
+      timed_edges[$sformatf("%0d %0d %0d", mb_of(job.slot), job.s + job.m, job.cap)] = edges;
       begin
         real per_iteration;
         real per_pass;
@@ -1330,7 +1334,10 @@ module tb_ms_decoder;
     end
 
     if (report_only) begin
-      plan_timed((timed_cap > 3) ? timed_cap : 20);
+      test_name = "report";
+      if (timed_cap <= 3) timed_cap = 20;
+      plan_timed(timed_cap);
+      plan_timed(3);
     end else begin
       if (test_name == "rates" || test_name == "all") plan_rates();
       if (test_name == "soft" || test_name == "all") plan_soft();
@@ -1372,6 +1379,29 @@ module tb_ms_decoder;
       $display("cycles from the last image beat to the response of stages that fail at the cap");
       $display("  MB   S+M   P    E iters checks  cycles per-iter  stall/it  per-pass stall/pass");
       foreach (report_rows[i]) $display("%s", report_rows[i]);
+    end
+
+    // The difference of two caps on the same geometry leaves the cost of one iteration alone
+    if (report_only) begin
+      $display("cycles per iteration from the difference between cap %0d and cap 3", timed_cap);
+      $display("  MB   S+M    E  per-iter  stall/it");
+      for (int slot = 0; slot < 3; slot++) begin
+        for (int short_sector = 0; short_sector < 2; short_sector++) begin
+          string long_key;
+          string short_key;
+          int info;
+          int edges;
+          real per_iteration;
+          info = short_sector ? 512 : 4160;
+          long_key = $sformatf("%0d %0d %0d", mb_of(slot), info, timed_cap);
+          short_key = $sformatf("%0d %0d 3", mb_of(slot), info);
+          if (!timed_cycles.exists(long_key) || !timed_cycles.exists(short_key)) continue;
+          edges = timed_edges[long_key];
+          per_iteration = real'(timed_cycles[long_key] - timed_cycles[short_key]) / (timed_cap - 3);
+          $display("%4d %5d %4d %9.1f %9.1f", mb_of(slot), info, edges, per_iteration,
+                   per_iteration - edges);
+        end
+      end
     end
     errors += int'(tb_axi_pkg::errors);
     $display(
