@@ -65,6 +65,19 @@ function automatic int image_bursts(longint unsigned addr, int len);
   return beats > 16 * windows ? windows + (beats - 1) / 16 : windows;
 endfunction
 
+// Address of image k as the list in buffer memory gives it
+function automatic longint unsigned list_entry(longint unsigned imglist, int k);
+  logic [63:0] entry;
+  for (int b = 0; b < 8; b++) entry[8*b+:8] = u_mem.read_byte(imglist + 64'(8 * (k - 1) + b));
+  return entry;
+endfunction
+
+// Error response on 32 bytes, in the memory and the model
+function automatic void data_error(longint unsigned lo, bit write, logic [1:0] resp);
+  u_mem.add_error(lo, lo + 32, write, resp);
+  dgn_dpi_tlm_error_range(lo, lo + 32, int'(write));
+endfunction
+
 // HARD MIN-SUM
 task automatic test_ms_hard();
   int jobs = 3;
@@ -152,6 +165,30 @@ task automatic test_ms_soft();
     submit(make_stages(n, 7, 8, 0, 2, 2, $urandom_range(2, 5), SIGMA_SOFT));
   wait_all();
   ms_config(MS_ITER_CAP_RESET, MS_OFFSET_RESET);
+
+  // error responses on the min-sum reads and writes end the job at the stage that met them
+  e = draw_job(1, 7, 8, 0, 1, 1, 1, SIGMA_HARD, 1, int'(ST_OK));
+  data_error(e.dst + 64'd1024, 1'b1, AXI_RESP_SLVERR);
+  submit(e);
+  e = make_stages(2, 7, 8, 0, 2, 2, 4, SIGMA_SOFT);
+  data_error(list_entry(e.imglist, 3) + 64'd2048, 1'b0, AXI_RESP_DECERR);
+  submit(e);
+  e = draw_job(0, 7, 8, 0, 0, 2, 3, SIGMA_SOFT, 2, int'(ST_OK));
+  data_error(e.imglist, 1'b0, AXI_RESP_SLVERR);
+  submit(e);
+  e = draw_job(1, 7, 8, 0, 1, 2, 5, SIGMA_SOFT, 2, int'(ST_OK));
+  data_error(list_entry(e.imglist, 4), 1'b0, AXI_RESP_SLVERR);
+  submit(e);
+  // an image that no stage reads
+  e = draw_job(1, 7, 8, 0, 0, 2, 3, SIGMA_HARD, 1, int'(ST_OK));
+  data_error(list_entry(e.imglist, 2), 1'b0, AXI_RESP_SLVERR);
+  submit(e);
+  wait_all();
+  u_mem.clear_errors();
+  dgn_dpi_tlm_error_clear();
+  if (status_count[ST_READ_ERROR] != 3 || status_count[ST_WRITE_ERROR] != 1)
+    fail($sformatf("%0d READ_ERROR and %0d WRITE_ERROR completions, expected 3 and 1",
+                   status_count[ST_READ_ERROR], status_count[ST_WRITE_ERROR]));
   finish_checks();
   if (stage_count[2] < 15) fail($sformatf("only %0d decodes ended in soft min-sum", stage_count[2]));
 endtask
