@@ -524,6 +524,22 @@ task automatic test_ms_slot();
   submit(make_stages(3, $urandom_range(7), $urandom_range(8), $urandom_range(32), 2, 2, 5,
                      SIGMA_SOFT));
   submit(make_stages(1, 7, 8, 0, 2, 2, 2, SIGMA_HARD));
+  wait_all();
+
+  // a slot disabled while its job escalates keeps its matrix for every stage
+  begin
+    sqe_t e = draw_job(2, 7, 8, 0, 0, 2, 3, SIGMA_SOFT, 2, int'(ST_OK));
+    logic [31:0] old_word;
+    submit(e);
+    reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entry fetched");
+    slot_disable(2);
+    wait_axi(EV_AR, RD_MS, 1);
+    reg_read(REG_CT_WINDOW + 16'h2000 + 16'd84, old_word);
+    reg_write(REG_CT_WINDOW + 16'h2000 + 16'd84, old_word ^ 32'h1, 1);
+    wait_all();
+    reg_expect(REG_CT_WINDOW + 16'h2000 + 16'd84, '1, old_word, "window of a disabled slot in use");
+    slot_enable(2);
+  end
   finish_checks();
 endtask
 
@@ -619,6 +635,22 @@ task automatic test_ms_reset();
   engine_enable();
   submit(make_stages(2, 7, 8, 0, 1, 2, 3, SIGMA_SOFT));
   submit(make_stages(1, 7, 8, 0, 2, 2, 2, SIGMA_HARD));
+  wait_all();
+
+  // a slot disabled while its job escalates keeps its matrix for every stage
+  begin
+    sqe_t e = draw_job(2, 7, 8, 0, 0, 2, 3, SIGMA_SOFT, 2, int'(ST_OK));
+    logic [31:0] old_word;
+    submit(e);
+    reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entry fetched");
+    slot_disable(2);
+    wait_axi(EV_AR, RD_MS, 1);
+    reg_read(REG_CT_WINDOW + 16'h2000 + 16'd84, old_word);
+    reg_write(REG_CT_WINDOW + 16'h2000 + 16'd84, old_word ^ 32'h1, 1);
+    wait_all();
+    reg_expect(REG_CT_WINDOW + 16'h2000 + 16'd84, '1, old_word, "window of a disabled slot in use");
+    slot_enable(2);
+  end
   finish_checks();
 endtask
 
