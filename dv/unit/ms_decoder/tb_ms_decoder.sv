@@ -79,7 +79,8 @@ module tb_ms_decoder;
   typedef enum int {
     BusFast,
     BusRandom,
-    BusSlow
+    BusSlow,
+    BusStall  // long latency and rare handshakes
   } bus_e;
 
   typedef struct {
@@ -654,6 +655,10 @@ module tb_ms_decoder;
   endtask
 
   task automatic plan_bus();
+    void'(add_job("stalled bus", 1, 4096, 64, 0, 2, 3, KindVt, SigmaSoft, 30, FaultNone, 0,
+                  BusStall));
+    void'(add_job("stalled bus", 0, 1024, 24, 16, 1, 1, KindHard, BerGood, 30, FaultWriteError, 0,
+                  BusStall));
     void'(add_job("slow bus", 0, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultNone, 0, BusSlow));
     void'(add_job("slow bus soft", 2, 2048, 32, 96, 2, 3, KindVt, SigmaSoft, 30, FaultNone, 0,
                   BusSlow));
@@ -769,7 +774,8 @@ module tb_ms_decoder;
       void'(add_job("random", rand_range(0, 2), 512 * rand_range(1, 8), 8 * rand_range(0, 8),
                     8 * rand_range(0, 32), stage, nimg, (stage == 2) ? KindVt : KindHard,
                     (stage == 2) ? SigmaSoft : BerGood, rand_range(1, 40), fault, arg,
-                    bus_e'(rand_range(0, 2)), (rand_range(0, 9) == 0) ? 1 : 0));
+                    bus_e'((rand_range(0, 9) == 0) ? 3 : rand_range(0, 2)),
+                    (rand_range(0, 9) == 0) ? 1 : 0));
     end
   endtask
 
@@ -797,6 +803,17 @@ module tb_ms_decoder;
         w_ready_pct = 50;
         r_valid_pct = 50;
         b_valid_pct = 50;
+      end
+      BusStall: begin
+        read_latency = 400;
+        read_jitter = 200;
+        write_latency = 200;
+        write_jitter = 100;
+        ar_ready_pct = 10;
+        aw_ready_pct = 10;
+        w_ready_pct = 15;
+        r_valid_pct = 15;
+        b_valid_pct = 10;
       end
       default: begin
         read_latency = 20;
@@ -897,6 +914,8 @@ module tb_ms_decoder;
   end
 
   // RESPONSE READY AND ABORTS
+  int rsp_hold = 0;
+
   initial begin
     rsp_ready       = 1'b0;
     abort_tag_valid = 1'b0;
@@ -922,9 +941,22 @@ module tb_ms_decoder;
         // A tag that no job in flight holds must change nothing
         pulse = 1'b1;
         abort_tag <= TAG_W'(sent[0].addr_id + TAGS / 2);
+      end else if (sent.size() == 0 && plan.size() != 0 && $urandom_range(7) == 0) begin
+        // Nor may an abort seen while idle reach the next stage with that tag
+        pulse = 1'b1;
+        abort_tag <= TAG_W'(plan[0].addr_id);
       end
       abort_tag_valid <= pulse;
-      rsp_ready <= ($urandom_range(3) != 0);
+      // Now and then the response waits for a long time
+      if (rsp_hold > 0) begin
+        rsp_hold--;
+        rsp_ready <= 1'b0;
+      end else if (rsp_valid && !rsp_ready && $urandom_range(15) == 0) begin
+        rsp_hold = rand_range(20, 300);
+        rsp_ready <= 1'b0;
+      end else begin
+        rsp_ready <= ($urandom_range(3) != 0);
+      end
     end
   end
 
@@ -1223,6 +1255,9 @@ module tb_ms_decoder;
     end
   endfunction
 
+  bit rsp_wait = 1'b0;
+  dgn_job_rsp_t rsp_held;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rd_req_valid[RD_MS] && rd_req_ready[RD_MS]) on_rd_req(rd_req[RD_MS]);
@@ -1244,6 +1279,13 @@ module tb_ms_decoder;
         track[sent[0].id].rsp_cycle = cycles;
       end
       if (rsp_valid && rsp_ready) on_rsp(rsp);
+      if (rsp_wait) begin
+        check(rsp_valid && rsp == rsp_held, "response dropped or changed before it was taken");
+      end
+      rsp_wait = rsp_valid && !rsp_ready;
+      rsp_held = rsp;
+    end else begin
+      rsp_wait = 1'b0;
     end
   end
 
