@@ -1,4 +1,3 @@
-// Flash channel controller: reads a programmed page and places its read images in buffer memory.
 module tb_flash_ctrl;
   import tb_dpi_pkg::*;
 
