@@ -5,6 +5,7 @@ import json
 import re
 import sys
 from collections import defaultdict
+from pathlib import Path
 
 FILELIST = "rtl/dgn_top.f"
 BRANCH_LINE_KINDS = {"case", "elsif", "if", "else"}
@@ -144,7 +145,7 @@ def main():
         with open(FILELIST, encoding="utf-8") as fh:
             rtl_files = [item for item in (line.split("//")[0].strip() for line in fh)
                          if item.startswith("rtl/") and not item.startswith("rtl/macros/")]
-        sources = {f: open(f, encoding="utf-8").read() for f in rtl_files}
+        sources = {f: Path(f).read_text(encoding="utf-8") for f in rtl_files}
     except (OSError, UnicodeDecodeError) as error:
         fail(str(error))
 
