@@ -335,7 +335,7 @@ def cmd_draw(args):
         for kind in ("control", "datapath"):
             units = [u for u in UNIT_TEST if (u in CONTROL_UNITS) == (kind == "control")
                      and (not args.units or u in args.units)]
-            need = CLASS_ROWS - sum(1 for r in rows if r["class"] == kind and r["unit"] in units)
+            need = args.rows - sum(1 for r in rows if r["class"] == kind and r["unit"] in units)
             if need <= 0:
                 continue
             pool = {}
@@ -573,7 +573,9 @@ def cmd_run(args):
 def main():
     parser = argparse.ArgumentParser(description="One-line RTL mutants of dv/mutants/table.csv")
     sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("draw").add_argument("--units", nargs="+", default=[])
+    draw = sub.add_parser("draw")
+    draw.add_argument("--units", nargs="+", default=[])
+    draw.add_argument("--rows", type=int, default=CLASS_ROWS, help="rows per class of the units")
     for name in ("check", "prune", "run"):
         command = sub.add_parser(name)
         command.add_argument("--work", type=Path,
