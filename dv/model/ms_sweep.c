@@ -263,8 +263,8 @@ static void print_fer(const tally_t *t) {
 }
 
 static int target(int frames, int check) {
-  const double full[] = {0.4650, 0.4700, 0.4725, 0.4750, 0.4775, 0.4800, 0.4825, 0.4850};
-  const int full_what[] = {RUN_MS, RUN_MS, RUN_MS, RUN_MS, RUN_MS | RUN_BP, RUN_MS | RUN_BP, RUN_BP, RUN_BP};
+  const double full[] = {0.4700, 0.4725, 0.4750, 0.4775, 0.4800, 0.4850};
+  const int full_what[] = {RUN_MS, RUN_MS, RUN_MS, RUN_MS, RUN_BP, RUN_BP};
   const double quick[] = {0.44, 0.49};
   const int quick_what[] = {RUN_MS | RUN_BP, RUN_MS | RUN_BP};
   const double *sigma = check ? quick : full;
