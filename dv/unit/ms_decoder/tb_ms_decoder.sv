@@ -873,6 +873,7 @@ module tb_ms_decoder;
   endfunction
 
   int presented_id = -1;  // job on the command port
+  int idle_hold = 0;  // no command before this cycle
 
   initial begin
     int gap;
@@ -898,7 +899,7 @@ module tb_ms_decoder;
         end
         if (gap > 0) begin
           gap--;
-        end else if (plan.size() != 0 && reset_due < 0 && !reset_held
+        end else if (plan.size() != 0 && reset_due < 0 && !reset_held && cycles >= idle_hold
                      && !(plan[0].wait_idle && sent.size() != 0)) begin
           job_t job;
           job = plan.pop_front();
@@ -942,9 +943,11 @@ module tb_ms_decoder;
         pulse = 1'b1;
         abort_tag <= TAG_W'(sent[0].addr_id + TAGS / 2);
       end else if (sent.size() == 0 && plan.size() != 0 && $urandom_range(7) == 0) begin
-        // Nor may an abort seen while idle reach the next stage with that tag
+        // Nor may an abort seen while idle reach the next stage with that tag. The command
+        // waits two cycles, because an abort in the cycle of its acceptance may go either way.
         pulse = 1'b1;
         abort_tag <= TAG_W'(plan[0].addr_id);
+        idle_hold = cycles + 2;
       end
       abort_tag_valid <= pulse;
       // Now and then the response waits for a long time
