@@ -226,7 +226,7 @@ test-ms-model: $(BUILD)/model/ms_selftest $(BUILD)/model/ms_sweep
 	$(BUILD)/model/ms_sweep check
 
 # Precision sweep and soft-path target of the README, outside CI, on every core
-MS_SWEEP_FRAMES ?= 300
+MS_SWEEP_FRAMES ?= 200
 
 ms-sweep: $(BUILD)/model/ms_sweep
 	$< sweep $(MS_SWEEP_FRAMES)
