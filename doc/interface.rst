@@ -445,7 +445,9 @@ and CRC not named in the table are 0.
      - None
    * - 4
      - ``READ_ERROR``
-     - Decode: untouched. Encode: undefined within its range
+     - Decode: untouched, except after a converged min-sum stage whose re-read of image 0
+       for CORRECTED failed, which leaves the decoded bytes. Encode: undefined within its
+       range
      - None
    * - 5
      - ``WRITE_ERROR``
@@ -459,6 +461,10 @@ and CRC not named in the table are 0.
      - ``BAD_SLOT``
      - Untouched, nothing read
      - None
+
+When a stage meets several of these outcomes, the first in this order is reported:
+``BAD_DESC``, ``ABORTED``, ``READ_ERROR``, ``UNCORRECTABLE``, ``WRITE_ERROR``, then
+``OK`` or ``CRC_MISMATCH``.
 
 Decoding stages
 ===============
