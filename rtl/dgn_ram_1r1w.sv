@@ -182,9 +182,21 @@ module dgn_ram_1r1w #(
         end
       end
 
+      logic [WIDTH-1:0] tail_row_data;
+
+      // Row select by compare, so no read index passes the last row
+      always_comb begin
+        tail_row_data = '0;
+        for (int unsigned row = 0; row < TailRows; row++) begin
+          if (32'(tail_raddr) == row) begin
+            tail_row_data = mem_q[row];
+          end
+        end
+      end
+
       always_ff @(posedge clk_i) begin
         if (tail_re && tail_rrow_valid) begin
-          tail_rdata_q <= mem_q[tail_raddr];
+          tail_rdata_q <= tail_row_data;
         end
       end
 
