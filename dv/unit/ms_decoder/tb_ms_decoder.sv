@@ -61,7 +61,7 @@ module tb_ms_decoder;
 
   typedef enum int {
     FaultNone,
-    FaultReadError,  // arg: image with the failing beat
+    FaultReadError,  // arg: image with the failing beat, -1 for the image list
     FaultReadErrorCount,  // image 0 fails only once the input passes are done
     FaultWriteError,
     FaultBadList,  // arg: 0 image inside the destination, 1 misaligned, 2 above 40 bits,
@@ -73,7 +73,8 @@ module tb_ms_decoder;
     FaultAbortCount,  // at the second read beat once the output has started
     FaultAbortRandom,  // arg: cycles after the command
     FaultReset,  // arg: cycles after the last image beat
-    FaultResetOutput  // at the first write request
+    FaultResetOutput,  // at the first write request
+    FaultResetRandom  // arg: cycles after the command
   } fault_e;
 
   typedef enum int {
@@ -531,7 +532,8 @@ module tb_ms_decoder;
     job.fault = fault;
     job.arg = arg;
     job.bus = bus;
-    job.wait_idle = (source >= 0) || (fault == FaultReset) || (fault == FaultResetOutput);
+    job.wait_idle = (source >= 0) || (fault == FaultReset) || (fault == FaultResetOutput)
+        || (fault == FaultResetRandom);
     job.no_gap = (bus == BusFast);
     job.timed = 1'b0;
     job.bad_image = -1;
@@ -577,7 +579,7 @@ module tb_ms_decoder;
     end
     if (fault == FaultReadError) begin
       longint unsigned at;
-      at = job.img[arg] + 64'(32 * rand_range(0, job.beats - 1));
+      at = (arg < 0) ? job.list : job.img[arg] + 64'(32 * rand_range(0, job.beats - 1));
       err_ranges.push_back('{write: 1'b0, base: addr_t'(at), limit: addr_t'(at + 32),
                              resp: (rand_range(0, 1) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
     end
@@ -585,7 +587,7 @@ module tb_ms_decoder;
       longint unsigned at;
       at = job.dst + 64'(32 * rand_range(0, (s + m - 1) / 32));
       err_ranges.push_back('{write: 1'b1, base: addr_t'(at), limit: addr_t'(at + 32),
-                             resp: AXI_RESP_SLVERR});
+                             resp: (rand_range(0, 1) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
     end
     jobs[job.id] = job;
     plan.push_back(job);
@@ -669,6 +671,8 @@ module tb_ms_decoder;
     void'(add_job("read error", 1, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultReadError, 0));
     void'(add_job("read error soft", 0, 2048, 16, 64, 2, 4, KindVt, SigmaSoft, 30, FaultReadError,
                   rand_range(1, 3)));
+    void'(add_job("read error list", 2, 1024, 8, 8, 2, 2, KindVt, SigmaSoft, 30, FaultReadError,
+                  -1));
     void'(add_job("write error", 2, 4096, 64, 0, 1, 1, KindHard, BerGood, 30, FaultWriteError));
     for (int variant = 0; variant < 3; variant++) begin
       void'(add_job("bad list", variant, 2048, 64, 0, 2, 3 + variant, KindVt, SigmaSoft, 30,
@@ -767,6 +771,10 @@ module tb_ms_decoder;
             fault = FaultListEdge;
             arg = rand_range(0, 1);
           end
+        end
+        6: begin
+          fault = FaultResetRandom;
+          arg = rand_range(0, 4000);
         end
         default: ;
       endcase
@@ -867,7 +875,9 @@ module tb_ms_decoder;
     track[job.id] = entry;
     active_by_addr[job.addr_id] = job.id;
     active_by_addr[job.id] = job.id;
-    if (job.fault == FaultReset || job.fault == FaultResetOutput) reset_held = 1'b1;
+    if (job.fault == FaultReset || job.fault == FaultResetOutput || job.fault == FaultResetRandom) begin
+      reset_held = 1'b1;
+    end
     sent.push_back(job);
     set_bus(job.bus);
   endfunction
@@ -894,6 +904,9 @@ module tb_ms_decoder;
           if (jobs[presented_id].fault == FaultAbortRandom) begin
             abort_id  = presented_id;
             abort_due = cycles + jobs[presented_id].arg;
+          end
+          if (jobs[presented_id].fault == FaultResetRandom) begin
+            reset_due = cycles + jobs[presented_id].arg;
           end
           presented_id = -1;
         end
