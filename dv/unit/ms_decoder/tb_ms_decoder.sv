@@ -1196,9 +1196,10 @@ module tb_ms_decoder;
                     job.id, job.name, job.slot, job.s, job.m, job.p, job.stage, job.nimg,
                     got.status.name(), expected.name()));
     status_count[int'(got.status)]++;
-    $display("%8d job %0d %s: slot %0d S %0d M %0d P %0d stage %0d nimg %0d cap %0d, %s after %0d iterations, %0d cycles",
+    $display("%8d job %0d %s: slot %0d S %0d M %0d P %0d stage %0d nimg %0d cap %0d, %s after %0d iterations, %0d cycles, %0d read beats, %0d write beats",
              cycles, job.id, job.name, job.slot, job.s, job.m, job.p, job.stage, job.nimg, job.cap,
-             got.status.name(), got.iterations, cycles - state.accept_cycle);
+             got.status.name(), got.iterations, cycles - state.accept_cycle, state.rd_beats_got,
+             state.wr_beats_got);
 
     // Counts as the model gives them for the expected status
     if (expected == ST_OK || expected == ST_CRC_MISMATCH) begin
