@@ -68,6 +68,35 @@ module dgn_layer_seq
 
   seq_state_e state_q;
 
+  // READS BY COMPARE
+  // Row and column numbers are wider than the 20-row and 150-column arrays they index, so every
+  // read selects by compare and cannot pass the end of its array.
+  function automatic logic [MB_MAX-1:0] row_onehot(input logic [ROW_W-1:0] row);
+    return MB_MAX'(1) << row;
+  endfunction
+
+  function automatic logic [NB_MAX-1:0] col_onehot(input logic [COL_W-1:0] col);
+    return NB_MAX'(1) << col;
+  endfunction
+
+  function automatic logic row_bit(input logic [MB_MAX-1:0] bits, input logic [ROW_W-1:0] row);
+    return |(bits & row_onehot(row));
+  endfunction
+
+  function automatic logic col_bit(input logic [NB_MAX-1:0] bits, input logic [COL_W-1:0] col);
+    return |(bits & col_onehot(col));
+  endfunction
+
+  function automatic logic [RowCountW-1:0] count_of(input logic [MB_MAX-1:0][RowCountW-1:0] counts,
+                                                    input logic [ROW_W-1:0] row);
+    logic [RowCountW-1:0] value;
+    value = '0;
+    for (int r = 0; r < MB_MAX; r++) begin
+      value |= counts[r] & {RowCountW{row == ROW_W'(r)}};
+    end
+    return value;
+  endfunction
+
   // STAGE SETUP
   logic [SLOT_W-1:0] slot_q;
   logic [MB_W-1:0] mb_q;
@@ -179,19 +208,19 @@ module dgn_layer_seq
       };
 
   // A write-back or commit seen this cycle frees its column or row for this cycle's issue.
+  logic [NB_MAX-1:0] wb_mask;
+  logic [NB_MAX-1:0] issue_col_mask;
+  logic [MB_MAX-1:0] done_row_mask;
+  logic [MB_MAX-1:0] start_row_mask;
   logic [NB_MAX-1:0] col_pending_now;
   logic [MB_MAX-1:0] row_pending_now;
 
-  always_comb begin
-    col_pending_now = col_pending_q;
-    row_pending_now = row_pending_q;
-    if (wb_valid_q) begin
-      col_pending_now[wb_col_q] = 1'b0;
-    end
-    if (row_done_iter) begin
-      row_pending_now[row_done_q.row] = 1'b0;
-    end
-  end
+  assign wb_mask = wb_valid_q ? col_onehot(wb_col_q) : '0;
+  assign issue_col_mask = issue_iter ? col_onehot(issue_op.col) : '0;
+  assign done_row_mask = row_done_iter ? row_onehot(row_done_q.row) : '0;
+  assign start_row_mask = (issue_iter && issue_op.row_first) ? row_onehot(issue_op.row) : '0;
+  assign col_pending_now = col_pending_q & ~wb_mask;
+  assign row_pending_now = row_pending_q & ~done_row_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,32 +229,25 @@ module dgn_layer_seq
       fresh_q        <= '0;
       writer_valid_q <= '0;
     end else begin
-      if (wb_valid_q) begin
-        col_pending_q[wb_col_q] <= 1'b0;
-      end
-      if (row_done_iter) begin
-        row_pending_q[row_done_q.row] <= 1'b0;
-        fresh_q[row_done_q.row]       <= 1'b0;
-      end
-      if (issue_iter) begin
-        col_pending_q[issue_op.col]  <= 1'b1;
-        writer_valid_q[issue_op.col] <= 1'b1;
-        if (issue_op.row_first) begin
-          row_pending_q[issue_op.row] <= 1'b1;
-        end
-      end
+      col_pending_q <= col_pending_now | issue_col_mask;
+      row_pending_q <= row_pending_now | start_row_mask;
       if (start_i) begin
         fresh_q        <= '1;
         writer_valid_q <= '0;
+      end else begin
+        fresh_q        <= fresh_q & ~done_row_mask;
+        writer_valid_q <= writer_valid_q | issue_col_mask;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_iter) begin
-      writer_row_q[issue_op.col]   <= issue_op.row;
-      writer_shift_q[issue_op.col] <= issue_op.shift;
-      writer_pos_q[issue_op.col]   <= issue_op.pos;
+    for (int c = 0; c < NB_MAX; c++) begin
+      if (issue_col_mask[c]) begin
+        writer_row_q[c]   <= issue_op.row;
+        writer_shift_q[c] <= issue_op.shift;
+        writer_pos_q[c]   <= issue_op.pos;
+      end
     end
   end
 
@@ -240,13 +262,9 @@ module dgn_layer_seq
   // A column without a writer reads as all zero, so shift 0 reaches the datapath.
   always_comb begin
     writer_rd = '0;
-    if (writer_valid_q[writer_rd_col]) begin
-      writer_rd = '{
-          valid: 1'b1,
-          row: writer_row_q[writer_rd_col],
-          shift: writer_shift_q[writer_rd_col],
-          pos: writer_pos_q[writer_rd_col]
-      };
+    for (int c = 0; c < NB_MAX; c++) begin
+      writer_rd |= {writer_valid_q[c], writer_row_q[c], writer_shift_q[c], writer_pos_q[c]}
+          & {$bits(dgn_ms_writer_t) {writer_valid_q[c] && (writer_rd_col == COL_W'(c))}};
     end
   end
 
@@ -269,6 +287,7 @@ module dgn_layer_seq
   logic [POS_W-1:0] fetch_pos_q;
   logic [BankAddrW-1:0] fetch_addr_q;
   logic [EDGE_W-1:0] fetch_edge_q;
+  logic [RowCountW-1:0] fetch_count;
   logic fetch_row_end;
   logic fetch;
 
@@ -276,10 +295,12 @@ module dgn_layer_seq
   logic [ROW_W-1:0] load_row_q;
   logic [POS_W-1:0] load_pos_q;
   logic [EDGE_W-1:0] load_edge_q;
+  logic [RowCountW-1:0] load_count_q;
 
   logic [FillW-1:0] fill_q;
 
-  assign fetch_row_end = (RowCountW'(fetch_pos_q) + RowCountW'(1) == row_count[fetch_row_q]);
+  assign fetch_count = count_of(row_count, fetch_row_q);
+  assign fetch_row_end = (RowCountW'(fetch_pos_q) + RowCountW'(1) == fetch_count);
   assign fetch = fetch_active_q && (32'(fill_q) + 32'(load_valid_q) < WINDOW);
   assign view_rd_en = fetch;
   assign view_rd_group = fetch_group_q;
@@ -331,9 +352,10 @@ module dgn_layer_seq
 
   always_ff @(posedge clk_i) begin
     if (fetch) begin
-      load_row_q  <= fetch_row_q;
-      load_pos_q  <= fetch_pos_q;
-      load_edge_q <= fetch_edge_q;
+      load_row_q   <= fetch_row_q;
+      load_pos_q   <= fetch_pos_q;
+      load_edge_q  <= fetch_edge_q;
+      load_count_q <= fetch_count;
     end
   end
 
@@ -352,14 +374,16 @@ module dgn_layer_seq
     load_op.shift    = view_shift;
     load_op.pos      = load_pos_q;
     load_op.edge_idx = load_edge_q;
+    load_op.fresh    = row_bit(fresh_q, load_row_q);
     load_op.writer   = load_hit ? issue_writer : writer_rd;
-    load_busy        = load_hit || col_pending_now[view_col];
+    load_busy        = load_hit || col_bit(col_pending_now, view_col);
   end
 
   // WINDOW
   // Entries stay in fetch order from slot 0, so the first eligible slot is the lowest position
   // and the head slot names the row being issued.
   dgn_ms_op_t [WINDOW-1:0] entry_q;
+  logic [WINDOW-1:0][RowCountW-1:0] entry_count_q;  // edges of the entry's row
   logic [WINDOW-1:0] busy_q;
   logic [WINDOW-1:0] eligible;
   logic [SlotW-1:0] pick;
@@ -377,7 +401,9 @@ module dgn_layer_seq
 
     assign in_row = (32'(fill_q) > i) && (entry_q[i].row == head_row);
     assign col_ready = !busy_q[i] || (wb_valid_q && (wb_col_q == entry_q[i].col));
-    assign writer_ready = !entry_q[i].writer.valid || !row_pending_now[entry_q[i].writer.row];
+    assign writer_ready = !entry_q[i].writer.valid || !row_bit(
+        row_pending_now, entry_q[i].writer.row
+    );
     assign eligible[i] = in_row && col_ready && writer_ready;
   end
 
@@ -391,8 +417,9 @@ module dgn_layer_seq
   end
 
   // A new row starts only when it is not pending itself, and never once an abort is seen.
-  assign can_issue = (state_q == SEQ_PASS) && (fill_q != '0)
-                     && (row_open_q || (!row_pending_now[head_row] && !abort_req));
+  assign can_issue = (state_q == SEQ_PASS) && (fill_q != '0) && (row_open_q || (!row_bit(
+      row_pending_now, head_row
+  ) && !abort_req));
   assign issue = can_issue && (|eligible);
   assign issue_iter = issue && (pass_kind_q == MS_OP_ITER);
   assign pass_stop = (state_q == SEQ_PASS) && abort_req && !row_open_q;
@@ -400,10 +427,9 @@ module dgn_layer_seq
   always_comb begin
     issue_op = entry_q[pick];
     issue_op.kind = pass_kind_q;
-    issue_op.fresh = fresh_q[head_row];
     issue_op.row_first = !row_open_q;
-    issue_op.row_last = row_open_q ? (row_left_q == RowCountW'(1))
-                                   : (row_count[head_row] == RowCountW'(1));
+    issue_op.row_last = row_open_q ?
+        (row_left_q == RowCountW'(1)) : (entry_count_q[0] == RowCountW'(1));
   end
 
   // Issue removes its slot and the entries behind it move up; the load joins at the end.
@@ -449,13 +475,15 @@ module dgn_layer_seq
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < WINDOW; i++) begin
       if (issue && (i >= 32'(pick)) && (i + 1 < WINDOW)) begin
-        entry_q[i] <= entry_upd[i+1];
+        entry_q[i]       <= entry_upd[i+1];
+        entry_count_q[i] <= entry_count_q[i+1];
       end else begin
         entry_q[i] <= entry_upd[i];
       end
     end
     if (load_valid_q) begin
-      entry_q[SlotW'(fill_after)] <= load_op;
+      entry_q[SlotW'(fill_after)]       <= load_op;
+      entry_count_q[SlotW'(fill_after)] <= load_count_q;
     end
   end
 
@@ -470,7 +498,7 @@ module dgn_layer_seq
     end else begin
       if (issue) begin
         row_open_q <= !issue_op.row_last;
-        row_left_q <= (row_open_q ? row_left_q : row_count[head_row]) - RowCountW'(1);
+        row_left_q <= (row_open_q ? row_left_q : entry_count_q[0]) - RowCountW'(1);
       end
       rows_out_q <= rows_out_q + RowsOutW'(issue && issue_op.row_last)
                     - RowsOutW'(row_done_valid_q);
@@ -662,16 +690,23 @@ module dgn_layer_seq
   logic [WINDOW-1:0] forward_hit;
   logic data_op;
 
-  assign writer_at_issue = writer_valid_q[issue_op.col] ?
-      '{
-          valid: 1'b1,
-          row: writer_row_q[issue_op.col],
-          shift: writer_shift_q[issue_op.col],
-          pos: writer_pos_q[issue_op.col]
-      }
-      : '0;
+  always_comb begin
+    writer_at_issue = '0;
+    for (int c = 0; c < NB_MAX; c++) begin
+      if (writer_valid_q[c] && (issue_op.col == COL_W'(c))) begin
+        writer_at_issue = '{
+            valid: 1'b1,
+            row: writer_row_q[c],
+            shift: writer_shift_q[c],
+            pos: writer_pos_q[c]
+        };
+      end
+    end
+  end
   assign head_waits_writer = can_issue && !issue && !busy_q[0] && entry_q[0].writer.valid
-      && row_pending_now[entry_q[0].writer.row];
+      && row_bit(
+      row_pending_now, entry_q[0].writer.row
+  );
   assign data_op = op_valid_o && (op_o.kind != MS_OP_OUT);
 
   for (genvar i = 0; i < WINDOW; i++) begin : g_forward_hit
@@ -727,24 +762,40 @@ module dgn_layer_seq
   `DGN_ASSERT(OutPassWhenReady_A, out_pass_i |-> view_done_o && (state_q == SEQ_IDLE))
   `DGN_ASSERT(StartWhenIdle_A, start_i |-> (state_q == SEQ_IDLE))
   `DGN_ASSERT(CapNotZero_A, start_i |-> (cap_i != '0))
-  `DGN_ASSERT(WriteBackPending_A, wb_valid_q |-> col_pending_q[wb_col_q])
-  `DGN_ASSERT(RowDonePending_A, row_done_iter |-> row_pending_q[row_done_q.row])
+  `DGN_ASSERT(WriteBackPending_A, wb_valid_q |-> col_bit(col_pending_q, wb_col_q))
+  `DGN_ASSERT(RowDonePending_A, row_done_iter |-> row_bit(row_pending_q, row_done_q.row))
   `DGN_ASSERT(RowDoneExpected_A, row_done_valid_q |-> (rows_out_q != '0))
 
+  // Indices of the compare-selected reads
+  `DGN_ASSERT(FetchRowInRange_A, fetch_active_q |-> (fetch_row_q < ROW_W'(mb_q)))
+  `DGN_ASSERT(LoadColInRange_A, load_valid_q |-> (32'(view_col) < NB_MAX))
+  `DGN_ASSERT(HeadRowInRange_A, (fill_q != '0) |-> (head_row < ROW_W'(mb_q)))
+  `DGN_ASSERT(WriteBackColInRange_A, wb_valid_q |-> (32'(wb_col_q) < NB_MAX))
+  `DGN_ASSERT(RowDoneRowInRange_A, row_done_valid_q |-> (row_done_q.row < ROW_W'(mb_q)))
+  `DGN_ASSERT(OutColInRange_A, out_active |-> (32'(out_col_q) < NB_MAX))
+  for (genvar i = 0; i < WINDOW; i++) begin : g_window_assert
+    `DGN_ASSERT(
+        WriterRowInRange_A,
+        ((32'(fill_q) > i) && entry_q[i].writer.valid) |-> (entry_q[i].writer.row < ROW_W'(mb_q)))
+  end
+
   // Scoreboard
-  `DGN_ASSERT(IssueColNotPending_A, issue |-> !col_pending_now[issue_op.col])
-  `DGN_ASSERT(IssueWriterNotPending_A,
-              issue |-> !writer_at_issue.valid || !row_pending_now[writer_at_issue.row])
+  `DGN_ASSERT(IssueColNotPending_A, issue |-> !col_bit(col_pending_now, issue_op.col))
+  `DGN_ASSERT(IssueWriterNotPending_A, issue |-> !writer_at_issue.valid || !row_bit(
+                                       row_pending_now, writer_at_issue.row))
   `DGN_ASSERT(IssueWriterCurrent_A, issue |-> (issue_op.writer == writer_at_issue))
-  `DGN_ASSERT(RowStartNotPending_A,
-              (issue && issue_op.row_first) |-> !row_pending_now[issue_op.row])
+  `DGN_ASSERT(RowStartNotPending_A, (issue && issue_op.row_first) |-> !row_bit(row_pending_now,
+                                                                               issue_op.row))
   `DGN_ASSERT(WindowOrdered_A, issue |-> (issue_op.row == head_row))
+  `DGN_ASSERT(HeadCountCurrent_A, issue |-> (entry_count_q[0] == count_of(row_count, head_row)))
+  `DGN_ASSERT(FreshCurrent_A, issue |-> (issue_op.fresh == row_bit(fresh_q, head_row)))
   `DGN_ASSERT(FillInRange_A, 32'(fill_q) <= WINDOW)
 
   // Rows of a pass
   `DGN_ASSERT(RowFirstOpensRow_A, data_op |-> (op_o.row_first == !check_open_q))
   `DGN_ASSERT(RowOpsContiguous_A, (data_op && check_open_q) |-> (op_o.row == check_row_q))
-  `DGN_ASSERT(RowOpsComplete_A, (data_op && op_o.row_last) |-> (check_ops == row_count[op_o.row]))
+  `DGN_ASSERT(RowOpsComplete_A, (data_op && op_o.row_last) |-> (check_ops == count_of(row_count,
+                                                                                      op_o.row)))
   `DGN_ASSERT(NoRowOpenAtDone_A, decode_done_o |-> !check_open_q)
   `DGN_ASSERT(ReleaseBound_A, decoding_q |-> (decode_cycles_q <= release_bound))
 

@@ -129,6 +129,22 @@ module dgn_ms_view
   logic [EDGE_W:0] edges_q;
   logic [MB_MAX-1:0] row_hit;
 
+  // Rows of one group by prefix step, selected by compare so no read passes row 19
+  logic [GROUPS-1:0][RowCountW-1:0] step_count;
+  logic [GROUPS-1:0][BankAddrW-1:0] place_addr;
+
+  always_comb begin
+    step_count = '0;
+    place_addr = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < ROWS_PER_GROUP_MAX; k++) begin
+        step_count[g] |= count_q[GROUPS*k+g] & {RowCountW{step_q == RowsPerGroupW'(k)}};
+        place_addr[g] |= next_q[GROUPS*k+g]
+            & {BankAddrW{circ_q[g].row[ROW_W-1:GroupW] == (ROW_W - GroupW)'(k)}};
+      end
+    end
+  end
+
   for (genvar r = 0; r < MB_MAX; r++) begin : g_row_hit
     assign row_hit[r] = circ_valid_q && circ_q[r%GROUPS].valid
                         && (circ_q[r%GROUPS].row == ROW_W'(r));
@@ -160,8 +176,12 @@ module dgn_ms_view
       step_q      <= '0;
     end else if (state_q == VIEW_PREFIX) begin
       for (int g = 0; g < GROUPS; g++) begin
-        next_q[GROUPS*step_q+g] <= group_sum_q[g];
-        group_sum_q[g] <= group_sum_q[g] + BankAddrW'(count_q[GROUPS*step_q+g]);
+        for (int k = 0; k < ROWS_PER_GROUP_MAX; k++) begin
+          if (step_q == RowsPerGroupW'(k)) begin
+            next_q[GROUPS*k+g] <= group_sum_q[g];
+          end
+        end
+        group_sum_q[g] <= group_sum_q[g] + BankAddrW'(step_count[g]);
       end
       step_q <= step_q + RowsPerGroupW'(1);
     end else if (state_q == VIEW_PLACE) begin
@@ -247,10 +267,6 @@ module dgn_ms_view
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_bank
-    logic [RowsPerGroupW-1:0] row_step;
-
-    assign row_step = RowsPerGroupW'(circ_q[g].row >> GroupW);
-
     dgn_ram_1r1w #(
         .DEPTH  (BANK_DEPTH),
         .WIDTH  (EntryW),
@@ -258,7 +274,7 @@ module dgn_ms_view
     ) u_bank (
         .clk_i  (clk_i),
         .we_i   ((state_q == VIEW_PLACE) && circ_valid_q && circ_q[g].valid),
-        .waddr_i(next_q[GROUPS*row_step+g]),
+        .waddr_i(place_addr[g]),
         .wdata_i({circ_col_q, circ_q[g].shift}),
         .re_i   (rd_en_i && (rd_group_i == GroupW'(g))),
         .raddr_i(rd_addr_i),
@@ -284,6 +300,7 @@ module dgn_ms_view
   `DGN_ASSERT(EdgesFit_A, done_o |-> (edges_q <= (EDGE_W + 1)'(EDGES_MAX)))
   `DGN_ASSERT(ReadWhenDone_A, rd_en_i |-> done_o)
   `DGN_ASSERT(ReadInView_A, rd_en_i |-> (32'(rd_addr_i) < BANK_DEPTH))
+  `DGN_ASSERT(StepInRange_A, (state_q == VIEW_PREFIX) |-> (32'(step_q) < ROWS_PER_GROUP_MAX))
   `DGN_COVER(TableStall_C, ct_req_valid_o && !ct_req_ready_i)
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group_assert
