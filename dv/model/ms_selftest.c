@@ -12,8 +12,8 @@
 #define SECTOR 4096
 #define META 64
 #define CAP 30
-#define CHANNEL_GAIN 1.0
-#define HARD_INDEX 3u
+#define CHANNEL_GAIN 1.0 /* APP units per unit of LLR, the default of the precision sweep */
+#define HARD_INDEX 3u /* hard reads at +8 and -8 */
 
 static int failures;
 
