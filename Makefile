@@ -117,7 +117,7 @@ ms_decoder_C := dv/model/dgn_ms_model.c dv/model/dgn_model.c dv/model/dgn_channe
   dv/unit/ms_decoder/tb_ms_decoder_dpi.c
 ms_decoder_DUT := dgn_ms_decoder
 ms_decoder_SEEDS := 1 2
-ms_decoder_ARGS := +test=all +random=40
+ms_decoder_ARGS := +test=all +random=60
 ms_decoder_PASS := ^PASS tb_ms_decoder$$
 
 # The formal properties again, as concurrent assertions under random stimulus
