@@ -32,7 +32,7 @@ endfunction
 // ITERATIONS within [min_iter, max_iter]
 function automatic sqe_t draw_job(int slot, int size, int mq, int pq, int first, int last,
                                   int nimg, int sigma, int want_stage, int want_status,
-                                  int min_iter = 0, int max_iter = 255, int tries = 16);
+                                  int min_iter = 0, int max_iter = 255, int tries = 24);
   sqe_t e;
   int stage;
   int iterations;
@@ -209,7 +209,7 @@ task automatic test_escalate();
     submit(draw_job(slot, 7, 8, 0, 0, 2, 3, SIGMA_BF, 0, int'(ST_OK)));
     submit(draw_job(slot, 7, 8, 0, 0, 2, 3, SIGMA_HARD, 1, int'(ST_OK)));
     submit(draw_job(slot, 7, 8, 0, 0, 2, 4, SIGMA_SOFT, 2, int'(ST_OK)));
-    submit(draw_job(slot, 7, 8, 0, 1, 2, 2, SIGMA_SOFT, 2, int'(ST_OK)));
+    submit(draw_job(slot, 7, 8, 0, 1, 2, 3, SIGMA_SOFT - 10, 2, int'(ST_OK)));
   end
 
   // LAST limits escalation
