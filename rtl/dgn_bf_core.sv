@@ -142,7 +142,7 @@ module dgn_bf_core
         end
       end
       CORE_ITER:   if (last_issue) state_d = CORE_DRAIN;
-      CORE_WEIGHT: if (weight_row_q == ROW_W'(mb_q)) state_d = CORE_DONE;
+      CORE_WEIGHT: if (weight_row_q == ROW_W'(mb_q) + ROW_W'(1)) state_d = CORE_DONE;
       CORE_DONE:   state_d = CORE_IDLE;
       default:     state_d = CORE_IDLE;
     endcase
@@ -367,9 +367,12 @@ module dgn_bf_core
   assign fp_wr_flips_o = (state_q == CORE_PUNCT) ? punct_word : lane_flips;
 
   // SYNDROME WEIGHT
-  // One row a cycle, with the popcount registered ahead of the accumulator.
+  // One row a cycle. The selected row and its popcount are registered in turn, because the
+  // set select fans out to every syndrome bit and the two steps do not fit one period.
   logic [         PopW-1:0] row_pop_q;
   logic                     row_pop_valid_q;
+  logic [            Z-1:0] pop_row_q;
+  logic                     pop_row_valid_q;
   logic [SYND_WEIGHT_W-1:0] weight_q;
   logic [         PopW-1:0] row_pop_d;
   logic [            Z-1:0] pop_row;
@@ -383,17 +386,23 @@ module dgn_bf_core
     end
     row_pop_d = '0;
     for (int j = 0; j < Z; j++) begin
-      row_pop_d = row_pop_d + PopW'(pop_row[j]);
+      row_pop_d = row_pop_d + PopW'(pop_row_q[j]);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pop_row_q <= pop_row;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_pop_q       <= '0;
       row_pop_valid_q <= 1'b0;
+      pop_row_valid_q <= 1'b0;
       weight_q        <= '0;
     end else begin
-      row_pop_valid_q <= state_q == CORE_WEIGHT && weight_row_q < ROW_W'(mb_q);
+      pop_row_valid_q <= state_q == CORE_WEIGHT && weight_row_q < ROW_W'(mb_q);
+      row_pop_valid_q <= pop_row_valid_q;
       row_pop_q       <= row_pop_d;
       if (state_q == CORE_IDLE) begin
         weight_q <= '0;
