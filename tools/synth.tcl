@@ -41,6 +41,11 @@ foreach dir $includes {
   read_rtl -include $dir
 }
 read_rtl -top $top {*}$sources
+
+# Each unit of the top stays a module, so the area report gives its logic too.
+if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
+  set_keep_hierarchy {*}$::env(SYN_KEEP)
+}
 set_design_rules -same_polarity
 set_reset_inputs $::env(SYN_RESET)
 read_sdc $sdc
@@ -52,6 +57,7 @@ if {![catch {get_ports $::env(SYN_RESET)} reset_port] && [llength $reset_port]} 
 
 synthesize
 
+report_estimate -path_count 4
 report_worst_slack -max
 report_worst_slack -min
 report_tns -max

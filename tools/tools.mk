@@ -47,13 +47,16 @@ SYN_DIR = $(BUILD)/syn
 SYN_SDC ?= syn/$(DESIGN_TOP).sdc
 SYN_THREADS ?= $(JOBS)
 SYN_RESET ?= rst_ni
+# Units of the top kept as modules for the area of each unit
+SYN_KEEP ?= dgn_regs dgn_code_table dgn_job_engine dgn_axi_mgr dgn_bf_decoder dgn_result_writer \
+  dgn_encoder dgn_ms_decoder
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_DIR)
 	SYN_TOP=$(DESIGN_TOP) SYN_FILES=$(DESIGN_F) SYN_SDC=$(SYN_SDC) SYN_OUT=$(SYN_DIR) \
 	  SYN_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" SYN_THREADS=$(SYN_THREADS) SYN_RESET=$(SYN_RESET) \
-	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(SYN_DIR)/synth.log; exit $${PIPESTATUS[0]}
+	  SYN_KEEP="$(SYN_KEEP)" $(GATESYN) tools/synth.tcl 2>&1 | tee $(SYN_DIR)/synth.log; exit $${PIPESTATUS[0]}
 	$(PYTHON) scripts/storage_count.py --netlist $(SYN_DIR)/$(DESIGN_TOP).v --top $(DESIGN_TOP) \
 	  --lib $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
-	  --limit 768000 | tee $(SYN_DIR)/storage.txt; exit $${PIPESTATUS[0]}
+	  --limit 768000 --units | tee $(SYN_DIR)/storage.txt; exit $${PIPESTATUS[0]}
