@@ -18,6 +18,9 @@ def read_text(path):
         return fh.read()
 
 
+AREAS = {}
+
+
 def liberty_cells(paths):
     """Return {cell: (kind, bits)} with kind flop, latch, macro or logic."""
     cells = {}
@@ -25,6 +28,8 @@ def liberty_cells(paths):
         text = read_text(path)
         parts = re.split(r"\bcell\s*\(\s*\"?([A-Za-z0-9_$]+)\"?\s*\)", text)
         for name, body in zip(parts[1::2], parts[2::2]):
+            area = re.search(r"\barea\s*:\s*([0-9.eE+-]+)", body)
+            AREAS[name] = float(area.group(1)) if area else 0.0
             memory = re.search(r"\bmemory\s*\(\s*\)\s*\{([^}]*)\}", body)
             if memory:
                 addr = re.search(r"address_width\s*:\s*(\d+)", memory.group(1))
@@ -61,8 +66,55 @@ def netlist_modules(path):
             if not head:
                 raise ValueError(f"{path}: module {name}: cannot parse '{stmt.strip()[:80]}'")
             counts[head.group(1).lstrip("\\")] += 1
+            INSTANCES.setdefault(name.lstrip("\\"), []).append(
+                (head.group(1).lstrip("\\"), head.group(3).lstrip("\\")))
         modules[name.lstrip("\\")] = counts
     return modules
+
+
+INSTANCES = {}
+
+
+def unit_of(instance, depth):
+    """Hierarchical prefix of a flat instance name; cells named by synthesis have none."""
+    parts = instance.split(".")
+    if len(parts) == 1:
+        return "(logic without a hierarchical name)"
+    name = parts[0]
+    if depth > 1 and len(parts) > 2:
+        name = ".".join(parts[:2])
+    return name
+
+
+def add_cell(row, cell, cells):
+    """Add a library cell, or everything inside a kept module, to a table row."""
+    if cell not in cells:
+        for inner, _ in INSTANCES.get(cell, []):
+            add_cell(row, inner, cells)
+        return
+    kind, bits = cells[cell]
+    row[f"{kind} area"] += AREAS.get(cell, 0.0)
+    if kind == "macro":
+        row["macros"] += 1
+        row["macro bits"] += bits
+    elif kind in ("flop", "latch"):
+        row["flop bits"] += bits
+
+
+def unit_table(top, cells, deep):
+    rows = {}
+    for cell, instance in INSTANCES.get(top, []):
+        unit = unit_of(instance, 2 if instance.split(".")[0] in deep else 1)
+        if cell not in cells:
+            unit = f"{instance} ({cell})"
+        add_cell(rows.setdefault(unit, Counter()), cell, cells)
+    print(f"{'Unit':<40}{'Flop bits':>10}{'Flop um2':>10}{'Macros':>8}{'Macro bits':>12}"
+          f"{'Macro um2':>11}{'Logic um2':>11}")
+    for unit in sorted(rows, key=lambda u: -sum(v for k, v in rows[u].items() if k.endswith("area"))):
+        row = rows[unit]
+        print(f"{unit:<40}{row['flop bits']:>10}{row['flop area'] + row['latch area']:>10.0f}"
+              f"{row['macros']:>8}{row['macro bits']:>12}{row['macro area']:>11.0f}{row['logic area']:>11.0f}")
+    print()
 
 
 def count(top, modules, cells):
@@ -100,6 +152,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--lib", nargs="+", required=True, help="Liberty files, plain or .gz")
     parser.add_argument("--limit", type=int, required=True, help="storage bits allowed")
+    parser.add_argument("--units", nargs="*", default=None,
+                        help="print flops, macros and named logic per unit; units named here are split one level deeper")
     args = parser.parse_args()
 
     try:
@@ -116,6 +170,9 @@ def main():
     if unknown:
         print("FAIL: cells found in no Liberty file: " + ", ".join(sorted(unknown)))
         return 1
+
+    if args.units is not None:
+        unit_table(args.top, cells, set(args.units))
 
     flops = totals["flop bits"]
     latches = totals["latch bits"]
