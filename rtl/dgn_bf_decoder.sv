@@ -24,11 +24,15 @@ module dgn_bf_decoder
     output logic       rd_beat_ready_o,
 
     // Code table
+    output logic                           ct_bf_plane_o,
     output logic           [   SLOT_W-1:0] ct_bf_slot_o,
     output logic           [BF_WORD_W-1:0] ct_bf_word_o,
     input  dgn_col_circs_t [ BF_LANES-1:0] ct_bf_circs_i,
+    output logic                           ct_ld_req_valid_o,
     output logic           [   SLOT_W-1:0] ct_ld_slot_o,
     output logic           [    COL_W-1:0] ct_ld_col_o,
+    output logic                           ct_ld_plane_o,
+    input  logic                           ct_ld_req_ready_i,
     input  dgn_col_circs_t                 ct_ld_circs_i,
 
     // Result writer
@@ -101,9 +105,11 @@ module dgn_bf_decoder
       .rd_beat_valid_i(rd_beat_valid_i),
       .rd_beat_i      (rd_beat_i),
       .rd_beat_ready_o(rd_beat_ready_o),
-      .ct_ld_slot_o   (ct_ld_slot_o),
-      .ct_ld_col_o    (ct_ld_col_o),
-      .ct_ld_circs_i  (ct_ld_circs_i),
+      .ct_ld_req_valid_o(ct_ld_req_valid_o),
+      .ct_ld_slot_o     (ct_ld_slot_o),
+      .ct_ld_col_o      (ct_ld_col_o),
+      .ct_ld_req_ready_i(ct_ld_req_ready_i),
+      .ct_ld_circs_i    (ct_ld_circs_i),
       .ch_we_o        (ch_we),
       .ch_waddr_o     (ch_waddr),
       .ch_wdata_o     (ch_wdata),
@@ -112,6 +118,8 @@ module dgn_bf_decoder
       .syn_circs_o    (syn_ld_circs),
       .syn_data_o     (syn_ld_data)
   );
+
+  assign ct_ld_plane_o = ld_plane;
 
   // CHANNEL PLANES
   logic                     rd_valid_q;
@@ -254,6 +262,7 @@ module dgn_bf_decoder
   dgn_wr_job_t report;
 
   assign report_plane = dispatch_skip ? core_plane_q : core_syn_set;
+  assign ct_bf_plane_o = core_syn_set;
 
   always_comb begin
     report.tag         = plane_job_q[report_plane].tag;

@@ -28,8 +28,10 @@ module dgn_bf_loader
     output logic       rd_beat_ready_o,
 
     // Code table
+    output logic                        ct_ld_req_valid_o,
     output logic           [SLOT_W-1:0] ct_ld_slot_o,
     output logic           [ COL_W-1:0] ct_ld_col_o,
+    input  logic                        ct_ld_req_ready_i,
     input  dgn_col_circs_t              ct_ld_circs_i,
 
     // Channel plane write
@@ -102,24 +104,42 @@ module dgn_bf_loader
       .col_ready_i (col_ready)
   );
 
+  // CIRCULANTS AHEAD OF THE DATA
+  logic           circs_valid;
+  dgn_col_circs_t circs;
+  logic           take;
+
+  dgn_ct_prefetch u_prefetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept),
+      .slot_i        (cmd_i.slot),
+      .n_info_i      (n_info),
+      .last_col_i    (ColP0 + COL_W'(cmd_i.code.mb) - COL_W'(1)),
+      .pop_i         (take),
+      .head_valid_o  (circs_valid),
+      .head_o        (circs),
+      .ct_req_valid_o(ct_ld_req_valid_o),
+      .ct_slot_o     (ct_ld_slot_o),
+      .ct_col_o      (ct_ld_col_o),
+      .ct_req_ready_i(ct_ld_req_ready_i),
+      .ct_circs_i    (ct_ld_circs_i)
+  );
+
   // COLUMN INTAKE
-  logic              take;
-  logic [SLOT_W-1:0] slot_q;
   logic [ COL_W-1:0] n_info_q;
   logic [ COL_W-1:0] col_idx_q;
   logic              err_q;
 
-  assign col_ready = busy_q;
+  assign col_ready = busy_q && circs_valid;
   assign take      = col_valid && col_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q    <= '0;
       n_info_q  <= '0;
       col_idx_q <= '0;
       err_q     <= 1'b0;
     end else if (accept) begin
-      slot_q    <= cmd_i.slot;
       n_info_q  <= n_info;
       col_idx_q <= '0;
       err_q     <= 1'b0;
@@ -136,14 +156,12 @@ module dgn_bf_loader
   assign ch_we_o      = take;
   assign ch_waddr_o   = col_idx_q;
   assign ch_wdata_o   = col.data;
-  assign ct_ld_slot_o = slot_q;
-  assign ct_ld_col_o  = col_idx_q;
 
   // SYNDROME STAGE
-  // The code table answers one cycle after the column, so the column waits a cycle here.
-  logic         stage_valid_q;
-  logic         stage_last_q;
-  logic [Z-1:0] stage_data_q;
+  logic                 stage_valid_q;
+  logic                 stage_last_q;
+  logic [        Z-1:0] stage_data_q;
+  dgn_col_circs_t       stage_circs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,13 +175,14 @@ module dgn_bf_loader
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      stage_data_q <= col.data;
+      stage_data_q  <= col.data;
+      stage_circs_q <= circs;
     end
   end
 
   assign syn_clear_o = accept;
   assign syn_valid_o = stage_valid_q;
-  assign syn_circs_o = ct_ld_circs_i;
+  assign syn_circs_o = stage_circs_q;
   assign syn_data_o  = stage_data_q;
 
   // JOB STATE

@@ -1,7 +1,9 @@
-// Code table with four slots, per-slot write protection, enable check and column views.
+// Code table with four slots in a RAM, written bits, enable check, one shared read port and
+// the flipping core's copies per channel plane.
+`include "dgn_assert.svh"
+
 module dgn_code_table
   import dgn_pkg::*;
-  import dgn_code_rom_pkg::*;
 (
     input logic clk_i,
     // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
@@ -24,26 +26,45 @@ module dgn_code_table
     input  logic                          use_dec_valid_i,
     input  logic             [SLOT_W-1:0] use_dec_slot_i,
 
-    // Flipping core word port
-    input  logic           [   SLOT_W-1:0] bf_slot_i,
-    input  logic           [BF_WORD_W-1:0] bf_word_i,
-    output dgn_col_circs_t [ BF_LANES-1:0] bf_circs_o,
-
-    // Loader column port
+    // Loader column port, also fills the copy of its plane
+    input  logic                        ld_req_valid_i,
     input  logic           [SLOT_W-1:0] ld_slot_i,
     input  logic           [ COL_W-1:0] ld_col_i,
+    input  logic                        ld_plane_i,
+    output logic                        ld_req_ready_o,
     output dgn_col_circs_t              ld_circs_o,
 
     // Encoder column port
+    input  logic                        enc_req_valid_i,
     input  logic           [SLOT_W-1:0] enc_slot_i,
     input  logic           [ COL_W-1:0] enc_col_i,
-    output dgn_col_circs_t              enc_circs_o
+    output logic                        enc_req_ready_o,
+    output dgn_col_circs_t              enc_circs_o,
+
+    // Min-sum column port
+    input  logic                        ms_req_valid_i,
+    input  logic           [SLOT_W-1:0] ms_slot_i,
+    input  logic           [ COL_W-1:0] ms_col_i,
+    output logic                        ms_req_ready_o,
+    output dgn_col_circs_t              ms_circs_o,
+
+    // Flipping core word port, read from the copy of a channel plane
+    input  logic                           bf_plane_i,
+    input  logic           [   SLOT_W-1:0] bf_slot_i,
+    input  logic           [BF_WORD_W-1:0] bf_word_i,
+    output dgn_col_circs_t [ BF_LANES-1:0] bf_circs_o
 );
 
-  `include "dgn_assert.svh"
 
   localparam int unsigned ENTRY_W = ROW_IDX_W + SHIFT_W;
-  localparam int unsigned WORD_COLS = BF_LANES * (2 ** BF_WORD_W);  // every word a port can name
+  localparam int unsigned ENTRIES_W = GROUPS * ENTRY_W;
+  localparam int unsigned LANE_W = $clog2(BF_LANES);
+  localparam int unsigned MAIN_COLS = 128;  // columns 0 to 127 of every slot sit in macros
+  localparam int unsigned MAIN_COL_W = $clog2(MAIN_COLS);
+  localparam int unsigned MAIN_DEPTH = SLOTS * MAIN_COLS;
+  localparam int unsigned TAIL_COLS = KB - MAIN_COLS;  // columns 128 and 129 sit in flops
+  localparam int unsigned TAIL_COL_W = $clog2(TAIL_COLS);
+  localparam int unsigned TAIL_DEPTH = SLOTS * TAIL_COLS;
   localparam int unsigned COUNT_W = 6;  // row weight counter, saturates
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned WEIGHT_W = 7;
@@ -60,26 +81,6 @@ module dgn_code_table
     CHECK_DRAIN,
     CHECK_DONE
   } check_state_e;
-
-  // RESET IMAGE
-  function automatic slot_table_t [SLOTS-1:0] table_reset();
-    slot_table_t [SLOTS-1:0] image;
-    for (int s = 0; s < SLOTS; s++) begin
-      image[s] = (s < DEFAULT_SLOTS) ? DEFAULT_TABLE[s] : '0;
-    end
-    return image;
-  endfunction
-
-  function automatic dgn_slot_cfg_t [SLOTS-1:0] cfg_reset();
-    dgn_slot_cfg_t [SLOTS-1:0] image;
-    for (int s = 0; s < SLOTS; s++) begin
-      image[s] = (s < DEFAULT_SLOTS) ? DEFAULT_CFG[s] : '0;
-    end
-    return image;
-  endfunction
-
-  localparam slot_table_t [SLOTS-1:0] TABLE_RESET = table_reset();
-  localparam dgn_slot_cfg_t [SLOTS-1:0] CFG_RESET = cfg_reset();
 
   // COLUMN VIEW
   // Info columns come from the table, parity columns from MB, m and x.
@@ -113,7 +114,6 @@ module dgn_code_table
   endfunction
 
   // STATE
-  slot_table_t [SLOTS-1:0] table_q;
   dgn_slot_cfg_t [SLOTS-1:0] cfg_q;
   logic [SLOTS-1:0] enabled_d;
   logic [SLOTS-1:0] enabled_q;
@@ -125,7 +125,9 @@ module dgn_code_table
   dgn_slot_err_e [SLOTS-1:0] err_q;
   logic [SLOTS-1:0][SLOT_USE_W-1:0] use_d;
   logic [SLOTS-1:0][SLOT_USE_W-1:0] use_q;
+  logic [SLOTS-1:0][KB-1:0] written_q;  // column written since reset
 
+  logic ct_rsp_valid_d;
   logic ct_rsp_valid_q;
   dgn_ct_rsp_t ct_rsp_d;
   dgn_ct_rsp_t ct_rsp_q;
@@ -136,6 +138,7 @@ module dgn_code_table
   logic [SLOT_W-1:0] check_slot_q;
   logic [COL_W-1:0] check_col_d;
   logic [COL_W-1:0] check_col_q;
+  logic walk_rsp_q;
   logic stage_valid_d;
   logic stage_valid_q;
   col_entries_t stage_entries_d;
@@ -147,16 +150,8 @@ module dgn_code_table
   logic slot_event_d;
   logic slot_event_q;
 
-  dgn_col_circs_t [BF_LANES-1:0] bf_circs_d;
-  dgn_col_circs_t [BF_LANES-1:0] bf_circs_q;
-  dgn_col_circs_t ld_circs_d;
-  dgn_col_circs_t ld_circs_q;
-  dgn_col_circs_t enc_circs_d;
-  dgn_col_circs_t enc_circs_q;
-
   // REQUEST DECODE
-  logic window_read;
-  logic window_write;
+  logic window_access;
   logic cfg_write;
   logic ctrl_write;
   logic slot_protected;
@@ -166,9 +161,9 @@ module dgn_code_table
   assign slot_protected = enabled_q[ct_req_i.slot] || checking_q[ct_req_i.slot]
       || (use_q[ct_req_i.slot] != '0);
 
-  assign window_read = ct_req_valid_i && !ct_req_i.write && (ct_req_i.kind == CT_WINDOW);
-  assign window_write = ct_req_valid_i && ct_req_i.write && (ct_req_i.kind == CT_WINDOW)
-      && !slot_protected;
+  // Window reads and allowed window writes wait for the read port, the rest answer at once.
+  assign window_access = ct_req_valid_i && (ct_req_i.kind == CT_WINDOW)
+      && (!ct_req_i.write || !slot_protected);
   assign cfg_write = ct_req_valid_i && ct_req_i.write && (ct_req_i.kind == CT_CFG)
       && !slot_protected;
   assign ctrl_write = ct_req_valid_i && ct_req_i.write && (ct_req_i.kind == CT_CTRL);
@@ -185,49 +180,145 @@ module dgn_code_table
     end
   end
 
-  // SHARED COLUMN PORT
-  // Window reads take the port ahead of the enable check, which then holds for a cycle.
+  // WINDOW ACCESS
+  // A window write reads its column, merges its group and writes the column back the next
+  // cycle. The first write to a column after reset merges into zeros, so no group of a
+  // written column is left undefined.
+  logic apb_pending_q;
+  logic apb_rsp_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  dgn_ct_req_t apb_req_q;  // the kind is always CT_WINDOW here
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // READ PORT
+  // Fixed priority: loader, encoder, min-sum view, enable walk, window. Parity columns are
+  // built from SLOT_CFG without a read, so their requests are always ready.
+  logic ld_read;
+  logic enc_read;
+  logic ms_read;
+  logic walk_req;
+  logic grant_walk;
+  logic grant_apb;
+  logic port_read;
   logic [SLOT_W-1:0] port_slot;
   logic [COL_W-1:0] port_col;
-  col_entries_t port_entries;
 
-  assign port_slot = window_read ? ct_req_i.slot : check_slot_q;
-  assign port_col = window_read ? ct_req_i.col : check_col_q;
-  assign port_entries = (port_col < COL_W'(KB)) ? table_q[port_slot][port_col] : '0;
+  assign ld_read = ld_req_valid_i && (ld_col_i < COL_W'(KB));
+  assign enc_read = enc_req_valid_i && (enc_col_i < COL_W'(KB)) && !ld_read;
+  assign ms_read = ms_req_valid_i && (ms_col_i < COL_W'(KB)) && !ld_read && !enc_read;
+  assign grant_walk = walk_req && !ld_read && !enc_read && !ms_read;
+  assign grant_apb = apb_pending_q && !ld_read && !enc_read && !ms_read && !walk_req;
+  assign port_read = ld_read || enc_read || ms_read || grant_walk || grant_apb;
 
-  // RESPONSE
+  assign ld_req_ready_o = 1'b1;
+  assign enc_req_ready_o = (enc_col_i >= COL_W'(KB)) || !ld_read;
+  assign ms_req_ready_o = (ms_col_i >= COL_W'(KB)) || (!ld_read && !enc_read);
+
   always_comb begin
-    ct_rsp_d = '0;
-    unique case (ct_req_i.kind)
-      CT_WINDOW: begin
-        if (ct_req_i.write) begin
-          ct_rsp_d.err = slot_protected;
-        end else begin
-          ct_rsp_d.rdata = 32'(port_entries[ct_req_i.group]);
-        end
-      end
-      CT_CFG: begin
-        if (ct_req_i.write) begin
-          ct_rsp_d.err = slot_protected;
-        end else begin
-          ct_rsp_d.rdata[SLOT_CFG_MB_LSB+:MB_W]   = cfg_q[ct_req_i.slot].mb;
-          ct_rsp_d.rdata[SLOT_CFG_M_LSB+:ROW_W]   = cfg_q[ct_req_i.slot].m;
-          ct_rsp_d.rdata[SLOT_CFG_X_LSB+:SHIFT_W] = cfg_q[ct_req_i.slot].x;
-        end
-      end
-      CT_CTRL: begin
-        if (ct_req_i.write) begin
-          ct_rsp_d.err = ct_req_i.wdata[0]
-              && (enabled_q[ct_req_i.slot] || checking_q[ct_req_i.slot]);
-        end else begin
-          ct_rsp_d.rdata[0] = enabled_q[ct_req_i.slot];
-        end
-      end
-      default: begin
-        ct_rsp_d.err = 1'b1;
-      end
-    endcase
+    if (ld_read) begin
+      port_slot = ld_slot_i;
+      port_col  = ld_col_i;
+    end else if (enc_read) begin
+      port_slot = enc_slot_i;
+      port_col  = enc_col_i;
+    end else if (ms_read) begin
+      port_slot = ms_slot_i;
+      port_col  = ms_col_i;
+    end else if (grant_walk) begin
+      port_slot = check_slot_q;
+      port_col  = check_col_q;
+    end else begin
+      port_slot = apb_req_q.slot;
+      port_col  = apb_req_q.col;
+    end
   end
+
+  // STORAGE
+  logic main_re;
+  logic tail_re;
+  logic main_we;
+  logic tail_we;
+  logic read_tail_q;
+  logic [ENTRIES_W-1:0] main_rdata;
+  logic [ENTRIES_W-1:0] tail_rdata;
+  col_entries_t port_entries;
+  col_entries_t merge_entries;
+  logic apb_write;
+
+  assign main_re = port_read && (port_col < COL_W'(MAIN_COLS));
+  assign tail_re = port_read && (port_col >= COL_W'(MAIN_COLS));
+  assign apb_write = apb_rsp_q && apb_req_q.write;
+  assign main_we = apb_write && (apb_req_q.col < COL_W'(MAIN_COLS));
+  assign tail_we = apb_write && (apb_req_q.col >= COL_W'(MAIN_COLS));
+
+  always_comb begin
+    merge_entries = written_q[apb_req_q.slot][apb_req_q.col] ? port_entries : '0;
+    merge_entries[apb_req_q.group] = apb_req_q.wdata[ENTRY_W-1:0];
+  end
+
+  dgn_ram_1r1w #(
+      .DEPTH   (MAIN_DEPTH),
+      .WIDTH   (ENTRIES_W),
+      .SMALL_RF(1'b1)
+  ) u_main (
+      .clk_i  (clk_i),
+      .we_i   (main_we),
+      .waddr_i({apb_req_q.slot, apb_req_q.col[MAIN_COL_W-1:0]}),
+      .wdata_i(merge_entries),
+      .re_i   (main_re),
+      .raddr_i({port_slot, port_col[MAIN_COL_W-1:0]}),
+      .rdata_o(main_rdata)
+  );
+
+  dgn_ram_1r1w #(
+      .DEPTH(TAIL_DEPTH),
+      .WIDTH(ENTRIES_W)
+  ) u_tail (
+      .clk_i  (clk_i),
+      .we_i   (tail_we),
+      .waddr_i({apb_req_q.slot, apb_req_q.col[TAIL_COL_W-1:0]}),
+      .wdata_i(merge_entries),
+      .re_i   (tail_re),
+      .raddr_i({port_slot, port_col[TAIL_COL_W-1:0]}),
+      .rdata_o(tail_rdata)
+  );
+
+  assign port_entries = read_tail_q ? tail_rdata : main_rdata;
+
+  // COLUMN RESPONSES
+  // Each client keeps the column it asked for, and its view is built on the read data of the
+  // next cycle.
+  logic [SLOT_W-1:0] ld_slot_q;
+  logic [COL_W-1:0] ld_col_q;
+  logic ld_plane_q;
+  logic ld_rsp_read_q;
+  logic [SLOT_W-1:0] enc_slot_q;
+  logic [COL_W-1:0] enc_col_q;
+  logic [SLOT_W-1:0] ms_slot_q;
+  logic [COL_W-1:0] ms_col_q;
+
+  always_ff @(posedge clk_i) begin
+    if (port_read) begin
+      read_tail_q <= (port_col >= COL_W'(MAIN_COLS));
+    end
+    if (ld_req_valid_i) begin
+      ld_slot_q  <= ld_slot_i;
+      ld_col_q   <= ld_col_i;
+      ld_plane_q <= ld_plane_i;
+    end
+    if (enc_req_valid_i && enc_req_ready_o) begin
+      enc_slot_q <= enc_slot_i;
+      enc_col_q  <= enc_col_i;
+    end
+    if (ms_req_valid_i && ms_req_ready_o) begin
+      ms_slot_q <= ms_slot_i;
+      ms_col_q  <= ms_col_i;
+    end
+  end
+
+  assign ld_circs_o  = column_view(ld_col_q, port_entries, cfg_q[ld_slot_q]);
+  assign enc_circs_o = column_view(enc_col_q, port_entries, cfg_q[enc_slot_q]);
+  assign ms_circs_o  = column_view(ms_col_q, port_entries, cfg_q[ms_slot_q]);
 
   // ENABLE CHECK WALK
   logic [MB_W-1:0] check_mb;
@@ -241,11 +332,14 @@ module dgn_code_table
   logic check_done;
   logic [ROW_IDX_W-1:0] index;
   logic [WEIGHT_W-1:0] weight;
+  logic slot_written;
 
   assign check_mb = cfg_q[check_slot_q].mb;
   assign check_m = cfg_q[check_slot_q].m;
   assign check_rows_per_group = check_mb[4:2];
   assign check_cancel = !checking_q[check_slot_q] || slot_disable[check_slot_q];
+  assign slot_written = &written_q[check_slot_q];
+  assign walk_req = (check_state_q == CHECK_WALK) && slot_written;
 
   always_comb begin
     check_state_d   = check_state_q;
@@ -258,7 +352,12 @@ module dgn_code_table
     check_done      = 1'b0;
     index           = '0;
 
-    // Count the column read last cycle
+    // Stage the column read last cycle, count the one staged before it
+    if (walk_rsp_q && check_state_q != CHECK_IDLE) begin
+      stage_valid_d   = 1'b1;
+      stage_entries_d = port_entries;
+    end
+
     if (stage_valid_q) begin
       for (int g = 0; g < GROUPS; g++) begin
         index = stage_entries_q[g][ENTRY_W-1:SHIFT_W];
@@ -286,10 +385,11 @@ module dgn_code_table
         row_err_d   = 1'b0;
       end
       CHECK_WALK: begin
-        if (!window_read) begin
-          stage_valid_d   = 1'b1;
-          stage_entries_d = port_entries;
-          check_col_d     = check_col_q + 1'b1;
+        // A slot with an unwritten column is rejected without a walk.
+        if (!slot_written) begin
+          check_state_d = CHECK_DRAIN;
+        end else if (grant_walk) begin
+          check_col_d = check_col_q + 1'b1;
           if (check_col_q == COL_W'(KB - 1)) begin
             check_col_d   = '0;
             check_state_d = CHECK_DRAIN;
@@ -297,7 +397,9 @@ module dgn_code_table
         end
       end
       CHECK_DRAIN: begin
-        check_state_d = CHECK_DONE;
+        if (!walk_rsp_q && !stage_valid_q) begin
+          check_state_d = CHECK_DONE;
+        end
       end
       CHECK_DONE: begin
         check_done    = 1'b1;
@@ -329,7 +431,9 @@ module dgn_code_table
         weight_ok = 1'b0;
       end
     end
-    if (!mb_ok) begin
+    if (!slot_written) begin
+      check_err = SLOT_ERR_UNWRITTEN;
+    end else if (!mb_ok) begin
       check_err = SLOT_ERR_MB;
     end else if (!m_ok) begin
       check_err = SLOT_ERR_M;
@@ -379,47 +483,116 @@ module dgn_code_table
     end
   end
 
-  // READ PORTS
-  col_entries_t [SLOTS-1:0][WORD_COLS-1:0] word_table;
-  col_entries_t [BF_LANES-1:0] bf_entries;
-  col_entries_t ld_entries;
-  col_entries_t enc_entries;
-
+  // RESPONSE
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      word_table[s][KB-1:0] = table_q[s];
-      word_table[s][WORD_COLS-1:KB] = '0;
+    ct_rsp_d = '0;
+    if (apb_rsp_q) begin
+      if (!apb_req_q.write) begin
+        ct_rsp_d.rdata = 32'(port_entries[apb_req_q.group]);
+      end
+    end else begin
+      unique case (ct_req_i.kind)
+        CT_WINDOW: begin
+          ct_rsp_d.err = 1'b1;  // only refused writes answer here
+        end
+        CT_CFG: begin
+          if (ct_req_i.write) begin
+            ct_rsp_d.err = slot_protected;
+          end else begin
+            ct_rsp_d.rdata[SLOT_CFG_MB_LSB+:MB_W]   = cfg_q[ct_req_i.slot].mb;
+            ct_rsp_d.rdata[SLOT_CFG_M_LSB+:ROW_W]   = cfg_q[ct_req_i.slot].m;
+            ct_rsp_d.rdata[SLOT_CFG_X_LSB+:SHIFT_W] = cfg_q[ct_req_i.slot].x;
+          end
+        end
+        CT_CTRL: begin
+          if (ct_req_i.write) begin
+            ct_rsp_d.err = ct_req_i.wdata[0]
+                && (enabled_q[ct_req_i.slot] || checking_q[ct_req_i.slot]);
+          end else begin
+            ct_rsp_d.rdata[0] = enabled_q[ct_req_i.slot];
+          end
+        end
+        default: begin
+          ct_rsp_d.err = 1'b1;
+        end
+      endcase
     end
   end
 
-  assign bf_entries  = word_table[bf_slot_i][BF_LANES*bf_word_i+:BF_LANES];
+  assign ct_rsp_valid_d = (ct_req_valid_i && !window_access) || apb_rsp_q;
 
-  assign ld_entries  = (ld_col_i < COL_W'(KB)) ? table_q[ld_slot_i][ld_col_i] : '0;
-  assign enc_entries = (enc_col_i < COL_W'(KB)) ? table_q[enc_slot_i][enc_col_i] : '0;
+  // FLIPPING CORE COPIES
+  // Parity lanes are built from SLOT_CFG a cycle early, so the core sees a register or a
+  // plain read bit behind one select.
+  logic copy_we;
+  logic [BF_LANES-1:0] bf_info_d;
+  logic [BF_LANES-1:0] bf_info_q;
+  dgn_col_circs_t [BF_LANES-1:0] bf_parity_d;
+  dgn_col_circs_t [BF_LANES-1:0] bf_parity_q;
+  col_entries_t [BF_LANES-1:0] copy_rdata;
+
+  assign copy_we = ld_rsp_read_q;
+
+  dgn_code_copy u_copy (
+      .clk_i    (clk_i),
+      .we_i     (copy_we),
+      .wplane_i (ld_plane_q),
+      .wcol_i   (ld_col_q),
+      .wdata_i  (port_entries),
+      .rplane_i (bf_plane_i),
+      .rword_i  (bf_word_i),
+      .rdata_o  (copy_rdata)
+  );
 
   always_comb begin
     for (int l = 0; l < BF_LANES; l++) begin
-      bf_circs_d[l] = column_view({bf_word_i, 3'(l)}, bf_entries[l], cfg_q[bf_slot_i]);
+      bf_info_d[l]   = {bf_word_i, LANE_W'(l)} < COL_W'(KB);
+      bf_parity_d[l] = column_view({bf_word_i, LANE_W'(l)}, '0, cfg_q[bf_slot_i]);
+      bf_circs_o[l]  = bf_info_q[l] ? column_view('0, copy_rdata[l], '0) : bf_parity_q[l];
     end
   end
 
-  assign ld_circs_d  = column_view(ld_col_i, ld_entries, cfg_q[ld_slot_i]);
-  assign enc_circs_d = column_view(enc_col_i, enc_entries, cfg_q[enc_slot_i]);
+  always_ff @(posedge clk_i) begin
+    bf_info_q   <= bf_info_d;
+    bf_parity_q <= bf_parity_d;
+  end
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_q <= TABLE_RESET;
-      cfg_q   <= CFG_RESET;
+      cfg_q <= '0;
+    end else if (cfg_write) begin
+      cfg_q[ct_req_i.slot].mb <= ct_req_i.wdata[SLOT_CFG_MB_LSB+:MB_W];
+      cfg_q[ct_req_i.slot].m  <= ct_req_i.wdata[SLOT_CFG_M_LSB+:ROW_W];
+      cfg_q[ct_req_i.slot].x  <= ct_req_i.wdata[SLOT_CFG_X_LSB+:SHIFT_W];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (apb_write) begin
+      written_q[apb_req_q.slot][apb_req_q.col] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_pending_q <= 1'b0;
+      apb_rsp_q     <= 1'b0;
+      apb_req_q     <= '0;
+      ld_rsp_read_q <= 1'b0;
+      walk_rsp_q    <= 1'b0;
     end else begin
-      if (window_write) begin
-        table_q[ct_req_i.slot][ct_req_i.col][ct_req_i.group] <= ct_req_i.wdata[ENTRY_W-1:0];
+      if (window_access) begin
+        apb_pending_q <= 1'b1;
+        apb_req_q     <= ct_req_i;
+      end else if (grant_apb) begin
+        apb_pending_q <= 1'b0;
       end
-      if (cfg_write) begin
-        cfg_q[ct_req_i.slot].mb <= ct_req_i.wdata[SLOT_CFG_MB_LSB+:MB_W];
-        cfg_q[ct_req_i.slot].m  <= ct_req_i.wdata[SLOT_CFG_M_LSB+:ROW_W];
-        cfg_q[ct_req_i.slot].x  <= ct_req_i.wdata[SLOT_CFG_X_LSB+:SHIFT_W];
-      end
+      apb_rsp_q     <= grant_apb;
+      ld_rsp_read_q <= ld_read;
+      walk_rsp_q    <= grant_walk;
     end
   end
 
@@ -440,16 +613,13 @@ module dgn_code_table
       row_count_q     <= '0;
       row_err_q       <= 1'b0;
       slot_event_q    <= 1'b0;
-      bf_circs_q      <= '0;
-      ld_circs_q      <= '0;
-      enc_circs_q     <= '0;
     end else begin
       enabled_q       <= enabled_d;
       checking_q      <= checking_d;
       rejected_q      <= rejected_d;
       err_q           <= err_d;
       use_q           <= use_d;
-      ct_rsp_valid_q  <= ct_req_valid_i;
+      ct_rsp_valid_q  <= ct_rsp_valid_d;
       ct_rsp_q        <= ct_rsp_d;
       check_state_q   <= check_state_d;
       check_slot_q    <= check_slot_d;
@@ -459,9 +629,6 @@ module dgn_code_table
       row_count_q     <= row_count_d;
       row_err_q       <= row_err_d;
       slot_event_q    <= slot_event_d;
-      bf_circs_q      <= bf_circs_d;
-      ld_circs_q      <= ld_circs_d;
-      enc_circs_q     <= enc_circs_d;
     end
   end
 
@@ -480,9 +647,6 @@ module dgn_code_table
   assign slot_event_o   = slot_event_q;
   assign ct_rsp_valid_o = ct_rsp_valid_q;
   assign ct_rsp_o       = ct_rsp_q;
-  assign bf_circs_o     = bf_circs_q;
-  assign ld_circs_o     = ld_circs_q;
-  assign enc_circs_o    = enc_circs_q;
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(CtReqValidKnown, ct_req_valid_i)
@@ -491,8 +655,8 @@ module dgn_code_table
   `DGN_ASSERT_KNOWN(SlotEventKnown, slot_event_o)
   `DGN_ASSERT_KNOWN(CtRspValidKnown, ct_rsp_valid_o)
 
-  // One request at a time: the response leaves the cycle after its request.
-  `DGN_ASSERT(OneRequest, ct_req_valid_i |-> !ct_rsp_valid_o)
+  // One request at a time: the next request follows the response of the one before.
+  `DGN_ASSERT(OneRequest, ct_req_valid_i |-> !ct_rsp_valid_o && !apb_pending_q && !apb_rsp_q)
   `DGN_ASSERT(RequestKnownKind, ct_req_valid_i |-> ct_req_i.kind != 2'd3)
   `DGN_ASSERT(WindowColumnInRange,
               (ct_req_valid_i && ct_req_i.kind == CT_WINDOW) |-> (ct_req_i.col < COL_W'(KB)))
@@ -510,12 +674,30 @@ module dgn_code_table
   `DGN_ASSERT(CheckingNotEnabled, (checking_q & enabled_q) == '0)
   `DGN_ASSERT(CheckColumnInRange, check_col_q < COL_W'(KB))
   `DGN_ASSERT(CheckSlotChecking, check_state_q == CHECK_WALK |-> checking_q[check_slot_q])
-  `DGN_ASSERT(NoWriteUnderCheck, (window_write || cfg_write) |-> !checking_q[ct_req_i.slot])
+  `DGN_ASSERT(NoWriteUnderCheck, cfg_write |-> !checking_q[ct_req_i.slot])
+  `DGN_ASSERT(WindowWriteUnprotected_A,
+              apb_write |-> !enabled_q[apb_req_q.slot] && !checking_q[apb_req_q.slot]
+                            && (use_q[apb_req_q.slot] == '0))
+  `DGN_ASSERT(OnePortRead_A, $onehot0({ld_read, enc_read, ms_read, grant_walk, grant_apb}))
+  `DGN_ASSERT(LoaderColumnInCode_A, ld_req_valid_i |-> ld_col_i < COL_W'(KB + MB_MAX))
+  `DGN_ASSERT(EncoderInfoOnly_A, enc_req_valid_i |-> enc_col_i < COL_W'(KB))
+  `DGN_ASSERT(MinSumColumnInCode_A, ms_req_valid_i |-> ms_col_i < COL_W'(KB + MB_MAX))
+  `DGN_ASSERT_HANDSHAKE(EncoderRequestHeld_A, enc_req_valid_i, enc_req_ready_o,
+                        {enc_slot_i, enc_col_i})
+  `DGN_ASSERT(
+      EnabledSlotWritten_A,
+      (!enabled_q[0] || &written_q[0]) && (!enabled_q[1] || &written_q[1]) && (!enabled_q[2] || &written_q[2]) && (!enabled_q[3] || &written_q[3]))
+  `DGN_ASSERT(LoaderCircsKnown_A, ld_rsp_read_q |-> !$isunknown(ld_circs_o))
   `DGN_ASSERT(EventOnlyAfterCheck, slot_event_q |-> $past(check_state_q == CHECK_DONE))
 
   `DGN_COVER(CheckPassed, check_done && check_err == SLOT_ERR_NONE)
   `DGN_COVER(CheckRejected, check_done && check_err != SLOT_ERR_NONE)
-  `DGN_COVER(CheckHeldByWindowRead, check_state_q == CHECK_WALK && window_read)
+  `DGN_COVER(CheckHeldByPort_C, walk_req && !grant_walk)
+  `DGN_COVER(WindowHeldByPort_C, apb_pending_q && !grant_apb)
+  `DGN_COVER(EncoderHeldByLoader_C, enc_req_valid_i && !enc_req_ready_o)
+  `DGN_COVER(MinSumHeld_C, ms_req_valid_i && !ms_req_ready_o)
+  `DGN_COVER(UnwrittenRejected_C, check_done && check_err == SLOT_ERR_UNWRITTEN)
+  `DGN_COVER(WindowWriteMerged_C, apb_write && written_q[apb_req_q.slot][apb_req_q.col])
   `DGN_COVER(CheckCancelled, check_state_q != CHECK_IDLE && check_cancel)
   `DGN_COVER(UseIncDecSameSlot,
              use_inc_valid_i && use_dec_valid_i && use_inc_slot_i == use_dec_slot_i)

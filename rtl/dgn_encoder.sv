@@ -17,8 +17,10 @@ module dgn_encoder
     input  logic         rsp_ready_i,
 
     // Code table
+    output logic                        ct_req_valid_o,
     output logic           [SLOT_W-1:0] ct_slot_o,
     output logic           [ COL_W-1:0] ct_col_o,
+    input  logic                        ct_req_ready_i,
     input  dgn_col_circs_t              ct_circs_i,
 
     // Read client
@@ -64,7 +66,6 @@ module dgn_encoder
   // Command fields kept while a job encodes and writes
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
-    logic [SLOT_W-1:0]     slot;
     dgn_slot_cfg_t         code;
     dgn_geom_t             geom;
     logic [AXI_ADDR_W-1:0] dst;
@@ -137,25 +138,47 @@ module dgn_encoder
       .col_ready_i (in_col_ready)
   );
 
+  // CIRCULANTS AHEAD OF THE DATA
+  logic           [COL_W-1:0] start_n_info;
+  logic                       circs_valid;
+  dgn_col_circs_t             circs;
+  dgn_col_circs_t             circs_q;
+  logic                       in_fire;
+
+  assign start_n_info = info_cols(next_cmd_q.geom);
+
+  dgn_ct_prefetch u_prefetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start),
+      .slot_i        (next_cmd_q.slot),
+      .n_info_i      (start_n_info),
+      .last_col_i    (start_n_info - COL_W'(1)),
+      .pop_i         (in_fire),
+      .head_valid_o  (circs_valid),
+      .head_o        (circs),
+      .ct_req_valid_o(ct_req_valid_o),
+      .ct_slot_o     (ct_slot_o),
+      .ct_col_o      (ct_col_o),
+      .ct_req_ready_i(ct_req_ready_i),
+      .ct_circs_i    (ct_circs_i)
+  );
+
   // COLUMN STAGE
-  // The column waits here one cycle for its circulants from the code table.
   logic             col_valid_q;
   dgn_col_t         col_q;
   logic             col_fire;
   logic             out_col_ready;
-  logic             in_fire;
   logic     [Z-1:0] sum;
   logic     [Z-1:0] head;
   logic     [Z-1:0] next_head;
   logic             parity_last;
 
   assign col_fire     = col_valid_q && out_col_ready;
-  assign in_col_ready = (state_q == INFO) && (!col_valid_q || col_fire);
+  assign in_col_ready = (state_q == INFO) && (!col_valid_q || col_fire) && circs_valid;
   assign in_fire      = in_col_valid && in_col_ready;
   assign parity_last  = col_q.col == COL_W'(KB - 1) + COL_W'(cmd_q.code.mb);
 
-  assign ct_slot_o    = cmd_q.slot;
-  assign ct_col_o     = in_fire ? in_col.col : col_q.col;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +216,8 @@ module dgn_encoder
     unique case (state_q)
       INFO: begin
         if (in_fire) begin
-          col_q <= in_col;
+          col_q   <= in_col;
+          circs_q <= circs;
         end
       end
       SUM: begin
@@ -232,7 +256,7 @@ module dgn_encoder
     p0_circs[0] = '{valid: 1'b1, row: '0, shift: cmd_q.code.x};
     p0_circs[m_group] = '{valid: 1'b1, row: cmd_q.code.m, shift: '0};
     p0_circs[GROUPS-1] = '{valid: 1'b1, row: cmd_q.code.mb - 5'd1, shift: cmd_q.code.x};
-    add_circs = (state_q == PARITY0) ? p0_circs : ct_circs_i;
+    add_circs = (state_q == PARITY0) ? p0_circs : circs_q;
   end
 
   dgn_enc_accum u_accum (
@@ -421,7 +445,6 @@ module dgn_encoder
             state_q <= INFO;
             cmd_q <= '{
                 tag: next_cmd_q.tag,
-                slot: next_cmd_q.slot,
                 code: next_cmd_q.code,
                 geom: next_cmd_q.geom,
                 dst: next_cmd_q.dst

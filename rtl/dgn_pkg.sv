@@ -249,7 +249,8 @@ package dgn_pkg;
     SLOT_ERR_MB   = 3'd1,
     SLOT_ERR_M    = 3'd2,
     SLOT_ERR_ROW  = 3'd3,
-    SLOT_ERR_WEIGHT = 3'd4
+    SLOT_ERR_WEIGHT = 3'd4,
+    SLOT_ERR_UNWRITTEN = 3'd5
   } dgn_slot_err_e;
 
   // Outcome of the bit-flipping decoder handed to the result writer

@@ -5,6 +5,7 @@ module dgn_ram_1r1w #(
     parameter int unsigned DEPTH = 128,
     parameter int unsigned WIDTH = 64,
     parameter bit TAIL_RF = 1'b0,  // rows past the last 128-row block in 32x46 macros
+    parameter bit SMALL_RF = 1'b0,  // every row in 32x46 macros, none in 128x64
     localparam int unsigned AddrW = $clog2(DEPTH)
 ) (
     input  logic             clk_i,
@@ -27,10 +28,10 @@ module dgn_ram_1r1w #(
   localparam int unsigned FlopDepthMax = 63;
 
   localparam bit AllFlops = (DEPTH * WIDTH <= FlopBitsMax) || (DEPTH <= FlopDepthMax);
-  localparam int unsigned Blocks = AllFlops ? 0 : DEPTH / BigRows;
+  localparam int unsigned Blocks = (AllFlops || SMALL_RF) ? 0 : DEPTH / BigRows;
   localparam int unsigned BigSlices = (WIDTH + BigWidth - 1) / BigWidth;
   localparam int unsigned TailRows = DEPTH - Blocks * BigRows;
-  localparam bit TailInRf = !AllFlops && TAIL_RF && (TailRows != 0);
+  localparam bit TailInRf = !AllFlops && (TAIL_RF || SMALL_RF) && (TailRows != 0);
   localparam int unsigned TailBanks = (TailRows + SmallRows - 1) / SmallRows;
   localparam int unsigned SmallSlices = (WIDTH + SmallWidth - 1) / SmallWidth;
   localparam int unsigned TailAddrW = (TailRows > 1) ? $clog2(TailRows) : 1;
@@ -45,7 +46,7 @@ module dgn_ram_1r1w #(
   logic [RegionW-1:0] write_region;
   logic [RegionW-1:0] read_region_q;
 
-  if (AddrW <= BigAddrW) begin : g_one_region
+  if (AddrW <= BigAddrW || Blocks == 0) begin : g_one_region
     assign read_region  = '0;
     assign write_region = '0;
   end else begin : g_regions

@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/dgn_pkg.sv
-rtl/dgn_code_rom_pkg.sv
 rtl/dgn_ram_1r1w.sv
 rtl/dgn_ram_1rw.sv
 rtl/dgn_fifo.sv
@@ -15,6 +14,8 @@ rtl/dgn_bf_lane.sv
 rtl/dgn_bf_loader.sv
 rtl/dgn_bf_syndrome.sv
 rtl/dgn_burst_split.sv
+rtl/dgn_code_copy.sv
+rtl/dgn_ct_prefetch.sv
 rtl/dgn_code_table.sv
 rtl/dgn_cq_writer.sv
 rtl/dgn_crc32.sv

@@ -93,15 +93,28 @@ module dgn_top
   logic             [    SLOT_W-1:0] use_inc_slot;
   logic                              use_dec_valid;
   logic             [    SLOT_W-1:0] use_dec_slot;
+  logic                              ct_bf_plane;
   logic             [    SLOT_W-1:0] ct_bf_slot;
   logic             [ BF_WORD_W-1:0] ct_bf_word;
   dgn_col_circs_t   [  BF_LANES-1:0] ct_bf_circs;
+  logic                              ct_ld_req_valid;
   logic             [    SLOT_W-1:0] ct_ld_slot;
   logic             [     COL_W-1:0] ct_ld_col;
+  logic                              ct_ld_plane;
+  logic                              ct_ld_req_ready;
   dgn_col_circs_t                    ct_ld_circs;
+  logic                              ct_enc_req_valid;
   logic             [    SLOT_W-1:0] ct_enc_slot;
   logic             [     COL_W-1:0] ct_enc_col;
+  logic                              ct_enc_req_ready;
   dgn_col_circs_t                    ct_enc_circs;
+  logic                              ct_ms_req_valid;
+  logic             [    SLOT_W-1:0] ct_ms_slot;
+  logic             [     COL_W-1:0] ct_ms_col;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              ct_ms_req_ready;
+  dgn_col_circs_t                    ct_ms_circs;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // JOBS
   logic                              fp_cmd_valid;
@@ -204,16 +217,32 @@ module dgn_top
       .use_inc_slot_i (use_inc_slot),
       .use_dec_valid_i(use_dec_valid),
       .use_dec_slot_i (use_dec_slot),
-      .bf_slot_i      (ct_bf_slot),
-      .bf_word_i      (ct_bf_word),
-      .bf_circs_o     (ct_bf_circs),
+      .ld_req_valid_i (ct_ld_req_valid),
       .ld_slot_i      (ct_ld_slot),
       .ld_col_i       (ct_ld_col),
+      .ld_plane_i     (ct_ld_plane),
+      .ld_req_ready_o (ct_ld_req_ready),
       .ld_circs_o     (ct_ld_circs),
+      .enc_req_valid_i(ct_enc_req_valid),
       .enc_slot_i     (ct_enc_slot),
       .enc_col_i      (ct_enc_col),
-      .enc_circs_o    (ct_enc_circs)
+      .enc_req_ready_o(ct_enc_req_ready),
+      .enc_circs_o    (ct_enc_circs),
+      .ms_req_valid_i (ct_ms_req_valid),
+      .ms_slot_i      (ct_ms_slot),
+      .ms_col_i       (ct_ms_col),
+      .ms_req_ready_o (ct_ms_req_ready),
+      .ms_circs_o     (ct_ms_circs),
+      .bf_plane_i     (ct_bf_plane),
+      .bf_slot_i      (ct_bf_slot),
+      .bf_word_i      (ct_bf_word),
+      .bf_circs_o     (ct_bf_circs)
   );
+
+  // The min-sum view build is not connected yet, so its port stays idle.
+  assign ct_ms_req_valid = 1'b0;
+  assign ct_ms_slot      = '0;
+  assign ct_ms_col       = '0;
 
   // JOB ENGINE
   dgn_job_engine u_job_engine (
@@ -278,11 +307,15 @@ module dgn_top
       .rd_beat_valid_i  (rd_beat_valid[RD_LOAD]),
       .rd_beat_i        (rd_beat),
       .rd_beat_ready_o  (rd_beat_ready[RD_LOAD]),
+      .ct_bf_plane_o    (ct_bf_plane),
       .ct_bf_slot_o     (ct_bf_slot),
       .ct_bf_word_o     (ct_bf_word),
       .ct_bf_circs_i    (ct_bf_circs),
+      .ct_ld_req_valid_o(ct_ld_req_valid),
       .ct_ld_slot_o     (ct_ld_slot),
       .ct_ld_col_o      (ct_ld_col),
+      .ct_ld_plane_o    (ct_ld_plane),
+      .ct_ld_req_ready_i(ct_ld_req_ready),
       .ct_ld_circs_i    (ct_ld_circs),
       .wr_job_valid_o   (wr_job_valid),
       .wr_job_o         (wr_job),
@@ -328,8 +361,10 @@ module dgn_top
       .cmd_valid_i    (enc_cmd_valid),
       .cmd_i          (enc_cmd),
       .cmd_ready_o    (enc_cmd_ready),
+      .ct_req_valid_o (ct_enc_req_valid),
       .ct_slot_o      (ct_enc_slot),
       .ct_col_o       (ct_enc_col),
+      .ct_req_ready_i (ct_enc_req_ready),
       .ct_circs_i     (ct_enc_circs),
       .rd_req_valid_o (rd_req_valid[RD_ENC]),
       .rd_req_o       (rd_req[RD_ENC]),

@@ -165,6 +165,7 @@
 #define DGN_SLOT_ERR_M 2u
 #define DGN_SLOT_ERR_ROW 3u
 #define DGN_SLOT_ERR_WEIGHT 4u
+#define DGN_SLOT_ERR_UNWRITTEN 5u
 
 /* Code-table window word */
 #define DGN_CT_SHIFT_SHIFT 0u

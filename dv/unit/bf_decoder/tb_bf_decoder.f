@@ -1,6 +1,9 @@
 +incdir+rtl
 rtl/dgn_pkg.sv
-rtl/dgn_code_rom_pkg.sv
+dv/model/dgn_code_rom_pkg.sv
+rtl/dgn_fifo.sv
+rtl/dgn_ct_prefetch.sv
+rtl/dgn_code_copy.sv
 rtl/dgn_code_table.sv
 rtl/dgn_rate_match_in.sv
 rtl/dgn_ram_1r1w.sv

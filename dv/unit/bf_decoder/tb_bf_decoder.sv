@@ -1,6 +1,7 @@
 // Unit testbench of the bit-flipping decoder, checked bit for bit against the C model.
 module tb_bf_decoder;
   import dgn_pkg::*;
+  import dgn_code_rom_pkg::*;
 
   import "DPI-C" function int tb_bf_new_job(
     input int id,
@@ -77,11 +78,15 @@ module tb_bf_decoder;
   logic                             rd_beat_valid;
   dgn_rbeat_t                       rd_beat;
   logic                             rd_beat_ready;
+  logic                             ct_bf_plane;
   logic             [          1:0] ct_bf_slot;
   logic             [BF_WORD_W-1:0] ct_bf_word;
   dgn_col_circs_t   [ BF_LANES-1:0] ct_bf_circs;
+  logic                             ct_ld_req_valid;
   logic             [          1:0] ct_ld_slot;
   logic             [    COL_W-1:0] ct_ld_col;
+  logic                             ct_ld_plane;
+  logic                             ct_ld_req_ready;
   dgn_col_circs_t                   ct_ld_circs;
   logic                             wr_job_valid;
   dgn_wr_job_t                      wr_job;
@@ -94,17 +99,19 @@ module tb_bf_decoder;
 
   dgn_slot_cfg_t    [    SLOTS-1:0] slot_cfg;
   dgn_slot_status_t [    SLOTS-1:0] slot_status;
+  logic                             ct_req_valid;
+  dgn_ct_req_t                      ct_req;
   logic                             ct_rsp_valid;
   dgn_ct_rsp_t                      ct_rsp;
   logic                             unused_outputs;
   logic                             slot_event;
-  logic             [          1:0] ct_enc_slot;
-  logic             [    COL_W-1:0] ct_enc_col;
+  logic                             ct_enc_req_ready;
   dgn_col_circs_t                   ct_enc_circs;
+  logic                             ct_ms_req_ready;
+  dgn_col_circs_t                   ct_ms_circs;
 
-  assign unused_outputs = ^{slot_status, ct_rsp_valid, ct_rsp, slot_event, ct_enc_circs};
-  assign ct_enc_slot = '0;
-  assign ct_enc_col = '0;
+  assign unused_outputs = ^{slot_status, slot_event, ct_enc_req_ready, ct_enc_circs,
+                            ct_ms_req_ready, ct_ms_circs};
 
   // DUT AND CODE TABLE
   dgn_bf_decoder u_dut (
@@ -121,11 +128,15 @@ module tb_bf_decoder;
       .rd_beat_valid_i  (rd_beat_valid),
       .rd_beat_i        (rd_beat),
       .rd_beat_ready_o  (rd_beat_ready),
+      .ct_bf_plane_o    (ct_bf_plane),
       .ct_bf_slot_o     (ct_bf_slot),
       .ct_bf_word_o     (ct_bf_word),
       .ct_bf_circs_i    (ct_bf_circs),
+      .ct_ld_req_valid_o(ct_ld_req_valid),
       .ct_ld_slot_o     (ct_ld_slot),
       .ct_ld_col_o      (ct_ld_col),
+      .ct_ld_plane_o    (ct_ld_plane),
+      .ct_ld_req_ready_i(ct_ld_req_ready),
       .ct_ld_circs_i    (ct_ld_circs),
       .wr_job_valid_o   (wr_job_valid),
       .wr_job_o         (wr_job),
@@ -140,8 +151,8 @@ module tb_bf_decoder;
   dgn_code_table u_code_table (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .ct_req_valid_i (1'b0),
-      .ct_req_i       ('0),
+      .ct_req_valid_i (ct_req_valid),
+      .ct_req_i       (ct_req),
       .ct_rsp_valid_o (ct_rsp_valid),
       .ct_rsp_o       (ct_rsp),
       .slot_cfg_o     (slot_cfg),
@@ -151,16 +162,58 @@ module tb_bf_decoder;
       .use_inc_slot_i (2'd0),
       .use_dec_valid_i(1'b0),
       .use_dec_slot_i (2'd0),
-      .bf_slot_i      (ct_bf_slot),
-      .bf_word_i      (ct_bf_word),
-      .bf_circs_o     (ct_bf_circs),
+      .ld_req_valid_i (ct_ld_req_valid),
       .ld_slot_i      (ct_ld_slot),
       .ld_col_i       (ct_ld_col),
+      .ld_plane_i     (ct_ld_plane),
+      .ld_req_ready_o (ct_ld_req_ready),
       .ld_circs_o     (ct_ld_circs),
-      .enc_slot_i     (ct_enc_slot),
-      .enc_col_i      (ct_enc_col),
-      .enc_circs_o    (ct_enc_circs)
+      .enc_req_valid_i(1'b0),
+      .enc_slot_i     (2'd0),
+      .enc_col_i      ('0),
+      .enc_req_ready_o(ct_enc_req_ready),
+      .enc_circs_o    (ct_enc_circs),
+      .ms_req_valid_i (1'b0),
+      .ms_slot_i      (2'd0),
+      .ms_col_i       ('0),
+      .ms_req_ready_o (ct_ms_req_ready),
+      .ms_circs_o     (ct_ms_circs),
+      .bf_plane_i     (ct_bf_plane),
+      .bf_slot_i      (ct_bf_slot),
+      .bf_word_i      (ct_bf_word),
+      .bf_circs_o     (ct_bf_circs)
   );
+
+  // CODE TABLE LOAD
+  // The table has no reset image, so the default matrices go in through the register port.
+  task automatic ct_write(input dgn_ct_kind_e kind, input int slot, input int col,
+                          input int group, input logic [31:0] data);
+    @(negedge clk);
+    ct_req_valid = 1'b1;
+    ct_req = '{write: 1'b1, kind: kind, slot: 2'(slot), col: COL_W'(col), group: 2'(group),
+               wdata: data};
+    @(negedge clk);
+    ct_req_valid = 1'b0;
+    while (!ct_rsp_valid) @(negedge clk);
+    if (ct_rsp.err) fail($sformatf("code table write refused: slot %0d column %0d", slot, col));
+  endtask
+
+  task automatic load_default_codes();
+    for (int s = 0; s < DEFAULT_SLOTS; s++) begin
+      ct_write(CT_CFG, s, 0, 0, 32'({DEFAULT_CFG[s].x, 3'd0, DEFAULT_CFG[s].m, 3'd0,
+                                      DEFAULT_CFG[s].mb}));
+      for (int c = 0; c < KB; c++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          ct_write(CT_WINDOW, s, c, g, 32'(DEFAULT_TABLE[s][c][g]));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    ct_req_valid = 1'b0;
+    ct_req       = '0;
+  end
 
   // SCOREBOARD STATE
   job_t   plan           [$];
@@ -645,6 +698,7 @@ module tb_bf_decoder;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    load_default_codes();
 
     if (test_name == "reset") begin
       // Reset in the middle of traffic, then a fresh set of jobs must pass
@@ -661,6 +715,7 @@ module tb_bf_decoder;
       repeat (3) @(posedge clk);
       @(negedge clk);
       rst_n = 1'b1;
+      load_default_codes();
       plan_special();
     end
     if (test_name == "rates" || test_name == "all") plan_rates();

@@ -25,8 +25,10 @@ module tb_encoder;
   logic                       rsp_valid;
   dgn_job_rsp_t               rsp;
   logic                       rsp_ready;
+  logic                       ct_req_valid;
   logic           [      1:0] ct_slot;
   logic           [COL_W-1:0] ct_col;
+  logic                       ct_req_ready;
   dgn_col_circs_t             ct_circs;
   logic                       rd_req_valid;
   dgn_xfer_t                  rd_req;
@@ -53,8 +55,10 @@ module tb_encoder;
       .rsp_valid_o    (rsp_valid),
       .rsp_o          (rsp),
       .rsp_ready_i    (rsp_ready),
+      .ct_req_valid_o (ct_req_valid),
       .ct_slot_o      (ct_slot),
       .ct_col_o       (ct_col),
+      .ct_req_ready_i (ct_req_ready),
       .ct_circs_i     (ct_circs),
       .rd_req_valid_o (rd_req_valid),
       .rd_req_o       (rd_req),
@@ -87,7 +91,12 @@ module tb_encoder;
     return circs;
   endfunction
 
-  always @(posedge clk) ct_circs <= info_circs(int'(ct_slot), int'(ct_col));
+  // The loader takes the shared port ahead of the encoder, so ready drops at random. The
+  // circulants are valid only in the cycle after an accepted request.
+  always @(posedge clk) begin
+    ct_circs     <= (ct_req_valid && ct_req_ready) ? info_circs(int'(ct_slot), int'(ct_col)) : 'x;
+    ct_req_ready <= ($urandom_range(99) < 70);
+  end
 
   // JOBS
   // Job n lives in entry n mod SLOTS until its response has been checked.

@@ -6,7 +6,7 @@ module tb_ram;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  localparam int unsigned Checks = 14;
+  localparam int unsigned Checks = 15;
 
   logic [Checks-1:0] done;
   int errors[Checks];
@@ -92,6 +92,15 @@ module tb_ram;
       .clk_i(clk),
       .done_o(done[8]),
       .errors_o(errors[8])
+  );
+  tb_ram_1r1w_check #(
+      .DEPTH   (512),
+      .WIDTH   (44),
+      .SMALL_RF(1'b1)
+  ) u_512x44_small (
+      .clk_i(clk),
+      .done_o(done[14]),
+      .errors_o(errors[14])
   );
 
   // SINGLE PORT

@@ -3,6 +3,7 @@ module tb_ram_1r1w_check #(
     parameter int unsigned DEPTH   = 16,
     parameter int unsigned WIDTH   = 32,
     parameter bit          TAIL_RF = 1'b0,
+    parameter bit          SMALL_RF = 1'b0,
     parameter int unsigned CYCLES  = 2000
 ) (
     input  logic clk_i,
@@ -22,7 +23,8 @@ module tb_ram_1r1w_check #(
   dgn_ram_1r1w #(
       .DEPTH  (DEPTH),
       .WIDTH  (WIDTH),
-      .TAIL_RF(TAIL_RF)
+      .TAIL_RF(TAIL_RF),
+      .SMALL_RF(SMALL_RF)
   ) u_dut (
       .clk_i  (clk_i),
       .we_i   (we),

@@ -6,11 +6,14 @@ module tb_regs_ct;
   localparam int unsigned ENTRY_W = ROW_IDX_W + SHIFT_W;
   localparam int unsigned MAX_ROWS = 32;  // 3-bit row index, four groups
   localparam int unsigned COLS_MAX = 256;
+  localparam int unsigned PORT_COLS = KB + MB_MAX;  // columns a column port may name
   localparam int unsigned CHECK_TIMEOUT = 1000;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
+
+  initial rst_n = 1'b0;  // an edge at time zero, so the resets run before the first clock
 
   always #5 clk = ~clk;
 
@@ -50,15 +53,26 @@ module tb_regs_ct;
   logic [1:0] use_inc_slot = '0;
   logic use_dec_valid = 1'b0;
   logic [1:0] use_dec_slot = '0;
+  logic bf_plane = 1'b0;
   logic [1:0] bf_slot = '0;
   logic [BF_WORD_W-1:0] bf_word = '0;
   dgn_col_circs_t [BF_LANES-1:0] bf_circs;
+  logic ld_req_valid = 1'b0;
   logic [1:0] ld_slot = '0;
   logic [COL_W-1:0] ld_col = '0;
+  logic ld_plane = 1'b0;
+  logic ld_req_ready;
   dgn_col_circs_t ld_circs;
+  logic enc_req_valid = 1'b0;
   logic [1:0] enc_slot = '0;
   logic [COL_W-1:0] enc_col = '0;
+  logic enc_req_ready;
   dgn_col_circs_t enc_circs;
+  logic ms_req_valid = 1'b0;
+  logic [1:0] ms_slot = '0;
+  logic [COL_W-1:0] ms_col = '0;
+  logic ms_req_ready;
+  dgn_col_circs_t ms_circs;
 
   // DUT
   dgn_regs u_regs (
@@ -107,15 +121,26 @@ module tb_regs_ct;
       .use_inc_slot_i (use_inc_slot),
       .use_dec_valid_i(use_dec_valid),
       .use_dec_slot_i (use_dec_slot),
-      .bf_slot_i      (bf_slot),
-      .bf_word_i      (bf_word),
-      .bf_circs_o     (bf_circs),
+      .ld_req_valid_i (ld_req_valid),
       .ld_slot_i      (ld_slot),
       .ld_col_i       (ld_col),
+      .ld_plane_i     (ld_plane),
+      .ld_req_ready_o (ld_req_ready),
       .ld_circs_o     (ld_circs),
+      .enc_req_valid_i(enc_req_valid),
       .enc_slot_i     (enc_slot),
       .enc_col_i      (enc_col),
-      .enc_circs_o    (enc_circs)
+      .enc_req_ready_o(enc_req_ready),
+      .enc_circs_o    (enc_circs),
+      .ms_req_valid_i (ms_req_valid),
+      .ms_slot_i      (ms_slot),
+      .ms_col_i       (ms_col),
+      .ms_req_ready_o (ms_req_ready),
+      .ms_circs_o     (ms_circs),
+      .bf_plane_i     (bf_plane),
+      .bf_slot_i      (bf_slot),
+      .bf_word_i      (bf_word),
+      .bf_circs_o     (bf_circs)
   );
 
   // CHECKING
@@ -170,7 +195,8 @@ module tb_regs_ct;
     while (!pready) begin
       @(negedge clk);
       waits++;
-      if (waits > 50) begin
+      // A window access waits behind the enable walks of every checking slot.
+      if (waits > SLOTS * (KB + 16)) begin
         $fatal(1, "APB access to %h never completed", addr);
       end
     end
@@ -181,12 +207,19 @@ module tb_regs_ct;
     penable = 1'b0;
   endtask
 
+  bit exp_written[SLOTS][KB];  // window column written since reset
+
   task automatic wr(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data, input bit want_err);
     logic [31:0] rdata;
     bit err;
     apb_access(addr, 1'b1, data, 4'hF, rdata, err);
     check(err == want_err, $sformatf(
           "write %h = %h: PSLVERR %0b, want %0b", addr, data, err, want_err));
+    if (!err && addr >= REG_CT_WINDOW && 32'(addr) < 32'(REG_CT_WINDOW) + SLOTS * CT_SLOT_STRIDE)
+    begin
+      exp_written[(32'(addr) - REG_CT_WINDOW) / CT_SLOT_STRIDE]
+                 [((32'(addr) - REG_CT_WINDOW) % CT_SLOT_STRIDE) / 16] = 1'b1;
+    end
   endtask
 
   task automatic rd(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
@@ -220,7 +253,18 @@ module tb_regs_ct;
   int exp_idx[SLOTS][KB][GROUPS];
   int exp_shift[SLOTS][KB][GROUPS];
 
+  // SLOT_CFG resets to 0 and the table to unknown contents with no column written.
   function automatic void expect_reset_table();
+    for (int s = 0; s < SLOTS; s++) begin
+      exp_mb[s] = 0;
+      exp_m[s]  = 0;
+      exp_x[s]  = 0;
+      for (int c = 0; c < KB; c++) exp_written[s][c] = 1'b0;
+    end
+  endfunction
+
+  // The state that the default load below leaves: MB 12, 16 and 20, and slot 3 all zero
+  function automatic void expect_default_table();
     for (int s = 0; s < SLOTS; s++) begin
       exp_mb[s] = (s < DEFAULT_SLOTS) ? int'(DEFAULT_CFG[s].mb) : 0;
       exp_m[s]  = (s < DEFAULT_SLOTS) ? int'(DEFAULT_CFG[s].m) : 0;
@@ -280,6 +324,9 @@ module tb_regs_ct;
     int m;
     mb = exp_mb[s];
     m  = exp_m[s];
+    for (int c = 0; c < KB; c++) begin
+      if (!exp_written[s][c]) return SLOT_ERR_UNWRITTEN;
+    end
     if (!(mb == 12 || mb == 16 || mb == 20)) return SLOT_ERR_MB;
     if (m < 1 || m > mb - 2 || !(m % 4 == 1 || m % 4 == 2)) return SLOT_ERR_M;
     for (int c = 0; c < KB; c++) begin
@@ -314,6 +361,11 @@ module tb_regs_ct;
            1'b0);
       end
     end
+  endtask
+
+  task automatic load_default_table();
+    expect_default_table();
+    for (int s = 0; s < SLOTS; s++) write_slot(s);
   endtask
 
   task automatic read_slot(input int s);
@@ -408,29 +460,72 @@ module tb_regs_ct;
   endfunction
 
   // READ PORTS AGAINST THE BASE MATRIX
+  // The loader fills plane p's copy while the encoder and min-sum ports read beside it at
+  // lower priority. Each accepted request is checked in the next cycle.
   task automatic compare_ports(input int s);
     dgn_col_circs_t want;
-    for (int w = 0; w < 32; w++) begin
-      bf_slot = 2'(s);
-      bf_word = BF_WORD_W'(w);
-      @(negedge clk);
-      for (int l = 0; l < BF_LANES; l++) begin
-        want = expected_circs(s, w * BF_LANES + l);
-        check(bf_circs[l] == want, $sformatf(
-              "slot %0d bf word %0d lane %0d: %h, want %h", s, w, l, bf_circs[l], want));
+    for (int p = 0; p < 2; p++) begin
+      int ld_next = 0;
+      int enc_next = 0;
+      int ms_next = 0;
+      int ld_taken = -1;
+      int enc_taken = -1;
+      int ms_taken = -1;
+      int ld_stall_seen = 0;
+      while (ld_next < PORT_COLS || enc_next < KB || ms_next < PORT_COLS || ld_taken >= 0
+             || enc_taken >= 0 || ms_taken >= 0) begin
+        @(negedge clk);
+        if (ld_taken >= 0) begin
+          want = expected_circs(s, ld_taken);
+          check(ld_circs == want, $sformatf("slot %0d ld col %0d: %h, want %h", s, ld_taken,
+                                            ld_circs, want));
+        end
+        if (enc_taken >= 0) begin
+          want = expected_circs(3 - s, enc_taken);
+          check(enc_circs == want, $sformatf("slot %0d enc col %0d: %h, want %h", 3 - s,
+                                             enc_taken, enc_circs, want));
+        end
+        if (ms_taken >= 0) begin
+          want = expected_circs(s ^ 1, ms_taken);
+          check(ms_circs == want, $sformatf("slot %0d ms col %0d: %h, want %h", s ^ 1, ms_taken,
+                                            ms_circs, want));
+        end
+        ld_req_valid  = (ld_next < PORT_COLS) && ($urandom_range(3) != 0);
+        ld_slot       = 2'(s);
+        ld_col        = COL_W'(ld_next);
+        ld_plane      = 1'(p);
+        enc_req_valid = enc_next < KB;
+        enc_slot      = 2'(3 - s);
+        enc_col       = COL_W'(enc_next);
+        ms_req_valid  = ms_next < PORT_COLS;
+        ms_slot       = 2'(s ^ 1);
+        ms_col        = COL_W'(ms_next);
+        #1;
+        check(ld_req_ready, "loader request held");
+        if (ms_req_valid && !ms_req_ready) ld_stall_seen++;
+        ld_taken  = (ld_req_valid && ld_req_ready) ? ld_next : -1;
+        enc_taken = (enc_req_valid && enc_req_ready) ? enc_next : -1;
+        ms_taken  = (ms_req_valid && ms_req_ready) ? ms_next : -1;
+        if (ld_taken >= 0) ld_next++;
+        if (enc_taken >= 0) enc_next++;
+        if (ms_taken >= 0) ms_next++;
       end
-    end
-    for (int c = 0; c < COLS_MAX; c++) begin
-      ld_slot  = 2'(s);
-      ld_col   = COL_W'(c);
-      enc_slot = 2'(3 - s);
-      enc_col  = COL_W'(COLS_MAX - 1 - c);
-      @(negedge clk);
-      want = expected_circs(s, c);
-      check(ld_circs == want, $sformatf("slot %0d ld col %0d: %h, want %h", s, c, ld_circs, want));
-      want = expected_circs(3 - s, COLS_MAX - 1 - c);
-      check(enc_circs == want, $sformatf(
-            "slot %0d enc col %0d: %h, want %h", 3 - s, COLS_MAX - 1 - c, enc_circs, want));
+      ld_req_valid  = 1'b0;
+      enc_req_valid = 1'b0;
+      ms_req_valid  = 1'b0;
+      check(ld_stall_seen > 0, "the min-sum port never waited for a higher client");
+
+      for (int w = 0; w < 32; w++) begin
+        bf_plane = 1'(p);
+        bf_slot  = 2'(s);
+        bf_word  = BF_WORD_W'(w);
+        @(negedge clk);
+        for (int l = 0; l < BF_LANES; l++) begin
+          want = expected_circs(s, w * BF_LANES + l);
+          check(bf_circs[l] == want, $sformatf("slot %0d plane %0d bf word %0d lane %0d: %h, want %h",
+                                               s, p, w, l, bf_circs[l], want));
+        end
+      end
     end
   endtask
 
@@ -482,8 +577,6 @@ module tb_regs_ct;
       rd_check(APB_ADDR_W'(REG_SLOT_STATUS0 + 4 * s), 32'h0);
       rd_check(APB_ADDR_W'(REG_SLOT_CFG0 + 4 * s), cfg_word(exp_mb[s], exp_m[s], exp_x[s]));
     end
-    check(exp_mb[0] == 12 && exp_mb[1] == 16 && exp_mb[2] == 20 && exp_mb[3] == 0,
-          "default slots are not MB 12, 16, 20 and 0");
     for (int r = 0; r < 6; r++) rd_check(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'h0);
     rd_check(REG_ERR_ADDR_LO, 32'h0);
     rd_check(REG_ERR_ADDR_HI, 32'h0);
@@ -493,6 +586,11 @@ module tb_regs_ct;
           "cfg_o reset values");
     check(cfg.sched == {BF_SCHED3_RESET, BF_SCHED2_RESET, BF_SCHED1_RESET, BF_SCHED0_RESET},
           "cfg_o schedules after reset");
+
+    // No column is written after reset, so an enable is refused without a walk.
+    for (int s = 0; s < SLOTS; s++) enable_slot(s);
+    check(slot_status[0].err == SLOT_ERR_UNWRITTEN, "enable after reset not refused as unwritten");
+    load_default_table();
     for (int s = 0; s < SLOTS; s++) read_slot(s);
   endtask
 
@@ -959,6 +1057,63 @@ module tb_regs_ct;
           "use counts back to zero");
   endtask
 
+  // Enable over an unwritten column, a write behind the walk, and a warm reset
+  task automatic test_unwritten_column();
+    int missing;
+    logic [31:0] data;
+    logic [31:0] old_word;
+    bit err;
+    expect_default_table();
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int c = 0; c < KB; c++) exp_written[s][c] = 1'b0;
+    end
+    exp_mb[3] = exp_mb[0];
+    exp_m[3]  = exp_m[0];
+    exp_x[3]  = exp_x[0];
+    exp_idx[3] = exp_idx[0];
+    exp_shift[3] = exp_shift[0];
+    missing = $urandom_range(KB - 1);
+    wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
+    for (int c = 0; c < KB; c++) begin
+      if (c == missing) continue;
+      for (int g = 0; g < GROUPS; g++) begin
+        wr(window_addr(3, c, g), 32'(exp_shift[3][c][g]) | (32'(exp_idx[3][c][g]) << SHIFT_W),
+           1'b0);
+      end
+    end
+    check(expected_check(3) == SLOT_ERR_UNWRITTEN, "model misses the unwritten column");
+    enable_slot(3);
+    check(slot_status[3].err == SLOT_ERR_UNWRITTEN, $sformatf(
+          "column %0d unwritten: ERR %0d", missing, slot_status[3].err));
+
+    // One group of the missing column counts as a write of the column.
+    for (int g = 0; g < GROUPS; g++) begin
+      wr(window_addr(3, missing, g), 32'(exp_shift[3][missing][g])
+         | (32'(exp_idx[3][missing][g]) << SHIFT_W), 1'b0);
+    end
+
+    // A window write to column 0 after the walk has passed it is refused.
+    rd(window_addr(3, 0, 1), old_word);
+    wr(REG_SLOT_CTRL0 + 16'hC, 32'd1, 1'b0);
+    idle_cycles(4);
+    check(slot_status[3].checking, "slot 3 check ended before the window write");
+    wr(window_addr(3, 0, 1), old_word ^ 32'h1, 1'b1);
+    wait_check_done(3);
+    check(slot_status[3].enabled, "slot 3 not enabled once every column is written");
+    rd_check(window_addr(3, 0, 1), old_word);
+    disable_slot(3);
+
+    // A warm reset forgets the written columns, not the contents.
+    reset_then_access(REG_VERSION, 1'b0, '0, data, err);
+    check(!err, "read after warm reset refused");
+    wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[0], exp_m[0], exp_x[0]), 1'b0);
+    exp_mb[3] = exp_mb[0];
+    exp_m[3]  = exp_m[0];
+    exp_x[3]  = exp_x[0];
+    enable_slot(3);
+    check(slot_status[3].err == SLOT_ERR_UNWRITTEN, "enable after warm reset not refused");
+  endtask
+
   task automatic test_enable_checks();
     int mbs[3] = '{12, 16, 20};
     int bad_mb[5] = '{0, 13, 8, 24, 31};
@@ -1013,11 +1168,11 @@ module tb_regs_ct;
     exp_idx[3][KB-1][3] = 7;
     wr(window_addr(3, KB - 1, 3), 32'(exp_shift[3][KB-1][3]) | (32'd7 << SHIFT_W), 1'b0);
     enable_slot(3);
-    // MB is checked before rows
+    // MB is checked old_word rows
     exp_mb[3] = 14;
     wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
     enable_slot(3);
-    // m is checked before rows
+    // m is checked old_word rows
     exp_mb[3] = 16;
     exp_m[3]  = 8;
     wr(REG_SLOT_CFG0 + 16'hC, cfg_word(exp_mb[3], exp_m[3], exp_x[3]), 1'b0);
@@ -1093,6 +1248,11 @@ module tb_regs_ct;
     exp_idx[3][7][1]   = 3;
     exp_shift[3][7][1] = 'hAB;
     rd_check(window_addr(3, 7, 1), 32'h3AB);
+    // The first write to a column clears its other groups.
+    rd_check(window_addr(3, 7, 0), 32'h0);
+    rd_check(window_addr(3, 7, 3), 32'h0);
+    test_unwritten_column();
+    load_default_table();
 
     test_slverr();
     test_abort();
