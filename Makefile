@@ -115,7 +115,7 @@ formal_sva_FILES := formal/formal_sim.f
 formal_sva_TOP := formal_sim_tb
 
 # Top-level tests share one testbench and one Verilator build.
-TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob \
+TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob ct_ram \
   crc_mismatch reset bad_desc throughput random spec
 
 define top_test

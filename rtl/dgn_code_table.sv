@@ -186,6 +186,7 @@ module dgn_code_table
   // written column is left undefined.
   logic apb_pending_q;
   logic apb_rsp_q;
+  logic apb_written_q;  // column written before, looked up on arrival to keep it off the merge
   /* verilator lint_off UNUSEDSIGNAL */
   dgn_ct_req_t apb_req_q;  // the kind is always CT_WINDOW here
   /* verilator lint_on UNUSEDSIGNAL */
@@ -252,7 +253,7 @@ module dgn_code_table
   assign tail_we = apb_write && (apb_req_q.col >= COL_W'(MAIN_COLS));
 
   always_comb begin
-    merge_entries = written_q[apb_req_q.slot][apb_req_q.col] ? port_entries : '0;
+    merge_entries = apb_written_q ? port_entries : '0;
     merge_entries[apb_req_q.group] = apb_req_q.wdata[ENTRY_W-1:0];
   end
 
@@ -581,12 +582,14 @@ module dgn_code_table
       apb_pending_q <= 1'b0;
       apb_rsp_q     <= 1'b0;
       apb_req_q     <= '0;
+      apb_written_q <= 1'b0;
       ld_rsp_read_q <= 1'b0;
       walk_rsp_q    <= 1'b0;
     end else begin
       if (window_access) begin
         apb_pending_q <= 1'b1;
         apb_req_q     <= ct_req_i;
+        apb_written_q <= written_q[ct_req_i.slot][ct_req_i.col];
       end else if (grant_apb) begin
         apb_pending_q <= 1'b0;
       end
@@ -697,7 +700,7 @@ module dgn_code_table
   `DGN_COVER(EncoderHeldByLoader_C, enc_req_valid_i && !enc_req_ready_o)
   `DGN_COVER(MinSumHeld_C, ms_req_valid_i && !ms_req_ready_o)
   `DGN_COVER(UnwrittenRejected_C, check_done && check_err == SLOT_ERR_UNWRITTEN)
-  `DGN_COVER(WindowWriteMerged_C, apb_write && written_q[apb_req_q.slot][apb_req_q.col])
+  `DGN_COVER(WindowWriteMerged_C, apb_write && apb_written_q)
   `DGN_COVER(CheckCancelled, check_state_q != CHECK_IDLE && check_cancel)
   `DGN_COVER(UseIncDecSameSlot,
              use_inc_valid_i && use_dec_valid_i && use_inc_slot_i == use_dec_slot_i)

@@ -765,7 +765,7 @@ task automatic reset_values_check(string what);
   reg_expect(REG_BF_SCHED0 + 16'hC, '1, 32'h006D_B924, what);
   for (int s = 0; s < SLOTS; s++) begin
     reg_expect(REG_SLOT_STATUS0 + 16'(4 * s), '1, 32'h0, what);
-    reg_expect(REG_SLOT_CFG0 + 16'(4 * s), '1, 32'(dgn_dpi_code_get_cfg(s)), what);
+    reg_expect(REG_SLOT_CFG0 + 16'(4 * s), '1, 32'h0, what);
   end
   for (int k = 0; k < 6; k++) reg_expect(REG_STAT_DECODES + 16'(4 * k), '1, 32'h0, what);
   reg_expect(REG_ERR_INFO, '1, 32'h0, what);
@@ -795,7 +795,7 @@ task automatic test_reset();
   cq_phase = 1'b1;
   consumer_pause = 1'b0;
   reset_values_check("reset in mid-traffic");
-  for (int s = 0; s < 3; s++) slot_enable(s);
+  slots_default_setup();
   rings_setup(256, 256);
   engine_enable();
   for (int n = 0; n < 4; n++) submit(make_decode($urandom_range(2), 7, 8, 0, BER_1E3));
@@ -969,5 +969,126 @@ task automatic test_one();
   standard_setup();
   if (op == 1) submit(make_encode(slot, size, mq, pq));
   else submit(make_decode(slot, size, mq, pq, ber));
+  finish_checks();
+endtask
+
+// CODE TABLE RAM
+// The min-sum engine is not in this build, so the testbench drives the table's min-sum port.
+bit ms_drive = 1'b0;
+int ms_reads = 0;
+
+task automatic ms_port_reader(int slot);
+  int col = -1;
+  force u_dut.ct_ms_req_valid = 1'b0;
+  while (ms_drive || col >= 0) begin
+    @(negedge clk_i);
+    if (col >= 0) begin
+      for (int g = 0; g < 4; g++) begin
+        int word = dgn_dpi_code_get_circ(slot, col, g);
+        dgn_circ_t circ = u_dut.ct_ms_circs[g];
+        if (!circ.valid || circ.row != ROW_W'(4 * ((word >> 8) & 7) + g)
+            || circ.shift != SHIFT_W'(word & 8'hFF))
+          fail($sformatf("min-sum port slot %0d column %0d group %0d: %h, want %h", slot, col,
+                         g, circ, word));
+      end
+      ms_reads++;
+    end
+    col = -1;
+    if (ms_drive) begin
+      int next = $urandom_range(KB - 1);
+      force u_dut.ct_ms_req_valid = 1'b1;
+      force u_dut.ct_ms_slot = SLOT_W'(slot);
+      force u_dut.ct_ms_col = COL_W'(next);
+      #1;
+      if (u_dut.ct_ms_req_ready) col = next;
+    end else begin
+      force u_dut.ct_ms_req_valid = 1'b0;
+    end
+  end
+  release u_dut.ct_ms_req_valid;
+  release u_dut.ct_ms_slot;
+  release u_dut.ct_ms_col;
+endtask
+
+// A failing sector on slot 2, then back-to-back sectors on slot 0; returns their cycles.
+// Every run starts from reset with the same seeds and buffer addresses, so runs without the
+// min-sum reads take exactly the same cycles.
+task automatic ct_ram_burst(bit with_ms, output longint unsigned cycles);
+  longint unsigned start;
+  longint unsigned heap = data_next;
+  do_reset();
+  slots_default_setup();
+  rings_setup(256, 256);
+  engine_enable();
+  memory_profile(80, 100, 100);
+  data_next = heap;
+  process::self().srandom(test_seed);
+  dgn_dpi_channel_seed(test_seed);
+  void'(queue_entry(make_decode(2, 7, 8, 0, 30 * BER_1E3)));
+  for (int n = 0; n < 12; n++) void'(queue_entry(make_decode(0, 7, 8, 0, BER_1E3)));
+  ms_reads = 0;
+  if (with_ms) begin
+    ms_drive = 1'b1;
+    fork
+      ms_port_reader(2);
+    join_none
+  end
+  start = cycle;
+  ring_doorbell();
+  wait_all();
+  cycles = last_cpl_cycle - start;
+  ms_drive = 1'b0;
+  repeat (4) @(posedge clk_i);
+endtask
+
+task automatic test_ct_ram();
+  int missing;
+  logic [31:0] old_word;
+  longint unsigned quiet;
+  longint unsigned again;
+  longint unsigned busy;
+  longint unsigned spread;
+  do_reset();
+
+  // every column but one written: the enable is refused with ERR 5
+  missing = $urandom_range(KB - 1);
+  slot_load_default(0, missing);
+  slot_enable(0, 1'b0);
+  reg_expect(REG_SLOT_STATUS0, 32'h74, 32'h54, "slot 0 enabled with a column unwritten");
+  for (int g = 0; g < 4; g++) begin
+    reg_write(REG_CT_WINDOW + 16'(4 * (4 * missing + g)), 32'(dgn_dpi_code_get_circ(0, missing, g)));
+  end
+  slot_enable(0);
+
+  // a window write to a column the walk has passed is refused and changes nothing
+  slot_load_default(1);
+  reg_read(REG_CT_WINDOW + 16'h1000, old_word);
+  reg_write(REG_SLOT_CTRL0 + 16'h4, 32'h1);
+  reg_write(REG_CT_WINDOW + 16'h1000, old_word ^ 32'h1, 1);
+  reg_expect(REG_SLOT_STATUS0 + 16'h4, 32'h2, 32'h2, "slot 1 still checking after the write");
+  reg_poll(REG_SLOT_STATUS0 + 16'h4, 32'h2, 32'h0, 400, "slot 1 check ends");
+  reg_expect(REG_SLOT_STATUS0 + 16'h4, 32'h77, 32'h01, "slot 1 enabled");
+  reg_expect(REG_CT_WINDOW + 16'h1000, '1, old_word, "window word behind the walk");
+  dgn_dpi_tlm_slot_enable(1, 1);
+
+  // a warm reset forgets every written column, so an enable without writes is refused
+  do_reset();
+  slot_enable(0, 1'b0);
+  reg_expect(REG_SLOT_STATUS0, 32'h74, 32'h54, "slot 0 enabled after a warm reset");
+
+  // the min-sum port reading slot 2 never delays the fast path
+  ct_ram_burst(1'b0, quiet);
+  ct_ram_burst(1'b0, again);
+  ct_ram_burst(1'b1, busy);
+  $display("tb: failing sector and 12 sectors in %0d and %0d cycles, %0d with %0d min-sum port reads",
+           quiet, again, busy, ms_reads);
+  // Two runs without reads still differ by a few cycles of memory timing, so the run with
+  // reads may take no longer than the slower of them plus that spread.
+  spread = (again > quiet) ? again - quiet : quiet - again;
+  if (spread > 8) fail($sformatf("two runs without reads took %0d and %0d cycles", quiet, again));
+  if (ms_reads < 100) fail($sformatf("only %0d min-sum port reads", ms_reads));
+  if (busy > ((again > quiet) ? again : quiet) + spread)
+    fail($sformatf("fast path took %0d cycles with min-sum port reads, %0d and %0d without", busy,
+                   quiet, again));
   finish_checks();
 endtask

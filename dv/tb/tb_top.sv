@@ -652,6 +652,27 @@ module tb_top;
     dgn_dpi_tlm_slot_enable(slot, int'(status[SLOT_ENABLED_BIT]));
   endtask
 
+  // The table has no reset image: load the model's default matrix of a slot through the
+  // window, leaving out one column if asked.
+  task automatic slot_load_default(int slot, int skip_col = -1);
+    dgn_dpi_code_reset(slot);
+    reg_write(REG_SLOT_CFG0 + 16'(4 * slot), 32'(dgn_dpi_code_get_cfg(slot)));
+    for (int c = 0; c < KB; c++) begin
+      if (c == skip_col) continue;
+      for (int g = 0; g < 4; g++) begin
+        reg_write(REG_CT_WINDOW + 16'(CT_SLOT_STRIDE * slot) + 16'(4 * (4 * c + g)),
+                  32'(dgn_dpi_code_get_circ(slot, c, g)));
+      end
+    end
+  endtask
+
+  task automatic slots_default_setup();
+    for (int s = 0; s < 3; s++) begin
+      slot_load_default(s);
+      slot_enable(s);
+    end
+  endtask
+
   task automatic slot_disable(int slot);
     reg_write(REG_SLOT_CTRL0 + 16'(4 * slot), 32'h0);
     dgn_dpi_tlm_slot_enable(slot, 0);
@@ -660,7 +681,7 @@ module tb_top;
   task automatic standard_setup();
     do_reset();
     reg_expect(REG_VERSION, '1, VERSION_VALUE, "version");
-    for (int s = 0; s < 3; s++) slot_enable(s);
+    slots_default_setup();
     rings_setup(256, 256);
     engine_enable();
   endtask
@@ -767,11 +788,12 @@ module tb_top;
   `TB_TEST(test_reset, "test_reset")
   `TB_TEST(test_bad_desc, "test_bad_desc")
   `TB_TEST(test_throughput, "test_throughput")
+  `TB_TEST(test_ct_ram, "test_ct_ram")
   `TB_TEST(test_random, "test_random")
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_random", "test_one", "test_spec"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
