@@ -333,14 +333,22 @@ module dgn_code_table
   logic check_done;
   logic [ROW_IDX_W-1:0] index;
   logic [WEIGHT_W-1:0] weight;
-  logic slot_written;
+  logic slot_written_q;  // every column of the checked slot written
 
   assign check_mb = cfg_q[check_slot_q].mb;
   assign check_m = cfg_q[check_slot_q].m;
   assign check_rows_per_group = check_mb[4:2];
   assign check_cancel = !checking_q[check_slot_q] || slot_disable[check_slot_q];
-  assign slot_written = &written_q[check_slot_q];
-  assign walk_req = (check_state_q == CHECK_WALK) && slot_written;
+  // Written bits of a checking slot cannot change, so they are reduced a cycle early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_written_q <= 1'b0;
+    end else begin
+      slot_written_q <= &written_q[check_slot_d];
+    end
+  end
+
+  assign walk_req = (check_state_q == CHECK_WALK) && slot_written_q;
 
   always_comb begin
     check_state_d   = check_state_q;
@@ -387,7 +395,7 @@ module dgn_code_table
       end
       CHECK_WALK: begin
         // A slot with an unwritten column is rejected without a walk.
-        if (!slot_written) begin
+        if (!slot_written_q) begin
           check_state_d = CHECK_DRAIN;
         end else if (grant_walk) begin
           check_col_d = check_col_q + 1'b1;
@@ -432,7 +440,7 @@ module dgn_code_table
         weight_ok = 1'b0;
       end
     end
-    if (!slot_written) begin
+    if (!slot_written_q) begin
       check_err = SLOT_ERR_UNWRITTEN;
     end else if (!mb_ok) begin
       check_err = SLOT_ERR_MB;
