@@ -68,10 +68,11 @@ emits columns 0 to n_info - 1 with the shortened bytes of a partial column zeroe
 the MB parity columns realigned by a four-way byte shift (S + M mod 32 is 0, 8, 16 or
 24), with the punctured bytes of the last one zeroed.
 
-Each column is written to the loading channel plane. In the same cycle the code table's
-loader port gives the column's circulants (one per group for an information column,
-two or three for a parity column), and the syndrome builder XORs ``rotr(column, s)``
-into row r of the loading syndrome set. A column's circulants lie in distinct groups,
+Each column is written to the loading channel plane. Its circulants (one per group for an
+information column, two or three for a parity column) were read from the code table
+ahead of the data by ``dgn_ct_prefetch``, which keeps up to three columns queued, and the
+syndrome builder XORs ``rotr(column, s)`` into row r of the loading syndrome set. The
+same table reads fill the flipping core's copy for the loading plane. A column's circulants lie in distinct groups,
 so the four group banks of the syndrome each take at most one update a cycle. A beat
 with a read error marks the job, which then hands ``BF_READ_ERR`` to the writer.
 
@@ -98,7 +99,9 @@ the word it selects the row within the group, rotates the syndrome row left by t
 shift, counts the unsatisfied checks per bit over the groups, adds the current flip bit,
 compares with the weight-adjusted threshold and flips. The flips are rotated back and
 XORed into the rows, where up to eight lanes can land on one row in the same cycle.
-Parity columns go through the same lanes as information columns. The code table gives
+The circulants come from the copy of the job's channel plane, so the core never waits for
+the table's read port. Parity columns go through the same lanes as information columns.
+The code table gives
 p1 to p(MB-1) shift 0 and p0 the shift x at rows 0 and MB-1, so the lanes need no
 separate parity path. A shift-free path for the parity words would save little, because
 every lane also serves information columns.
@@ -158,7 +161,8 @@ Encoder
 =======
 
 The encoder takes one information column a cycle from ``dgn_rate_match_in`` and keeps
-one 256-bit accumulator per block row. For each information circulant (r, s) of the
+one 256-bit accumulator per block row. Its circulants are read ahead through its own
+``dgn_ct_prefetch`` queue. For each information circulant (r, s) of the
 column it folds the column into row r, so after the last column
 
 * lambda_r = XOR over the information circulants (r, s) of ``rotr(x_c, s)``.
@@ -233,19 +237,49 @@ Registers and code table
 to ``dgn_code_table`` as requests, which is why those accesses may have wait states.
 The register values a job needs are captured by the engine at fetch.
 
-The code table holds, per slot, 130 x 4 words of row index and shift plus MB, m and x.
-Its read ports have one cycle of latency. The flipping-core port returns the 32
-circulants of a word, with the parity circulants generated from MB, m and x in the lane
-and group of their row. The enable check walks the slot one column a cycle, counting
-circulants per row.
+The code table holds, per slot, 130 columns of four 11-bit entries (row index and shift)
+plus MB, m and x in flops. The columns sit in one RAM with no reset image. Columns 0 to
+127 of every slot go to 16 register files of 32 x 46 (``SMALL_RF``), and columns 128 and
+129 to an 8-row flop tail. A written bit per column and slot, reset to 0, is set by the
+first window write to the column. That write merges into zeros, and later writes read the
+column, replace one entry and write it back in the next cycle. The written bit is looked
+up when the request arrives, which keeps it off the write data path.
+
+The RAM has one read port, with the read data valid the cycle after a granted request.
+The priority is fixed:
+
+#. the fast-path loader, which is always granted,
+#. the encoder,
+#. the min-sum view build (``ms_req_valid_i``, ``ms_slot_i``, ``ms_col_i``, with
+   ``ms_circs_o`` the cycle after ``ms_req_ready_o``),
+#. the enable walk,
+#. window reads and writes.
+
+The loader and encoder share the AXI read data, so together they need at most one read a
+cycle. Each reads ahead through a three-entry prefetch queue, which absorbs the cycles
+where both want the port. Requests for parity columns are always ready, because their
+circulants come from MB, m and x without a read. Every column port answers with the full
+view of the column, parity circulants included.
+
+The flipping core reads eight columns a cycle from ``dgn_code_copy``, one copy of the
+information entries per channel plane in 16 flop arrays of 16 or 17 rows. The loader's
+table reads fill the copy of the plane it loads, so a job on the other plane (for
+example one that fails and runs to its cap) never forces a refill, and the min-sum view
+build never delays the fast path. Parity lanes are built from MB, m and x a cycle early,
+so the core sees a register or a copy read behind one select.
+
+The enable walk reads the slot one column at a time at its priority, stages each column
+in a register and counts circulants per row in the next cycle. A slot with any column
+unwritten is rejected with ERR 5 without a walk. Window writes to a checking slot fail
+with PSLVERR, so nothing changes behind the walk.
 
 Storage wrappers
 ================
 
 Addressed arrays sit behind three wrappers, which map them to the ASAP7 macros. Stores
 that every cycle reads in parallel are plain flops in their units: the flip plane, the
-syndrome sets, the code table, the job table's per-tag fields and the encoder's row
-accumulators. ``dgn_ram_1rw`` is ready for the min-sum edge signs and is not used yet.
+syndrome sets, the code table's slot registers and written bits, the job table's per-tag
+fields and the encoder's row accumulators. ``dgn_ram_1rw`` is ready for the min-sum edge signs and is not used yet.
 
 .. list-table::
    :header-rows: 1
@@ -269,7 +303,10 @@ accumulators. ``dgn_ram_1rw`` is ready for the min-sum edge signs and is not use
   with the width split into 64-bit slices,
 * the remaining rows go to ``fakeregfile_32x46`` macros when ``TAIL_RF`` = 1, or to flops
   otherwise. The descriptor and completion stores of the job engine use ``TAIL_RF`` = 1,
-  and so will the APP memory.
+  and so will the APP memory,
+* with ``SMALL_RF`` = 1 no 128 x 64 macro is used, and all rows go to 32 x 46 macros. The
+  code table uses this, because 128 rows of 44 bits fill four 32 x 46 macros (5,888 bits)
+  but waste most of a 128 x 64 one (8,192 bits).
 
 Simulation uses behavioural models of the macros written for this project.
 
@@ -308,8 +345,9 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 20 x 256
      - 5.1
    * - Code tables
-     - 4 slots of 130 x 4 x 11, min-sum views of one slot
-     - 32
+     - RAM of 4 slots x 130 x 44 in 16 register files of 32 x 46 and an 8-row flop tail
+       (23.9), two flipping-core copies (11.4), min-sum view of one job (9.1, not built)
+     - 44.4
    * - Job table
      - 64 tags
      - 16
@@ -318,13 +356,47 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 60
    * - Total
      - 
-     - 747
+     - 759.4
 
 These are planning figures for the whole block. The synthesis target (``make synth``)
 counts the bits of the synthesized netlist, flops plus macro capacity. Without the
-min-sum engine it counts 204,283 bits (118,139 flops, 8 macros of 128 x 64 and 14 of
-32 x 46). Macro waste and pipeline growth must fit in the remaining 21 kbit of the plan,
-and the table is recounted when the min-sum engine lands.
+min-sum engine it counts 218,121 bits. Macro waste and pipeline growth must fit in the
+remaining 8.6 kbit of the plan, and the table is recounted when the min-sum engine lands.
+
+Moving the code table from 22,880 reset flops with four read ports into register files
+changed the synthesized block as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``make synth``
+     - Flop table
+     - Table in register files
+   * - Flops
+     - 118,139
+     - 108,425
+   * - 128 x 64 register files
+     - 8
+     - 8
+   * - 32 x 46 register files
+     - 14
+     - 30
+   * - Counted bits
+     - 204,283
+     - 218,121
+   * - Cell area, macros included
+     - 121,406 um2
+     - 110,380 um2
+   * - Worst slack at 2.5 ns
+     - 264 ps
+     - 12 ps
+
+The count grows by 13.8 kbit because the 16 new macros count at full capacity and the
+flipping core keeps two copies in flops. The area falls by 11,026 um2 (9%), mostly in the
+read multiplexers of the old four-port table. Synthesis spends spare time on area, so the
+worst slack moves between runs. It now lies in the job engine's descriptor store, which
+this change did not touch.
 
 Timing paths to watch
 =====================
@@ -404,7 +476,8 @@ Views and images
 ----------------
 
 The engine builds its views of the code from the code table at the start of every
-min-sum job, never at slot enable. It fetches the images itself at low priority with at
+min-sum job, never at slot enable. It reads through the table's min-sum port, below the
+loader and encoder, during the input pass of the first image. It fetches the images itself at low priority with at
 most two read bursts outstanding, has a separate output context, and holds no
 fast-path resource. Soft combining happens in place in the APP memory, and the output
 pass is followed by a count pass that reads image 0 again for the corrected-bit count.

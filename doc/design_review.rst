@@ -6,7 +6,8 @@ The architecture plan was reviewed before design work by reviewers who had only 
 requirements and the plan. Each finding below is a concrete failing case, and the plan
 was fixed before the RTL was written. Rows 1 to 15 come from the first round, which
 looked at ordinary operation, limits, errors and mode changes, and the budgets. Rows 16
-to 20 come from a second round on the fixed plan. A test marked "owed, min-sum not
+to 20 come from a second round on the fixed plan. Rows 21 to 25 come from a review of the
+later change that moved the code table into a RAM without reset image. A test marked "owed, min-sum not
 built" lands with the min-sum engine.
 
 .. list-table::
@@ -146,3 +147,37 @@ built" lands with the min-sum engine.
      - Minor
      - ``ABORT_STATUS.PENDING``, and a second abort while pending fails with PSLVERR
      - test_abort
+   * - 21
+     - The table in 128 x 64 register files plus the flipping core's copies put the storage
+       plan at 768.8 kbit, over the limit
+     - Serious
+     - The table goes to 32 x 46 register files with an 8-row flop tail (23.9 kbit), and the
+       copies and the min-sum view are counted in the plan (759.4 kbit)
+     - Storage count of ``make synth``
+   * - 22
+     - An enable over unwritten columns read X in simulation and garbage or an old matrix
+       in silicon, and could pass
+     - Serious
+     - A written bit per column and slot, reset to 0. Enable fails with ERR 5 unless every
+       column was written since reset.
+     - test_ct_ram (one column left out, enable after a warm reset), regs_ct
+   * - 23
+     - A window write during the longer enable walk changed a column the walk had already
+       counted
+     - Minor
+     - None needed. A checking slot refuses window writes with PSLVERR.
+     - test_ct_ram (write to a column the walk has passed), regs_ct, test_spec
+   * - 24
+     - With one flipping-core copy per job, job n+1 waited for a refill after job n failed,
+       and the min-sum view build could delay the fast path
+     - Serious
+     - A copy per channel plane filled by the loader's own reads, and a fixed read port
+       priority: loader and encoder, min-sum view, enable walk, window
+     - test_ct_ram (a failing sector, then back-to-back sectors on another slot with and
+       without min-sum port reads), regs_ct, test_throughput
+   * - 25
+     - The release bound left out the time to build the min-sum view
+     - Serious
+     - The view is built during the input pass of the first image, and the bound counts the
+       part that the pass does not hide
+     - Owed, min-sum not built (release-bound test at every rate)

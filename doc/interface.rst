@@ -742,8 +742,9 @@ Registers are 32 bits wide at byte offsets of ``paddr_i``. An access fails with
 
 Reads of a mapped address never fail, and write-only registers read as 0. Bits not
 listed read as 0 and ignore writes. ``pprot_i`` is ignored. Accesses complete with
-no wait state, except accesses to ``SLOT_CTRL``, ``SLOT_CFG`` and the code-table window,
-which may hold ``pready_o`` low for a few cycles.
+no wait state, except accesses to ``SLOT_CTRL`` and ``SLOT_CFG``, which hold ``pready_o``
+low for a few cycles, and accesses to the code-table window, which also wait for the
+table's read port (see *Read port* under *Code table*).
 
 Register map
 ------------
@@ -1161,12 +1162,20 @@ column c and group g is at ``0x4000 + 0x1000 * s + 4 * (4c + g)``:
 
 Window addresses of a slot with c >= 130 fail with PSLVERR, for reads too.
 
+The four words of a column are stored together, so a window write reads the column,
+replaces its word and writes the column back. The first write to a column after reset
+sets its other three words to 0. Reads of a column that has not been written since reset
+return undefined data.
+
 Enable check
 ------------
 
-Writing 1 to ``SLOT_CTRL.EN`` starts a check that walks the slot one column a cycle
-(about 130 cycles) with ``SLOT_STATUS.CHECKING`` = 1. At its end the slot is either
-enabled, or left disabled with REJECTED = 1 and one of these codes in ERR:
+Writing 1 to ``SLOT_CTRL.EN`` starts a check that walks the slot one column at a time
+with ``SLOT_STATUS.CHECKING`` = 1. The walk reads through the table's shared read port,
+so it takes about 135 cycles on an idle port and longer while the data path reads the
+table. A slot with a column not written since reset is rejected without a walk. At the
+end of the check the slot is either enabled, or left disabled with REJECTED = 1 and one
+of these codes in ERR:
 
 .. list-table::
    :header-rows: 1
@@ -1183,8 +1192,11 @@ enabled, or left disabled with REJECTED = 1 and one of these codes in ERR:
    * - 4
      - A block row has more than 64 circulants, counting its information circulants and
        the parity circulants of the row
+   * - 5
+     - A column of the slot has not been written through the window since reset
 
-When several reasons apply the lowest code is reported. Weight 4 with one circulant per
+Code 5 is reported ahead of all others. Otherwise, when several reasons apply, the
+lowest code is reported. Weight 4 with one circulant per
 group holds by construction of the format. Either way the check raises the ``SLOT``
 interrupt cause. A write of 0 to ``SLOT_CTRL.EN`` during the check cancels it. The slot
 stays disabled, ``CHECKING`` and ``REJECTED`` read 0, and no ``SLOT`` interrupt is raised.
@@ -1200,10 +1212,30 @@ written its completion.
 Reset contents
 --------------
 
-After reset all slots are disabled with USE = 0. Slots 0, 1 and 2 hold the default
-matrices for MB = 12, 16 and 20 (with the ``SLOT_CFG`` values of the generated table).
-Slot 3 is all zero, so enabling it unchanged is rejected with ERR = 1. Software must
-enable a slot before jobs can use it.
+After reset all slots are disabled with USE = 0 and ``SLOT_CFG`` = 0. The table itself
+is not reset, so its contents are undefined, and no column counts as written. Enabling a
+slot before every column has been written is rejected with ERR = 5. A reset while the
+block runs (a warm reset) leaves the old contents in place but clears the written
+columns too, so software must write the matrix again before it enables the slot.
+
+Software writes a slot's ``SLOT_CFG`` and all 520 window words, then enables the slot.
+The default matrices for MB = 12, 16 and 20 are in ``sw/dgn_default_codes.h`` as
+``SLOT_CFG`` values and window words in address order.
+
+Read port
+---------
+
+The table has one read port. It serves, in this order of priority, the fast-path loader
+and the encoder (which share the AXI read data, so together they need at most one read a
+cycle), the min-sum view build, the enable check and last the register window. Parity
+columns are built from ``SLOT_CFG`` and take no read. The flipping core reads its own
+copy of the circulants, filled by the loader, and never uses the port.
+
+A window read or write therefore waits until the port has a free cycle. On an idle block
+a window access takes about 4 cycles. During a walk it waits for the walk to end, and
+while sectors stream in at full rate it can wait for several hundred cycles. Window
+writes are only allowed to slots that are disabled and unused, so the wait never changes
+what a job sees.
 
 Interrupts
 ==========

@@ -45,7 +45,7 @@ layered min-sum decoder for hard and soft input is planned.
 
 The interface is specified in `doc/interface.rst`, the implementation is described in
 `doc/architecture.rst`, and `doc/design_review.rst` lists the review findings and the
-tests that cover them. Software uses `sw/dgn_regs.h`.
+tests that cover them. Software uses `sw/dgn_regs.h` and `sw/dgn_default_codes.h`.
 
 ## Running
 
@@ -73,8 +73,8 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +264.0 ps, total negative slack 0 | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 204,283 bits (118,139 flops, 8 macros of 128 x 64, 14 of 32 x 46), 5.3 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 121,406 um2, macros included | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 218,121 bits (108,425 flops, 8 macros of 128 x 64, 30 of 32 x 46), 5.7 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 110,380 um2, macros included | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
@@ -101,7 +101,8 @@ under schedule 0 (thresholds 4, 4, then 3):
 ### Default code family
 
 `scripts/gen_base_matrices.py` searched the three default matrices with a fixed seed, and
-`make lint` checks the committed table against its report:
+`make lint` checks the committed tables against its report. Software loads them from
+`sw/dgn_default_codes.h`, because the code table has no reset image:
 
 | Rate | M_b | m | x | Girth | 6-cycles in the base graph | Row weight |
 |---|---|---|---|---|---|---|
