@@ -88,35 +88,35 @@ module dgn_bf_decoder
   logic           [     Z-1:0] syn_ld_data;
 
   dgn_bf_loader u_loader (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_i          (cmd_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .plane_free_i   (plane_state_q[ld_plane] == PLANE_FREE),
-      .plane_o        (ld_plane),
-      .start_o        (ld_start),
-      .busy_o         (ld_busy),
-      .done_o         (ld_done),
-      .done_err_o     (ld_done_err),
-      .rd_req_valid_o (rd_req_valid_o),
-      .rd_req_o       (rd_req_o),
-      .rd_req_ready_i (rd_req_ready_i),
-      .rd_beat_valid_i(rd_beat_valid_i),
-      .rd_beat_i      (rd_beat_i),
-      .rd_beat_ready_o(rd_beat_ready_o),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_i            (cmd_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .plane_free_i     (plane_state_q[ld_plane] == PLANE_FREE),
+      .plane_o          (ld_plane),
+      .start_o          (ld_start),
+      .busy_o           (ld_busy),
+      .done_o           (ld_done),
+      .done_err_o       (ld_done_err),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_o         (rd_req_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_beat_valid_i  (rd_beat_valid_i),
+      .rd_beat_i        (rd_beat_i),
+      .rd_beat_ready_o  (rd_beat_ready_o),
       .ct_ld_req_valid_o(ct_ld_req_valid_o),
       .ct_ld_slot_o     (ct_ld_slot_o),
       .ct_ld_col_o      (ct_ld_col_o),
       .ct_ld_req_ready_i(ct_ld_req_ready_i),
       .ct_ld_circs_i    (ct_ld_circs_i),
-      .ch_we_o        (ch_we),
-      .ch_waddr_o     (ch_waddr),
-      .ch_wdata_o     (ch_wdata),
-      .syn_clear_o    (syn_clear),
-      .syn_valid_o    (syn_ld_valid),
-      .syn_circs_o    (syn_ld_circs),
-      .syn_data_o     (syn_ld_data)
+      .ch_we_o          (ch_we),
+      .ch_waddr_o       (ch_waddr),
+      .ch_wdata_o       (ch_wdata),
+      .syn_clear_o      (syn_clear),
+      .syn_valid_o      (syn_ld_valid),
+      .syn_circs_o      (syn_ld_circs),
+      .syn_data_o       (syn_ld_data)
   );
 
   assign ct_ld_plane_o = ld_plane;
@@ -261,7 +261,7 @@ module dgn_bf_decoder
   logic        report_plane;
   dgn_wr_job_t report;
 
-  assign report_plane = dispatch_skip ? core_plane_q : core_syn_set;
+  assign report_plane  = dispatch_skip ? core_plane_q : core_syn_set;
   assign ct_bf_plane_o = core_syn_set;
 
   always_comb begin

@@ -127,9 +127,9 @@ module dgn_bf_loader
   );
 
   // COLUMN INTAKE
-  logic [ COL_W-1:0] n_info_q;
-  logic [ COL_W-1:0] col_idx_q;
-  logic              err_q;
+  logic [COL_W-1:0] n_info_q;
+  logic [COL_W-1:0] col_idx_q;
+  logic             err_q;
 
   assign col_ready = busy_q && circs_valid;
   assign take      = col_valid && col_ready;
@@ -153,15 +153,15 @@ module dgn_bf_loader
     end
   end
 
-  assign ch_we_o      = take;
-  assign ch_waddr_o   = col_idx_q;
-  assign ch_wdata_o   = col.data;
+  assign ch_we_o    = take;
+  assign ch_waddr_o = col_idx_q;
+  assign ch_wdata_o = col.data;
 
   // SYNDROME STAGE
-  logic                 stage_valid_q;
-  logic                 stage_last_q;
-  logic [        Z-1:0] stage_data_q;
-  dgn_col_circs_t       stage_circs_q;
+  logic                   stage_valid_q;
+  logic                   stage_last_q;
+  logic           [Z-1:0] stage_data_q;
+  dgn_col_circs_t         stage_circs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -9,14 +9,14 @@ module dgn_code_copy
     input logic clk_i,
 
     // Column from the loader's table read
-    input logic                 we_i,
-    input logic                 wplane_i,
+    input logic                we_i,
+    input logic                wplane_i,
     input logic [   COL_W-1:0] wcol_i,
     input logic [EntriesW-1:0] wdata_i,
 
     // Word of eight columns, read data the next cycle
-    input  logic                              rplane_i,
-    input  logic [BF_WORD_W-1:0]              rword_i,
+    input  logic                               rplane_i,
+    input  logic [BF_WORD_W-1:0]               rword_i,
     output logic [ BF_LANES-1:0][EntriesW-1:0] rdata_o
 );
 

@@ -73,7 +73,6 @@ module dgn_code_table
 
   typedef logic [ENTRY_W-1:0] entry_t;  // {row index within group, shift}
   typedef entry_t [GROUPS-1:0] col_entries_t;
-  typedef col_entries_t [KB-1:0] slot_table_t;
 
   typedef enum logic [1:0] {
     CHECK_IDLE,
@@ -246,11 +245,11 @@ module dgn_code_table
   col_entries_t merge_entries;
   logic apb_write;
 
-  assign main_re = port_read && (port_col < COL_W'(MAIN_COLS));
-  assign tail_re = port_read && (port_col >= COL_W'(MAIN_COLS));
+  assign main_re   = port_read && (port_col < COL_W'(MAIN_COLS));
+  assign tail_re   = port_read && (port_col >= COL_W'(MAIN_COLS));
   assign apb_write = apb_rsp_q && apb_req_q.write;
-  assign main_we = apb_write && (apb_req_q.col < COL_W'(MAIN_COLS));
-  assign tail_we = apb_write && (apb_req_q.col >= COL_W'(MAIN_COLS));
+  assign main_we   = apb_write && (apb_req_q.col < COL_W'(MAIN_COLS));
+  assign tail_we   = apb_write && (apb_req_q.col >= COL_W'(MAIN_COLS));
 
   always_comb begin
     merge_entries = apb_written_q ? port_entries : '0;
@@ -543,14 +542,14 @@ module dgn_code_table
   assign copy_we = ld_rsp_read_q;
 
   dgn_code_copy u_copy (
-      .clk_i    (clk_i),
-      .we_i     (copy_we),
-      .wplane_i (ld_plane_q),
-      .wcol_i   (ld_col_q),
-      .wdata_i  (port_entries),
-      .rplane_i (bf_plane_i),
-      .rword_i  (bf_word_i),
-      .rdata_o  (copy_rdata)
+      .clk_i   (clk_i),
+      .we_i    (copy_we),
+      .wplane_i(ld_plane_q),
+      .wcol_i  (ld_col_q),
+      .wdata_i (port_entries),
+      .rplane_i(bf_plane_i),
+      .rword_i (bf_word_i),
+      .rdata_o (copy_rdata)
   );
 
   always_comb begin
@@ -686,15 +685,15 @@ module dgn_code_table
   `DGN_ASSERT(CheckColumnInRange, check_col_q < COL_W'(KB))
   `DGN_ASSERT(CheckSlotChecking, check_state_q == CHECK_WALK |-> checking_q[check_slot_q])
   `DGN_ASSERT(NoWriteUnderCheck, cfg_write |-> !checking_q[ct_req_i.slot])
-  `DGN_ASSERT(WindowWriteUnprotected_A,
-              apb_write |-> !enabled_q[apb_req_q.slot] && !checking_q[apb_req_q.slot]
-                            && (use_q[apb_req_q.slot] == '0))
+  `DGN_ASSERT(
+      WindowWriteUnprotected_A,
+      apb_write |-> !enabled_q[apb_req_q.slot] && !checking_q[apb_req_q.slot] && (use_q[apb_req_q.slot] == '0))
   `DGN_ASSERT(OnePortRead_A, $onehot0({ld_read, enc_read, ms_read, grant_walk, grant_apb}))
   `DGN_ASSERT(LoaderColumnInCode_A, ld_req_valid_i |-> ld_col_i < COL_W'(KB + MB_MAX))
   `DGN_ASSERT(EncoderInfoOnly_A, enc_req_valid_i |-> enc_col_i < COL_W'(KB))
   `DGN_ASSERT(MinSumColumnInCode_A, ms_req_valid_i |-> ms_col_i < COL_W'(KB + MB_MAX))
-  `DGN_ASSERT_HANDSHAKE(EncoderRequestHeld_A, enc_req_valid_i, enc_req_ready_o,
-                        {enc_slot_i, enc_col_i})
+  `DGN_ASSERT_HANDSHAKE(EncoderRequestHeld_A, enc_req_valid_i, enc_req_ready_o, {enc_slot_i,
+                                                                                 enc_col_i})
   `DGN_ASSERT(
       EnabledSlotWritten_A,
       (!enabled_q[0] || &written_q[0]) && (!enabled_q[1] || &written_q[1]) && (!enabled_q[2] || &written_q[2]) && (!enabled_q[3] || &written_q[3]))

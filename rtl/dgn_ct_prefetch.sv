@@ -107,8 +107,8 @@ module dgn_ct_prefetch
   `DGN_ASSERT(PushHasRoom_A, inflight_q |-> push_ready)
   `DGN_ASSERT(PopWithHead_A, pop_i |-> head_valid_o)
   `DGN_ASSERT(StartWhenDrained_A, start_i |-> !active_q && !inflight_q && !head_valid_o)
-  `DGN_ASSERT(LastAfterInfo_A, start_i |-> (last_col_i == n_info_i - COL_W'(1))
-                                           || (last_col_i >= COL_W'(KB)))
+  `DGN_ASSERT(LastAfterInfo_A,
+              start_i |-> (last_col_i == n_info_i - COL_W'(1)) || (last_col_i >= COL_W'(KB)))
   `DGN_COVER(QueueFull_C, count == COUNT_W'(DEPTH))
   `DGN_COVER(RequestHeld_C, ct_req_valid_o && !ct_req_ready_i)
 

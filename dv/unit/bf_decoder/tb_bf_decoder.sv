@@ -186,12 +186,18 @@ module tb_bf_decoder;
 
   // CODE TABLE LOAD
   // The table has no reset image, so the default matrices go in through the register port.
-  task automatic ct_write(input dgn_ct_kind_e kind, input int slot, input int col,
-                          input int group, input logic [31:0] data);
+  task automatic ct_write(input dgn_ct_kind_e kind, input int slot, input int col, input int group,
+                          input logic [31:0] data);
     @(negedge clk);
     ct_req_valid = 1'b1;
-    ct_req = '{write: 1'b1, kind: kind, slot: 2'(slot), col: COL_W'(col), group: 2'(group),
-               wdata: data};
+    ct_req = '{
+        write: 1'b1,
+        kind: kind,
+        slot: 2'(slot),
+        col: COL_W'(col),
+        group: 2'(group),
+        wdata: data
+    };
     @(negedge clk);
     ct_req_valid = 1'b0;
     while (!ct_rsp_valid) @(negedge clk);
@@ -200,8 +206,8 @@ module tb_bf_decoder;
 
   task automatic load_default_codes();
     for (int s = 0; s < DEFAULT_SLOTS; s++) begin
-      ct_write(CT_CFG, s, 0, 0, 32'({DEFAULT_CFG[s].x, 3'd0, DEFAULT_CFG[s].m, 3'd0,
-                                      DEFAULT_CFG[s].mb}));
+      ct_write(CT_CFG, s, 0, 0, 32'({
+               DEFAULT_CFG[s].x, 3'd0, DEFAULT_CFG[s].m, 3'd0, DEFAULT_CFG[s].mb}));
       for (int c = 0; c < KB; c++) begin
         for (int g = 0; g < GROUPS; g++) begin
           ct_write(CT_WINDOW, s, c, g, 32'(DEFAULT_TABLE[s][c][g]));

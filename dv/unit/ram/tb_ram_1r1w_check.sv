@@ -1,10 +1,10 @@
 // Random traffic on one shape of dgn_ram_1r1w against a behavioural array.
 module tb_ram_1r1w_check #(
-    parameter int unsigned DEPTH   = 16,
-    parameter int unsigned WIDTH   = 32,
-    parameter bit          TAIL_RF = 1'b0,
+    parameter int unsigned DEPTH    = 16,
+    parameter int unsigned WIDTH    = 32,
+    parameter bit          TAIL_RF  = 1'b0,
     parameter bit          SMALL_RF = 1'b0,
-    parameter int unsigned CYCLES  = 2000
+    parameter int unsigned CYCLES   = 2000
 ) (
     input  logic clk_i,
     output logic done_o,
@@ -21,8 +21,8 @@ module tb_ram_1r1w_check #(
   logic [WIDTH-1:0] rdata;
 
   dgn_ram_1r1w #(
-      .DEPTH  (DEPTH),
-      .WIDTH  (WIDTH),
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH),
       .TAIL_RF(TAIL_RF),
       .SMALL_RF(SMALL_RF)
   ) u_dut (
