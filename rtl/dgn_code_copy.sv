@@ -39,7 +39,8 @@ module dgn_code_copy
     logic lane_re;
     logic [Planes-1:0][EntriesW-1:0] plane_rdata;
 
-    assign lane_we = we_i && (wcol_i[LaneW-1:0] == LaneW'(l));
+    // The column check keeps the write address in range even before reset.
+    assign lane_we = we_i && (wcol_i < COL_W'(KB)) && (wcol_i[LaneW-1:0] == LaneW'(l));
     assign lane_re = 32'(rword_i) < LaneDepth;
 
     for (genvar p = 0; p < Planes; p++) begin : g_plane
@@ -62,11 +63,11 @@ module dgn_code_copy
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // No reset reaches the copies, so their assertions are enabled from time zero.
+  // No reset reaches the copies, so their cover points count from time zero.
   logic rst_ni;
   assign rst_ni = 1'b1;
 `endif
 
-  `DGN_ASSERT(WriteInfoColumn_A, we_i |-> (wcol_i < COL_W'(KB)))
+  `DGN_COVER(FillWhileRead_C, we_i && (wplane_i != rplane_i))
 
 endmodule

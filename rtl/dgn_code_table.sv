@@ -689,6 +689,7 @@ module dgn_code_table
       WindowWriteUnprotected_A,
       apb_write |-> !enabled_q[apb_req_q.slot] && !checking_q[apb_req_q.slot] && (use_q[apb_req_q.slot] == '0))
   `DGN_ASSERT(OnePortRead_A, $onehot0({ld_read, enc_read, ms_read, grant_walk, grant_apb}))
+  `DGN_ASSERT(CopyWriteInfoColumn_A, copy_we |-> ld_col_q < COL_W'(KB))
   `DGN_ASSERT(LoaderColumnInCode_A, ld_req_valid_i |-> ld_col_i < COL_W'(KB + MB_MAX))
   `DGN_ASSERT(EncoderInfoOnly_A, enc_req_valid_i |-> enc_col_i < COL_W'(KB))
   `DGN_ASSERT(MinSumColumnInCode_A, ms_req_valid_i |-> ms_col_i < COL_W'(KB + MB_MAX))
