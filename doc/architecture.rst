@@ -387,16 +387,21 @@ changed the synthesized block as follows:
      - 218,121
    * - Cell area, macros included
      - 121,406 um2
-     - 110,380 um2
-   * - Worst slack at 2.5 ns
+     - 110,239 um2
+   * - Slack at 2.5 ns, layout estimate
+     - 9 ps
+     - 7 ps
+   * - Worst slack at 2.5 ns, before placement
      - 264 ps
-     - 12 ps
+     - -54 ps
 
 The count grows by 13.8 kbit because the 16 new macros count at full capacity and the
-flipping core keeps two copies in flops. The area falls by 11,026 um2 (9%), mostly in the
-read multiplexers of the old four-port table. Synthesis spends spare time on area, so the
-worst slack moves between runs. It now lies in the job engine's descriptor store, which
-this change did not touch.
+flipping core keeps two copies in flops. The area falls by 11,167 um2 (9%), mostly in the
+read multiplexers of the old four-port table. Synthesis spends spare time on area until
+its layout estimate is just met, so the slack before placement moves between runs. It
+now fails by 54 ps on the APB read data path from ``paddr_i`` to ``prdata_q`` in
+``dgn_regs``, which this change did not touch, and no code-table path is among the ten
+worst.
 
 Timing paths to watch
 =====================

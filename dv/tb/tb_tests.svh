@@ -816,7 +816,7 @@ task automatic test_reset();
   if (err || rdata_first != VERSION_VALUE) fail("APB read in the first cycle after reset");
   mem_follows_reset = 1'b1;
   reset_values_check("reset after a drain");
-  for (int s = 0; s < 3; s++) slot_enable(s);
+  slots_default_setup();
   rings_setup(256, 256);
   engine_enable();
 
@@ -842,7 +842,7 @@ task automatic test_reset();
   apb_access(1'b1, REG_CQ_HEAD, 32'd1, 4'hF, rdata_first, err, 1'b1);
   if (!err) fail("CQ_HEAD doorbell of 1 with the reset ring size was accepted after reset");
   reg_expect(REG_CQ_HEAD, 32'hFFF, 32'd0, "refused doorbell in the first cycle after reset");
-  for (int s = 0; s < 3; s++) slot_enable(s);
+  slots_default_setup();
   rings_setup(256, 256);
   engine_enable();
   submit(make_decode(1, 7, 8, 0, BER_1E3));

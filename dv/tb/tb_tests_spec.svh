@@ -171,7 +171,9 @@ task automatic test_spec();
   wait_all();
 
   // CODE SLOTS
-  // slot 3 has no column written after reset, so its check fails with ERR 5 and still raises SLOT
+  // slot 3 is filled with zeros and keeps SLOT_CFG 0, so its check walks every column and
+  // fails with ERR 1, and still raises SLOT
+  for (int i = 0; i < 4 * KB; i++) reg_write(REG_CT_WINDOW + 16'h3000 + 16'(4 * i), 32'h0);
   reg_expect(REG_SLOT_CTRL0 + 16'h4, '1, 32'h1, "SLOT_CTRL1 reads ENABLED");
   reg_expect(REG_SLOT_CTRL0 + 16'hC, '1, 32'h0, "SLOT_CTRL3 reads ENABLED");
   reg_write(REG_IRQ_CLEAR, 32'h10);
@@ -185,10 +187,10 @@ task automatic test_spec();
   if (!data[SLOT_CHECKING_BIT])
     fail($sformatf("slot 3 check ended before the protection writes were done: status %h", data));
   reg_poll(REG_SLOT_STATUS0 + 16'hC, 32'h2, 32'h0, 200, "slot 3 check ends");
-  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h7F77, 32'h0054, "slot 3 as reset rejected with ERR 5");
+  reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h7F77, 32'h0014, "slot 3 of zeros rejected with ERR 1");
   reg_expect(REG_SLOT_CTRL0 + 16'hC, '1, 32'h0, "SLOT_CTRL3 after the rejection");
   reg_expect(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ SLOT after a failed check");
-  reg_expect(REG_CT_WINDOW + 16'h3000 + 16'd40, '1, saved, "slot 3 window written while checking");
+  reg_expect(REG_CT_WINDOW + 16'h3000 + 16'd40, '1, 32'h0, "slot 3 window written while checking");
   reg_expect(REG_SLOT_CFG0 + 16'hC, '1, 32'h0, "SLOT_CFG3 written while checking");
 
   // a disabled slot's MB still sets the overlap range

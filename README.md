@@ -74,7 +74,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +264.0 ps, total negative slack 0 | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 218,121 bits (108,425 flops, 8 macros of 128 x 64, 30 of 32 x 46), 5.7 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 110,380 um2, macros included | `make synth` |
+| Cell area of dgn_top | least | 110,239 um2, macros included | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
@@ -165,9 +165,11 @@ Weaknesses and open checks:
   which is not built.
 - The rate-0.915 default matrix keeps 135 six-cycles in its base graph; the other two
   have none.
-- The code table keeps its four slots in flops behind four full read ports (window and
-  enable check, core word, loader column, encoder column), whose multiplexers dominate
-  its area.
+- Window accesses to the code table take the lowest priority on its one read port, so
+  they can wait several hundred cycles while sectors stream in at full rate.
+- The test of the table under min-sum port reads compares the fast path against two runs
+  without them, which already differ by a few cycles of memory timing, so it bounds the
+  effect by that spread rather than proving it zero.
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
