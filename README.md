@@ -69,7 +69,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.41 GB/s (seeds 1 and 2, simulator), 5.35 and 5.37 GB/s (Verilator) | `make test-top_throughput` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.36 and 5.43 GB/s (seeds 1 and 2, simulator), 5.39 and 5.41 GB/s (Verilator) | `make test-top_throughput` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +264.0 ps, total negative slack 0 | `make synth` |
