@@ -1196,9 +1196,8 @@ of these codes in ERR:
      - A column of the slot has not been written through the window since reset
 
 Code 5 is reported ahead of all others. Otherwise, when several reasons apply, the
-lowest code is reported. Weight 4 with one circulant per
-group holds by construction of the format. Either way the check raises the ``SLOT``
-interrupt cause. A write of 0 to ``SLOT_CTRL.EN`` during the check cancels it. The slot
+lowest code is reported. Weight 4 with one circulant per group holds by construction of
+the format. Either way the check raises the ``SLOT`` interrupt cause. A write of 0 to ``SLOT_CTRL.EN`` during the check cancels it. The slot
 stays disabled, ``CHECKING`` and ``REJECTED`` read 0, and no ``SLOT`` interrupt is raised.
 
 Write protection
