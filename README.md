@@ -80,7 +80,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived (M30, partly proved by `make formal-m30`) | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.8% of branches after 7 listed exclusions (96.5% and 98.6% before), 79 of 79 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.8% of branches after 6 listed exclusions (97.6% and 99.2% before), 87 of 87 cover points | `make coverage` |
 
 The storage and area figures cover the block as built, without the min-sum engine, whose
 stores dominate the budget in `doc/architecture.rst`.
