@@ -34,8 +34,17 @@ module dgn_fifo #(
 
   assign in_ready_o  = (count_q != CountW'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
+
+  // Entry select by compare, so a depth that is not a power of two is never read past
+  always_comb begin
+    out_data_o = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (32'(rd_ptr_q) == i) begin
+        out_data_o = mem_q[i];
+      end
+    end
+  end
 
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;

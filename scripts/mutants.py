@@ -344,7 +344,7 @@ def cmd_draw(args):
                 for number, raw, start in candidate_lines(ROOT / rel):
                     if (rel, raw) not in taken and mutations(raw, start):
                         pool[f"{rel}:{number}"] = (unit, rel, number, raw, start)
-            order = shuffle(sorted(pool), f"{seed}:draw{draw}:{kind}", folder)
+            order = shuffle(sorted(pool), f"{seed}:draw{draw}:{kind}", folder) if pool else []
             for key in order[:need]:
                 unit, rel, number, raw, start = pool[key]
                 ident = f"M{next_id:02d}"

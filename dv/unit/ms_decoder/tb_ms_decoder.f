@@ -1,6 +1,6 @@
 -f rtl/dgn_ms.f
 -f rtl/sim_macros.f
-rtl/dgn_code_rom_pkg.sv
+dv/model/dgn_code_rom_pkg.sv
 rtl/dgn_code_table.sv
 rtl/dgn_burst_split.sv
 rtl/dgn_axi_issue.sv

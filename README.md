@@ -45,7 +45,7 @@ layered min-sum decoder for hard and soft input is planned.
 
 The interface is specified in `doc/interface.rst`, the implementation is described in
 `doc/architecture.rst`, and `doc/design_review.rst` lists the review findings and the
-tests that cover them. Software uses `sw/dgn_regs.h`.
+tests that cover them. Software uses `sw/dgn_regs.h` and `sw/dgn_default_codes.h`.
 
 ## Running
 
@@ -69,18 +69,18 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.41 GB/s (seeds 1 and 2, simulator), 5.35 and 5.37 GB/s (Verilator) | `make test-top_throughput` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.36 and 5.43 GB/s (seeds 1 and 2, simulator), 5.39 and 5.41 GB/s (Verilator) | `make test-top_throughput` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +264.0 ps, total negative slack 0 | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 204,283 bits (118,139 flops, 8 macros of 128 x 64, 14 of 32 x 46), 5.3 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 121,406 um2, macros included | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 218,121 bits (108,425 flops, 8 macros of 128 x 64, 30 of 32 x 46), 5.7 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 110,239 um2, macros included | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived (M30, partly proved by `make formal-m30`) | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.8% of branches after 7 listed exclusions (96.5% and 98.6% before), 79 of 79 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.8% of branches after 6 listed exclusions (97.6% and 99.2% before), 87 of 87 cover points | `make coverage` |
 
 The storage and area figures cover the block as built, without the min-sum engine, whose
 stores dominate the budget in `doc/architecture.rst`.
@@ -101,7 +101,8 @@ under schedule 0 (thresholds 4, 4, then 3):
 ### Default code family
 
 `scripts/gen_base_matrices.py` searched the three default matrices with a fixed seed, and
-`make lint` checks the committed table against its report:
+`make lint` checks the committed tables against its report. Software loads them from
+`sw/dgn_default_codes.h`, because the code table has no reset image:
 
 | Rate | M_b | m | x | Girth | 6-cycles in the base graph | Row weight |
 |---|---|---|---|---|---|---|
@@ -164,9 +165,11 @@ Weaknesses and open checks:
   which is not built.
 - The rate-0.915 default matrix keeps 135 six-cycles in its base graph; the other two
   have none.
-- The code table keeps its four slots in flops behind four full read ports (window and
-  enable check, core word, loader column, encoder column), whose multiplexers dominate
-  its area.
+- Window accesses to the code table take the lowest priority on its one read port, so
+  they can wait several hundred cycles while sectors stream in at full rate.
+- The test of the table under min-sum port reads compares the fast path against two runs
+  without them, which already differ by a few cycles of memory timing, so it bounds the
+  effect by that spread rather than proving it zero.
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
