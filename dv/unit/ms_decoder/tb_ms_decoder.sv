@@ -41,6 +41,7 @@ module tb_ms_decoder;
   );
 
   localparam int MaxJobs = 512;  // stages the C side holds
+  localparam int IdleLimit = 10_000;  // cycles with no stage in flight
   localparam int unsigned AddrJobShift = 20;
   localparam longint unsigned ImageStride = 64'h2000;
   localparam longint unsigned ListOffset = 64'hC000;
@@ -1171,6 +1172,11 @@ module tb_ms_decoder;
     job = sent.pop_front();
     state = track[job.id];
     answered++;
+    // A stage that answered before its reset came releases the commands behind it
+    if ((job.fault == FaultResetOutput || job.fault == FaultReset) && reset_due < 0) begin
+      reset_held = 1'b0;
+      $display("note: job %0d (%s) answered before its reset", job.id, job.name);
+    end
     check(!$isunknown(got), $sformatf("job %0d: response has unknown bits", job.id));
     check(got.tag == TAG_W'(job.addr_id),
           $sformatf("job %0d: response tag %0d, expected %0d", job.id, got.tag, job.addr_id));
@@ -1423,10 +1429,12 @@ module tb_ms_decoder;
                        jobs[oldest].name, cycles - track[oldest].cmd_cycle));
         break;
       end
-      if (sent.size() == 0 && plan.size() == 0 && reset_due < 0) watchdog++;
+      // Nothing in flight must not last: a command is due, or a reset is armed
+      if (sent.size() == 0) watchdog++;
       else watchdog = 0;
-      if (watchdog > 1000) begin
-        fail("watchdog: planned stages were never sent");
+      if (watchdog > IdleLimit) begin
+        fail($sformatf("watchdog: no stage in flight for %0d cycles, %0d planned stages never sent",
+                       IdleLimit, plan.size()));
         break;
       end
     end
