@@ -975,9 +975,16 @@ task automatic test_one();
 endtask
 
 // CODE TABLE RAM
-// The min-sum engine is not in this build, so the testbench drives the table's min-sum port.
+// The testbench drives the table's min-sum port itself, while no min-sum job runs.
 bit ms_drive = 1'b0;
 int ms_reads = 0;
+int port_waits = 0;
+
+always @(posedge clk_i) begin
+  if (ms_drive && ((u_dut.u_code_table.ld_req_valid_i && !u_dut.u_code_table.ld_req_ready_o) ||
+                   (u_dut.u_code_table.enc_req_valid_i && !u_dut.u_code_table.enc_req_ready_o)))
+    port_waits++;
+end
 
 task automatic ms_port_reader(int slot);
   int col = -1;
@@ -1084,12 +1091,15 @@ task automatic test_ct_ram();
   ct_ram_burst(1'b1, busy);
   $display("tb: failing sector and 12 sectors in %0d and %0d cycles, %0d with %0d min-sum port reads",
            quiet, again, busy, ms_reads);
-  // Two runs without reads still differ by a few cycles of memory timing, so the run with
-  // reads may take no longer than the slower of them plus that spread.
+  // The direct check: the loader and the encoder never wait for the port while the min-sum
+  // reads run. Whole runs still differ by a few cycles of testbench timing (two runs without
+  // reads have differed by up to 5), so the cycle comparison allows 8 more than the slower run.
   spread = (again > quiet) ? again - quiet : quiet - again;
   if (spread > 8) fail($sformatf("two runs without reads took %0d and %0d cycles", quiet, again));
   if (ms_reads < 100) fail($sformatf("only %0d min-sum port reads", ms_reads));
-  if (busy > ((again > quiet) ? again : quiet) + spread)
+  if (port_waits != 0) fail($sformatf("the loader or encoder waited %0d cycles for the table port",
+                                      port_waits));
+  if (busy > ((again > quiet) ? again : quiet) + 8)
     fail($sformatf("fast path took %0d cycles with min-sum port reads, %0d and %0d without", busy,
                    quiet, again));
   finish_checks();

@@ -254,7 +254,9 @@ module tb_top;
 
   // APB DRIVER
   bit apb_busy = 1'b0;
-  int unsigned apb_timeout = 64;
+  // Window accesses wait for the code table's read port, which streaming loads and a
+  // min-sum view build can hold for several hundred cycles.
+  int unsigned apb_timeout = 4096;
 
   initial begin
     psel = 1'b0;

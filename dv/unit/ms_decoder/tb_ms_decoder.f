@@ -1,6 +1,7 @@
 -f rtl/dgn_ms.f
 -f rtl/sim_macros.f
 dv/model/dgn_code_rom_pkg.sv
+rtl/dgn_code_copy.sv
 rtl/dgn_code_table.sv
 rtl/dgn_burst_split.sv
 rtl/dgn_axi_issue.sv

@@ -35,6 +35,8 @@ module tb_ms_decoder;
     input int b
   );
   import "DPI-C" function int tb_ms_llr(input int id);
+  import "DPI-C" function int tb_ms_code_cfg(input int slot);
+  import "DPI-C" function int tb_ms_code_word(input int slot, input int col, input int group);
   import "DPI-C" function int tb_ms_expect(
     input int id,
     input int what
@@ -144,6 +146,7 @@ module tb_ms_decoder;
   // CLOCK AND RESET
   logic clk;
   logic rst_n;
+  logic table_rst_n;  // the code table is a fixture here and keeps its matrices across the engine's resets
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -233,9 +236,11 @@ module tb_ms_decoder;
   dgn_col_circs_t [BF_LANES-1:0] ct_bf_circs;
   dgn_col_circs_t ct_ld_circs;
   dgn_col_circs_t ct_enc_circs;
+  logic ct_ld_ready;
+  logic ct_enc_ready;
   logic unused_outputs;
 
-  assign unused_outputs = ^{slot_status, ct_rsp, slot_event, ct_bf_circs, ct_ld_circs,
+  assign unused_outputs = ^{ct_ld_ready, ct_enc_ready, slot_status, ct_rsp, slot_event, ct_bf_circs, ct_ld_circs,
                             ct_enc_circs, axi_err, axi_idle, busy};
 
   // Other clients stay silent
@@ -294,7 +299,7 @@ module tb_ms_decoder;
   // CODE TABLE
   dgn_code_table u_code_table (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_ni         (table_rst_n),
       .ct_req_valid_i (ct_req_valid),
       .ct_req_i       (ct_req),
       .ct_rsp_valid_o (ct_rsp_valid),
@@ -306,20 +311,26 @@ module tb_ms_decoder;
       .use_inc_slot_i (2'd0),
       .use_dec_valid_i(1'b0),
       .use_dec_slot_i (2'd0),
-      .bf_slot_i      (2'd0),
-      .bf_word_i      ('0),
-      .bf_circs_o     (ct_bf_circs),
+      .ld_req_valid_i (1'b0),
       .ld_slot_i      (2'd0),
       .ld_col_i       ('0),
+      .ld_plane_i     (1'b0),
+      .ld_req_ready_o (ct_ld_ready),
       .ld_circs_o     (ct_ld_circs),
+      .enc_req_valid_i(1'b0),
       .enc_slot_i     (2'd0),
       .enc_col_i      ('0),
+      .enc_req_ready_o(ct_enc_ready),
       .enc_circs_o    (ct_enc_circs),
       .ms_req_valid_i (ct_ms_valid),
       .ms_slot_i      (ct_ms_slot),
       .ms_col_i       (ct_ms_col),
       .ms_req_ready_o (ct_ms_ready),
-      .ms_circs_o     (ct_ms_circs)
+      .ms_circs_o     (ct_ms_circs),
+      .bf_plane_i     (1'b0),
+      .bf_slot_i      (2'd0),
+      .bf_word_i      ('0),
+      .bf_circs_o     (ct_bf_circs)
   );
 
   // AXI MANAGER AND MEMORY
@@ -844,7 +855,11 @@ module tb_ms_decoder;
     dgn_ms_cmd_t value;
     value.tag = TAG_W'(job.addr_id);
     value.slot = SLOT_W'(job.slot);
-    value.code = slot_cfg[job.slot];
+    // From the model, because a reset of the engine also clears the table's SLOT_CFG while
+    // its register files keep the matrix.
+    value.code = dgn_slot_cfg_t'({MB_W'(tb_ms_code_cfg(job.slot)),
+                                  ROW_W'(tb_ms_code_cfg(job.slot) >> 8),
+                                  SHIFT_W'(tb_ms_code_cfg(job.slot) >> 16)});
     value.geom.size = SIZE_W'(job.s / 512 - 1);
     value.geom.mq = MQ_W'(job.m / 8);
     value.geom.pq = PQ_W'(job.p / 8);
@@ -977,16 +992,45 @@ module tb_ms_decoder;
     end
   end
 
-  // CODE TABLE ENABLES
+  // CODE TABLE LOAD AND ENABLE
+  // The table has no reset image, so each slot gets the model's default matrix through the
+  // register request port before its enable.
+  task automatic table_write(input dgn_ct_kind_e kind, input int slot, input int col,
+                             input int group, input logic [31:0] data);
+    int unsigned wait_cycles = 0;
+    @(posedge clk);
+    ct_req_valid <= 1'b1;
+    ct_req <= '{write: 1'b1, kind: kind, slot: SLOT_W'(slot), col: COL_W'(col),
+                group: 2'(group), wdata: data};
+    @(posedge clk);
+    ct_req_valid <= 1'b0;
+    while (!ct_rsp_valid && wait_cycles < 1000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (!ct_rsp_valid || ct_rsp.err) begin
+      $error("code table write of slot %0d column %0d group %0d failed", slot, col, group);
+      errors++;
+    end
+  endtask
+
   task automatic enable_slots();
     ct_req_valid <= 1'b0;
     for (int slot = 0; slot < 3; slot++) begin
-      @(posedge clk);
-      ct_req_valid <= 1'b1;
-      ct_req <= '{write: 1'b1, kind: CT_CTRL, slot: SLOT_W'(slot), col: '0, group: '0,
-                  wdata: 32'h1};
-      @(posedge clk);
-      ct_req_valid <= 1'b0;
+      table_write(CT_CFG, slot, 0, 0, 32'(tb_ms_code_cfg(slot)));
+      for (int col = 0; col < KB; col++) begin
+        for (int group = 0; group < GROUPS; group++) begin
+          table_write(CT_WINDOW, slot, col, group, 32'(tb_ms_code_word(slot, col, group)));
+        end
+      end
+      table_write(CT_CTRL, slot, 0, 0, 32'h1);
+    end
+    repeat (4 * KB) @(posedge clk);
+    for (int slot = 0; slot < 3; slot++) begin
+      if (!slot_status[slot].enabled) begin
+        $error("slot %0d not enabled after its load: status %p", slot, slot_status[slot]);
+        errors++;
+      end
     end
   endtask
 
@@ -1343,9 +1387,6 @@ module tb_ms_decoder;
         end
         rst_n = 1'b1;
         $display("reset at cycle %0d, next command in the first cycle after it", cycles);
-        fork
-          enable_slots();
-        join_none
       end
     end
   end
@@ -1388,9 +1429,12 @@ module tb_ms_decoder;
 
     // A random start state may hold rst_n at 0 already, so the reset needs a real falling edge.
     rst_n = 1'b1;
+    table_rst_n = 1'b1;
     #1 rst_n = 1'b0;
+    table_rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    table_rst_n <= 1'b1;
     enable_slots();
     repeat (200) @(posedge clk);
     for (int slot = 0; slot < 3; slot++) begin
