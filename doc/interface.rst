@@ -569,8 +569,9 @@ Images and channel values:
 * An LLR table entry is a 4-bit channel code. Bit 3 is the sign (1 toward a stored 1)
   and bits 2:0 a magnitude index j. Its value is ``LLR_MAG[j]``, negated when the sign is
   1, in APP units.
-* Shortened bits of the partial column n_info - 1 start at +63. Punctured bits start at
-  0. Wholly shortened columns take no part in the decode.
+* Shortened bits of the partial column n_info - 1 start at +63 and are then updated like
+  every other bit. Punctured bits start at 0. Wholly shortened columns take no part in the
+  decode.
 * Destination overlap. The destination must not overlap any image of the job. Image 0
   is checked at fetch (`Descriptor checks`_). Images 1 to NIMG - 1 are checked when the
   soft stage reads the list, together with the same alignment and 40-bit rules as
@@ -598,6 +599,11 @@ bin values and bin edges of the soft-bit quantizer of S. L. Howard, V. C. Gaudet
 C. Schlegel, "Soft-Bit Decoding of Regular Low-Density Parity-Check Codes", section IV,
 with 4-bit sign-magnitude channel codes and 4-bit magnitude codes for the minima. The
 code of a magnitude a (0 to 63) is the largest i with ``QUANT_EDGE[i]`` <= a.
+
+The scale of 8 units per LLR belongs to these formulas only. Software programs the LLR
+table, and the decoder does best with each entry at the code whose ``LLR_MAG`` value is
+nearest to the region's LLR taken at one APP unit per unit of LLR, with ``MS_OFFSET`` = 2.
+The README gives the table used at the soft-path target.
 
 Code view. Row r of the job's matrix has an edge for every circulant (c, s) at row r
 whose column c is active (c < n_info or c >= 130). The static position p of an edge is
