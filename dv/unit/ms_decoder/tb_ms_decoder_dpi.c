@@ -157,10 +157,6 @@ int tb_ms_expect(int id, int what) {
   }
 }
 
-#ifdef __cplusplus
-}
-#endif
-
 /* SLOT_CFG value and window word of the default matrix of a slot */
 int tb_ms_code_cfg(int slot) {
   dgn_code_t code;
@@ -173,3 +169,7 @@ int tb_ms_code_word(int slot, int col, int group) {
   dgn_code_default(slot, &code);
   return code.shift[col][group] | (code.row_idx[col][group] << 8);
 }
+
+#ifdef __cplusplus
+}
+#endif
