@@ -39,8 +39,15 @@ Units and data flow
    * - ``dgn_result_writer``
      - Fast-path output, CRC check, corrected-bit count, statistics
    * - ``dgn_ms_decoder``
-     - Min-sum engine with soft combiner, check-node unit, APP memory and layer
-       sequencer (not built)
+     - Min-sum engine: job intake, image list, image reader, input, output and count
+       passes
+   * - ``dgn_soft_combine``
+     - Region counts of up to five images, LLR table, channel values of a column
+   * - ``dgn_layer_seq``, ``dgn_ms_view``
+     - Code view of a stage, layer order, scoreboard, issue window, termination
+   * - ``dgn_ms_datapath``
+     - Pass pipeline with ``dgn_app_mem``, ``dgn_circ_shift``, ``dgn_ms_msg`` and
+       ``dgn_ms_cnu``
 
 Data flow of a decode on the fast path:
 
@@ -199,9 +206,23 @@ Job engine
 * Job table. 64 tags, each holding the CID, the slot and the busy, aborted, committed
   and use-count marks in flops. The captured parameters sit in a descriptor store and
   the results in the completion store, both in ``dgn_ram_1r1w``.
-* Dispatch. Encode and fast-path decode jobs go to their units through FIFOs in fetch
-  order. Jobs rejected at fetch, jobs caught by a pending abort and min-sum-first jobs are
-  committed at fetch.
+* Dispatch. Encode, fast-path and min-sum jobs go to their units through FIFOs of tags
+  in fetch order. The min-sum engine takes one stage command at a time, and the next
+  command waits in its register until the stage in flight has answered, so the engine
+  knows the stage of every answer. Jobs rejected at fetch and jobs caught by a pending
+  abort are committed at fetch.
+* Escalation. A fast-path ``UNCORRECTABLE`` of a job whose LAST is above 0 is not
+  committed, and the job joins the min-sum queue for the hard stage. A hard-stage
+  ``UNCORRECTABLE`` with LAST = 2 queues it again for the soft stage. An aborted job
+  never escalates. It commits as ``ABORTED`` at its next answer, and a job aborted in the
+  min-sum queue still goes to the engine, which is told of the abort at hand-over.
+* Responses. One unit response is committed a cycle, fast path first, then min-sum, then
+  the encoder. A min-sum-first entry joins its queue only in a cycle in which no response
+  can escalate.
+* Descriptor store. 229 bits a tag hold the parameters captured at fetch for both
+  decoders (including ``MS_ITER_CAP``, ``MS_OFFSET``, NIMG, IMGLIST and the LLR table)
+  and LAST. The slot values are read at dispatch, because a slot cannot change while a
+  job holds its use count. The completion store keeps the stage with each entry.
 * Abort. A write compares the CID with all 64 tags in one cycle. A miss is latched with
   the submission tail and compared with each entry as it is fetched. The engine
   broadcasts an aborted tag to the units, which may stop early but still drain their
@@ -279,7 +300,9 @@ Storage wrappers
 Addressed arrays sit behind three wrappers, which map them to the ASAP7 macros. Stores
 that every cycle reads in parallel are plain flops in their units: the flip plane, the
 syndrome sets, the code table's slot registers and written bits, the job table's per-tag
-fields and the encoder's row accumulators. ``dgn_ram_1rw`` is ready for the min-sum edge signs and is not used yet.
+fields, the encoder's row accumulators, the min-sum row state and the code view.
+The edge signs need a read and a write every cycle, so they use ``dgn_ram_1r1w``, and
+``dgn_ram_1rw`` has no user in this version.
 
 .. list-table::
    :header-rows: 1
@@ -302,8 +325,8 @@ fields and the encoder's row accumulators. ``dgn_ram_1rw`` is ready for the min-
 * otherwise floor(DEPTH/128) blocks of 128 rows go to ``fakeregfile_128x64`` macros,
   with the width split into 64-bit slices,
 * the remaining rows go to ``fakeregfile_32x46`` macros when ``TAIL_RF`` = 1, or to flops
-  otherwise. The descriptor and completion stores of the job engine use ``TAIL_RF`` = 1,
-  and so will the APP memory,
+  otherwise. The descriptor and completion stores of the job engine and the APP memory
+  use ``TAIL_RF`` = 1,
 * with ``SMALL_RF`` = 1 no 128 x 64 macro is used, and all rows go to 32 x 46 macros. The
   code table uses this, because 128 rows of 44 bits fill four 32 x 46 macros (5,888 bits)
   but waste most of a 128 x 64 one (8,192 bits).
@@ -315,93 +338,134 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
+``make synth`` counts 765,781 bits (235,285 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 2,219 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
-   :widths: 38 44 18
+   :widths: 30 46 24
 
    * - Store
-     - Shape
-     - kbit
-   * - APP memory (not built)
-     - 128 x 1,792 in 128 x 64 register files, 22 x 1,792 in 32 x 46 register files
-     - 286.8
-   * - Edge signs (not built)
-     - 561 x 256
-     - 143.6
-   * - Row state, fresh bits, last writers, scoreboard (not built)
-     - 20 x 256 x 15 and per-column bits
-     - 77.7
+     - Shape and mapping
+     - Bits
+   * - APP memory
+     - 150 x 1,792: 28 register files of 128 x 64 and 39 of 32 x 46
+     - 286,784
+   * - Edge signs
+     - 561 x 256: 16 register files of 128 x 64 and a 49-row flop tail
+     - 143,616
+   * - Row state
+     - 20 x 256 x 15 in flops, two rows read every cycle
+     - 76,800
+   * - Other min-sum flops
+     - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell and
+       decision FIFO
+     - 28,698
    * - Channel planes
-     - 2 x 150 x 256
-     - 76.8
+     - 2 x 150 x 256: 8 register files of 128 x 64 and two 22-row flop tails
+     - 76,800
    * - Flip plane
-     - 19 x 2,048
-     - 38.9
+     - 19 x 2,048 in flops
+     - 38,912
    * - Syndromes
-     - 2 x 20 x 256
-     - 10.2
-   * - Encoder parity
-     - 20 x 256
-     - 5.1
-   * - Code tables
-     - RAM of 4 slots x 130 x 44 in 16 register files of 32 x 46 and an 8-row flop tail
-       (23.9), two flipping-core copies (11.4), min-sum view of one job (9.1, not built)
-     - 44.4
-   * - Job table
-     - 64 tags
-     - 16
-   * - Pipelines, FIFOs, registers
+     - 2 x 20 x 256 in flops
+     - 10,240
+   * - Code table
+     - 4 slots in 16 register files of 32 x 46 and an 8-row tail, written bits, two
+       flipping-core copies
+     - 37,067
+   * - Job engine
+     - descriptor and completion stores in 16 register files of 32 x 46, job table
+     - 28,407
+   * - AXI manager
+     - four 16 x 288 write buffers (18,432), issue queues and slices
+     - 23,372
+   * - Encoder, result writer, registers and the rest of the fast path
      - 
-     - 60
+     - 15,085
    * - Total
      - 
-     - 759.4
+     - 765,781
 
-These are planning figures for the whole block. The synthesis target (``make synth``)
-counts the bits of the synthesized netlist, flops plus macro capacity. Without the
-min-sum engine it counts 218,121 bits. Macro waste and pipeline growth must fit in the
-remaining 8.6 kbit of the plan, and the table is recounted when the min-sum engine lands.
+Stores over 4,096 bits that stay in flops, and why:
 
-Moving the code table from 22,880 reset flops with four read ports into register files
-changed the synthesized block as follows:
+* The row state and the code view, as given under *Min-sum engine*.
+* The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
+  macros (262,144 counted bits).
+* The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
+  seven macros, 5,696 counted bits more than its flops, and the block has 2,219 left. The
+  area would drop by about 760 um2 a buffer, so this is the first store to move if the
+  count gains room.
+* The 49-row tail of the edge signs and the 22-row tails of the channel planes, because
+  32 x 46 register files would count 8,832 and 5,888 bits more.
+
+Area per unit from ``make synth`` (cell area at the slow corner, macros included, with the
+units of the top kept as modules):
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 14 14 14 14 16
 
-   * - ``make synth``
-     - Flop table
-     - Table in register files
-   * - Flops
-     - 118,139
-     - 108,425
-   * - 128 x 64 register files
+   * - Unit
+     - Flop bits
+     - Flops um2
+     - Macros
+     - Macros um2
+     - Logic um2
+   * - ``dgn_ms_decoder``
+     - 118,042
+     - 34,544
+     - 83
+     - 15,322
+     - 45,770
+   * - ``dgn_bf_decoder``
+     - 65,804
+     - 19,246
      - 8
-     - 8
-   * - 32 x 46 register files
-     - 14
-     - 30
-   * - Counted bits
-     - 204,283
-     - 218,121
-   * - Cell area, macros included
-     - 121,406 um2
-     - 110,239 um2
-   * - Slack at 2.5 ns, layout estimate
-     - 9 ps
-     - 7 ps
-   * - Worst slack at 2.5 ns, before placement
-     - 264 ps
-     - -54 ps
+     - 2,202
+     - 60,132
+   * - ``dgn_axi_mgr``
+     - 23,372
+     - 6,886
+     - 0
+     - 0
+     - 5,535
+   * - ``dgn_code_table``
+     - 13,515
+     - 4,015
+     - 16
+     - 1,319
+     - 3,319
+   * - ``dgn_encoder``
+     - 7,025
+     - 2,082
+     - 0
+     - 0
+     - 4,247
+   * - ``dgn_job_engine``
+     - 4,855
+     - 1,469
+     - 16
+     - 1,319
+     - 1,490
+   * - ``dgn_result_writer``
+     - 2,248
+     - 700
+     - 0
+     - 0
+     - 1,041
+   * - ``dgn_regs``
+     - 424
+     - 161
+     - 0
+     - 0
+     - 143
 
-The count grows by 13.8 kbit because the 16 new macros count at full capacity and the
-flipping core keeps two copies in flops. The area falls by 11,167 um2 (9%), mostly in the
-read multiplexers of the old four-port table. Synthesis spends spare time on area until
-its layout estimate is just met, so the slack before placement moves between runs. It
-now fails by 54 ps on the APB read data path from ``paddr_i`` to ``prdata_q`` in
-``dgn_regs``, which this change did not touch, and no code-table path is among the ten
-worst.
+The block's cell area is 210,946 um2. Moving the code table from 22,880 reset flops with
+four read ports into register files, before the min-sum engine was added, changed the
+block from 121,406 to 110,239 um2 and from 204,283 to 218,121 counted bits: the 16 new
+macros count at full capacity and the flipping core keeps two copies in flops, while the
+read multiplexers of the old four-port table went away.
 
 Timing paths to watch
 =====================
@@ -415,74 +479,129 @@ stages:
 * the 256-bit CRC (two cycles of latency),
 * the encoder's p0 reduction over up to 20 rows, which fits in one cycle,
 * the 64-way CID compare of an abort,
-* the min-sum pass (add, rotate, subtract, compare), once it is built.
+* the min-sum pass (add, rotate, subtract, compare), which takes four stages.
+
+``make synth`` (the units of the top kept as modules) meets the 2.5 ns clock by the
+synthesis estimate of the layout with 34 ps to spare, and the worst slack before
+placement is +180 ps. The estimate's latest path runs from the flipping core's copy of the
+circulants in ``dgn_code_table`` through a lane of ``dgn_bf_core`` (select, rotate, count,
+compare) to its flip register. It lies within a tenth of the period, which we treat as
+failing, and it is listed in the README's known issues. No min-sum path is among the
+latest.
 
 Min-sum engine
 ==============
 
-Not built in this version. What follows is the part of the design that is fixed.
+The engine decodes one stage of one job at a time. Its fixed-point rules are given once in
+*Dungun-LDPC interface specification*, section *Min-sum path*, and the reference model
+follows that text. Here we describe how the RTL meets them at one circulant a cycle.
 
 Soft-bit codes
 --------------
 
-Channel values and stored check-node minima use a 4-bit soft-bit code. The code
-quantizes tanh(LLR/2) with linear bins whose edges lie at +-i/2^(m-1) for an m-bit
-sign-magnitude code, with the bin value at the bin centre, as in S. L. Howard,
+Channel values and stored check-node minima use the soft-bit quantizer of S. L. Howard,
 V. C. Gaudet and C. Schlegel, "Soft-Bit Decoding of Regular Low-Density Parity-Check
-Codes", section IV (Results). In the LLR domain this is fine near zero and coarse at
-large magnitudes. Posteriors (APP) are 7 bits, and a constant table turns a soft-bit code
-into its 7-bit value. The scale of the APP units is set by the precision sweep reported
-in the README.
+Codes", section IV (Results): linear bins in tanh(LLR/2) with edges at +-i/2^(m-1) and the
+bin value at the bin centre. The channel code is 4 bits, sign and a 3-bit magnitude, and a
+stored minimum is a 4-bit magnitude code. Posteriors and Q are 7 bits, saturated at +-63.
+The three tables (``LLR_MAG``, ``MS_DEQUANT`` and ``MS_QUANT_EDGE`` in ``dgn_pkg``) are
+constants. The precision sweep in the README chose the widths.
 
-Schedule and update
--------------------
+Stage flow
+----------
 
-* Layers go group by group (all rows of group 0, then groups 1, 2 and 3). Rows of a
-  group share no column.
-* Updates are deferred. The APP memory holds, for each column, its posterior less the
-  check message of the last row that wrote it, in that row's rotation. One pass per
-  circulant reads Q, adds the new message of the column's last writer, rotates by the
-  difference of the two shifts, subtracts this row's old message, feeds the check-node
-  unit and writes back.
-* The last writer of each column is kept per column and read by every pass. After the
-  input passes a column has none, and it takes message 0 and shift 0.
-* Each row has a fresh bit, set at job start and cleared at its first commit, so a row's
-  first use takes old message 0 and never reads stale row state or edge signs.
-* Messages are offset min-sum. The offset (``MS_OFFSET`` as captured) is subtracted from
-  the dequantized minima, saturating at zero.
-* On equal magnitudes the lower static position in the row becomes the first minimum,
-  so stalls and reordering never change a decision.
-* Row state per row and lane holds the two minima as soft-bit magnitude codes, the
-  static position of the first minimum (6 bits, which is why rows of more than 64
-  circulants are rejected) and the sign product.
+``dgn_ms_decoder`` takes one ``dgn_ms_cmd_t`` while idle and starts the sequencer in the
+same cycle, so the code view builds while image 0 is read.
 
-Hazards
--------
+#. Image list. A soft stage with NIMG above 1 reads the 32-byte list as one beat and checks
+   images 1 to NIMG - 1, one a cycle, for alignment, bits 63:40 and overlap with
+   [DST, DST + S + M), all counted in beats. A failure answers ``BAD_DESC``.
+#. Input passes. Each image is one read transfer of ceil(L/32) beats through
+   ``dgn_rate_match_in``, information columns first, then the parity columns. The next
+   image is requested when the previous pass starts, so at most one transfer waits, and
+   the AXI manager keeps at most two min-sum bursts outstanding.
+#. Soft combining in place. ``dgn_soft_combine`` makes the 256 x 7-bit word of a column.
+   Image 0 writes each bit as a 3-bit region count, and each later image reads the word
+   in the cycle its column arrives, adds its bit and writes the word back the next cycle.
+   The last image maps the count through the LLR table. The hard stage maps image 0
+   through entries 6 and 7 in one pass. Shortened lanes start at +63 and punctured lanes
+   at 0.
+#. Decode. When the inputs have drained and the view is built, the sequencer runs
+   iterations and check passes. A failure at the cap answers ``UNCORRECTABLE``.
+#. Output pass. A converged stage issues one output op per information column. The hard
+   decisions go through a four-entry FIFO, whose free entries are the sequencer's output
+   credits, to ``dgn_rate_match_out`` and ``dgn_crc32`` on the min-sum write client.
+#. Count pass. Image 0 is read again and paired column by column with a second output
+   pass over all stored columns. The XOR, masked to stored bits, is counted in three
+   pipeline stages. The output never waits on a read this way.
+#. Response, after every requested transfer has drained, the write response has arrived
+   and the CRC has settled.
 
-A scoreboard marks a column pending from its read to its write-back, and a row from its
-start to its commit. A circulant issues only when its column and its column's last
-writer are both clear. Otherwise the sequencer takes a later circulant of the layer, and
-it stalls only when none is ready. Check and output passes obey the same scoreboard.
+An abort stops new reads, stops the decode at the next row boundary, lets an output pass
+that has started finish and skips the count pass. A read error stops new requests and the
+decode, and the stage answers once its transfers have drained.
 
-Termination and release bound
------------------------------
+Code view and sequencer
+-----------------------
 
-An iteration whose read-time checks all pass is followed by a check pass with writes
-disabled, which computes the exact syndrome from each column's last writer. A zero
-syndrome ends the decode and anything else resumes it. At the cap the same pass gives
-the final syndrome weight. An abort takes effect at the next layer boundary.
+``dgn_ms_view`` builds the row view of the stage with a counting sort over the active
+columns (0 to n_info - 1, then 130 to 129 + MB), read from the code table's min-sum port:
+one pass counts circulants per row, a prefix step gives each row's start, and a second
+pass places each edge {column, shift}. Within a row the edges sit in increasing column
+order, so the static position is the index less the row's start, and the index is the
+edge-sign address. The build takes 2 x (n_info + MB) cycles plus a few, hidden under the
+image reads.
 
-The release bound of a failing job is cap x (iteration + check pass) + input passes +
-output pass. One iteration of the rate-0.867 code is about 561 cycles plus stalls, so 30
-iterations with input and output passes take about 20,000 cycles, and up to about
-37,000 when every iteration is followed by a check pass.
+The view is kept in flops as four group banks of 141 x 16 bits (9,024 bits). The place pass
+writes one edge into every group in the same cycle at unrelated addresses, which a
+register file with one write port and no write mask cannot take, and packing four edges
+into a 64-bit macro word would need staging words and a write queue that cost more than
+the flops.
 
-Views and images
-----------------
+``dgn_layer_seq`` walks the rows group by group and issues one op a cycle:
 
-The engine builds its views of the code from the code table at the start of every
-min-sum job, never at slot enable. It reads through the table's min-sum port, below the
-loader and encoder, during the input pass of the first image. It fetches the images itself at low priority with at
-most two read bursts outstanding, has a separate output context, and holds no
-fast-path resource. Soft combining happens in place in the APP memory, and the output
-pass is followed by a count pass that reads image 0 again for the corrected-bit count.
+* All ops of a row issue before the next row starts, because the check-node unit has one
+  accumulator. Within a row, a window of four unissued edges issues the lowest ready
+  position first and stalls only when none of the four is ready.
+* The scoreboard marks a column pending from its ITER op's issue to its write-back, and a
+  row from its first ITER op to its commit. An op issues only when its column is clear and
+  the column's last writer is clear, and a row starts only when it is not pending itself.
+  Write-backs and commits are registered, so they free an issue one cycle later.
+* The last writer of each column {row, shift, position} is set at issue, which is safe
+  because the column stays pending until its write-back. 150 writers and 20 fresh bits
+  are flops.
+* After the last row of an iteration the sequencer waits for every commit. A check pass
+  follows when every read-time weight was 0 or the cap is reached, and its row weights
+  are summed.
+
+At full size an iteration takes E plus 10 to 14 stall cycles, and at a 512-byte sector
+with 256 punctured bits about 12 stall cycles on 89 to 105 edges (``make
+test-ms_decoder``, its cycle report).
+
+Pass pipeline
+-------------
+
+``dgn_ms_datapath`` holds an op four cycles from issue to write-back:
+
+#. Issue. Read Q of the column (``dgn_app_mem``, one read and one write a cycle) and the
+   edge signs of the edge.
+#. Writer message. ``dgn_ms_msg`` selects the writer row's state (MIN1, MIN2, POS, SIGN)
+   from the row-state flops and forms its message, whose sign is the sign of Q itself.
+   L = sat(Q + R_w) is formed for both signs ahead of the late sign.
+#. Rotation, two stages of ``dgn_circ_shift`` by the difference of the two shifts. The
+   second stage also subtracts the old message of the op's row.
+#. Write-back of Q' and its sign, the minimum update in ``dgn_ms_cnu`` and, on the row's
+   last op, the commit of the row state.
+
+The row state lives in flops (20 x 256 x 15 bits) because every cycle reads two rows of it,
+the writer's and the op's. Ties go to the lower position, so the result is the same in
+any order of issue. The syndrome of a row is XORed from the hard decisions in stage 3,
+and a check pass counts its weight with a popcount in 16-bit groups.
+
+Release bound
+-------------
+
+A stage that fails at the cap reaches its response within cap x 2 x (E + 16 x MB) + 256
+cycles of the end of its input passes. ``ReleaseBound_A`` in ``dgn_layer_seq`` checks it
+on every stage, and the engine's testbench measures it at every rate. At cap 20 the full
+size takes 11,883 to 12,207 cycles against bounds of 29,736 to 35,496.

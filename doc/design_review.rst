@@ -7,8 +7,7 @@ requirements and the plan. Each finding below is a concrete failing case, and th
 was fixed before the RTL was written. Rows 1 to 15 come from the first round, which
 looked at ordinary operation, limits, errors and mode changes, and the budgets. Rows 16
 to 20 come from a second round on the fixed plan. Rows 21 to 25 come from a review of the
-later change that moved the code table into a RAM without reset image. A test marked "owed, min-sum not
-built" lands with the min-sum engine.
+later change that moved the code table into a RAM without reset image.
 
 .. list-table::
    :header-rows: 1
@@ -27,16 +26,17 @@ built" lands with the min-sum engine.
      - Scoreboard with a pending bit per column and per row. A circulant issues only when
        its column and the column's last writer are clear, otherwise a later circulant of
        the layer goes first.
-     - Owed, min-sum not built (maximum shortening with puncturing at all rates, and an
-       assertion that no read hits a pending column)
+     - dv/unit/ms_decoder (512-byte sectors with 256 punctured bits at all three rates,
+       bit-exact), test_ms_short, and the assertions IssueColNotPending_A and
+       IssueWriterNotPending_A in ``dgn_layer_seq``
    * - 2
      - The deferred message of a parity column, of p0, of a check pass across groups, or
        of the first rows of a job came from the wrong row or from the previous job
      - Serious
      - Last writer kept per column and read by every pass. Message 0 for a column with no
        writer, and a fresh bit per row for its first use in a job.
-     - Owed, min-sum not built (every parity column at all rates, back-to-back jobs on
-       different slots)
+     - dv/unit/ms_decoder (all three rates, back-to-back stages on different slots and
+       geometries, bit-exact), test_ms_hard, test_ms_layer_share
    * - 3
      - A soft job's output pass held the only result writer, and min-sum reads filled all
        16 outstanding bursts ahead of the loader
@@ -44,14 +44,15 @@ built" lands with the min-sum engine.
      - Separate output contexts, write bursts granted per burst with the fast path first
        and AW only when the data is buffered, a count pass of its own, at most two
        min-sum read bursts outstanding
-     - test_throughput and dv/unit/axi_mgr. The run with a soft job beside the fast path
-       is owed, min-sum not built.
+     - test_throughput, dv/unit/axi_mgr and test_throughput_soft, which fails: the
+       bit-flipping sectors take about 1% more cycles with soft jobs beside them, because
+       min-sum bursts share the AXI data channels (README, known issues)
    * - 4
      - A job escalating from hard to soft min-sum read entry 1 as a reliable one in one
        stage and as region 1 in the other
      - Serious
      - Regions use entries 0 to 5, the hard stage uses entries 6 and 7
-     - Owed, min-sum not built (one job through all three stages)
+     - test_escalate (one job through all three stages, bit-exact), dv/unit/ms_decoder
    * - 5
      - With all 64 tags busy, an abort of a job still in the ring or in fetch found
        nothing, and the job later completed normally
@@ -77,8 +78,8 @@ built" lands with the min-sum engine.
      - Check passes were missing from the release bound
      - Minor
      - The bound counts a check pass with every iteration
-     - Owed, min-sum not built (undecodable frame at the cap, busy cycles against the
-       bound)
+     - dv/unit/ms_decoder (stages that fail at caps 3 and 20 at every rate, cycles
+       against the bound) and ReleaseBound_A in ``dgn_layer_seq``
    * - 9
      - A register write during a job changed that job
      - Minor
@@ -122,8 +123,7 @@ built" lands with the min-sum engine.
      - Serious
      - Min-sum views built from the code table at the start of every min-sum job, never
        at slot enable
-     - Owed, min-sum not built (min-sum job on slot 0 while slot 1 is rewritten and
-       enabled)
+     - test_ms_slot (slot 3 rewritten and enabled while slot 1 decodes on min-sum)
    * - 17
      - An unchecked m (for example 0) hung the min-sum sequencer
      - Serious
@@ -180,4 +180,5 @@ built" lands with the min-sum engine.
      - Serious
      - The view is built during the input pass of the first image, and the bound counts the
        part that the pass does not hide
-     - Owed, min-sum not built (release-bound test at every rate)
+     - dv/unit/ms_decoder (cycles from the last image beat to the response at every
+       rate, against the bound plus the view build that is not hidden)
