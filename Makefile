@@ -120,6 +120,14 @@ ms_decoder_SEEDS := 1 2
 ms_decoder_ARGS := +test=all +random=60
 ms_decoder_PASS := ^PASS tb_ms_decoder$$
 
+UNIT_TESTS += layer_seq layer_seq_w8
+layer_seq_FILES := dv/unit/layer_seq/tb_layer_seq.f
+layer_seq_TOP := tb_layer_seq
+layer_seq_DUT := dgn_layer_seq
+layer_seq_w8_FILES := dv/unit/layer_seq/tb_layer_seq_w8.f
+layer_seq_w8_TOP := tb_layer_seq
+layer_seq_w8_DUT := dgn_layer_seq
+
 # The formal properties again, as concurrent assertions under random stimulus
 UNIT_TESTS += formal_sva
 formal_sva_FILES := formal/formal_sim.f
