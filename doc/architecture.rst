@@ -560,16 +560,22 @@ the flops.
 
 ``dgn_layer_seq`` walks the rows group by group and issues one op a cycle:
 
-* All ops of a row issue before the next row starts, because the check-node unit has one
-  accumulator. Within a row, a window of four unissued edges issues the lowest ready
-  position first and stalls only when none of the four is ready.
+* The issue path has three stages (fetch from the view, load, window). All ops of a row
+  issue before the next row starts, because the check-node unit has one accumulator.
+  Within a row, a window of four unissued edges in fetch order issues the lowest ready
+  position first and stalls only when none of the four is ready. The window may already
+  hold the first edges of the next row, and each entry keeps its column's last writer and
+  pending bit current by forwarding from issue and write-back. A window of eight gained
+  under 1% in the sequencer's own testbench.
 * The scoreboard marks a column pending from its ITER op's issue to its write-back, and a
   row from its first ITER op to its commit. An op issues only when its column is clear and
   the column's last writer is clear, and a row starts only when it is not pending itself.
   Write-backs and commits are registered, so they free an issue one cycle later.
 * The last writer of each column {row, shift, position} is set at issue, which is safe
-  because the column stays pending until its write-back. 150 writers and 20 fresh bits
-  are flops.
+  because the column stays pending until its write-back. The writers (3,000 bits), the
+  pending bits and the fresh bits are flops, about 13.2 kbit for the sequencer with its
+  view, against about 10 kbit in the plan, because the plan did not count each writer's
+  shift and position.
 * After the last row of an iteration the sequencer waits for every commit. A check pass
   follows when every read-time weight was 0 or the cap is reached, and its row weights
   are summed.
