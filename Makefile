@@ -120,6 +120,12 @@ ms_decoder_SEEDS := 1 2
 ms_decoder_ARGS := +test=all +random=60
 ms_decoder_PASS := ^PASS tb_ms_decoder$$
 
+UNIT_TESTS += ms_datapath
+ms_datapath_FILES := dv/unit/ms_datapath/tb_ms_datapath.f
+ms_datapath_TOP := tb_ms_datapath
+ms_datapath_DUT := dgn_ms_datapath
+ms_datapath_SEEDS := 1 2 3
+
 UNIT_TESTS += layer_seq layer_seq_w8
 layer_seq_FILES := dv/unit/layer_seq/tb_layer_seq.f
 layer_seq_TOP := tb_layer_seq

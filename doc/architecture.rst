@@ -396,8 +396,10 @@ Stores over 4,096 bits that stay in flops, and why:
   seven macros, 5,696 counted bits more than its flops, and the block has 2,219 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
-* The 49-row tail of the edge signs and the 22-row tails of the channel planes, because
-  32 x 46 register files would count 8,832 and 5,888 bits more.
+* The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
+  about 5,400 um2 but count 5,120 bits more, past the limit.
+* The 22-row tails of the channel planes, which would take six 32 x 46 register files
+  each and count 3,200 bits more each.
 
 Area per unit from ``make synth`` (cell area at the slow corner, macros included, with the
 units of the top kept as modules):

@@ -455,8 +455,9 @@ and CRC not named in the table are 0.
      - None
    * - 6
      - ``BAD_DESC``
-     - Untouched, nothing read
-     - None
+     - Untouched. Nothing read, except by the stages before a soft stage whose image
+       list failed its checks
+     - STAGE of that soft stage
    * - 7
      - ``BAD_SLOT``
      - Untouched, nothing read
@@ -1071,7 +1072,8 @@ abort came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR
 ``STAT_CRC_FAIL`` count the results with status ``OK``, ``UNCORRECTABLE`` and
 ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up their CORRECTED and
 ITERATIONS fields. When both decoders hand over a result in the same cycle, both are
-counted. Jobs that complete at fetch are not counted.
+counted. A ``BAD_DESC`` from the image-list check counts in ``STAT_DECODES`` only. Jobs
+that complete at fetch are not counted.
 
 ERR_INFO
 --------
