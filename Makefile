@@ -439,6 +439,39 @@ formal-mutants:
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/mutants --jobs $(JOBS) --sim-cmd "$(FORMAL_SIM_CMD)"
 
+# Code table against mutant M32 and min-sum view against mutant M33, each with a planted change
+# that the harness must catch. The strict task must fail, because M33 drives a different edge
+# count from reset to the first build. It runs for about a minute, so CI leaves it out.
+M32_M33_OUT := $(BUILD)/formal/m32_m33
+M32_M33_SBY = M32_M33_MUTANTS=$(abspath $(M32_M33_OUT))/mutants $(SBY) -f
+.PHONY: formal-m32-m33
+formal-m32-m33:
+	@rm -rf $(M32_M33_OUT) && mkdir -p $(M32_M33_OUT)
+	$(PYTHON) formal/m32_m33_equiv_mutant.py --id M32 --out $(M32_M33_OUT)/mutants/m32/dgn_code_table_mutant.sv
+	$(PYTHON) formal/m32_m33_equiv_mutant.py --file rtl/dgn_code_table.sv --line 346 \
+	  --old "slot_written_q <= &written_q[check_slot_d];" --new "slot_written_q <= |written_q[check_slot_d];" \
+	  --out $(M32_M33_OUT)/mutants/m32_check/dgn_code_table_mutant.sv
+	$(PYTHON) formal/m32_m33_equiv_mutant.py --id M33 --out $(M32_M33_OUT)/mutants/m33/dgn_ms_view_mutant.sv
+	$(PYTHON) formal/m32_m33_equiv_mutant.py --file rtl/dgn_ms_view.sv --line 203 \
+	  --old "+ (EDGE_W + 1)'(group_sum_q[2]) + (EDGE_W + 1)'(group_sum_q[3]);" \
+	  --new "+ (EDGE_W + 1)'(group_sum_q[2]) + (EDGE_W + 1)'(group_sum_q[3]) + (EDGE_W + 1)'(1);" \
+	  --out $(M32_M33_OUT)/mutants/m33_check/dgn_ms_view_mutant.sv
+	@for unit in m32 m33; do \
+	  log=$(M32_M33_OUT)/$${unit}_equiv.log; \
+	  $(M32_M33_SBY) --prefix $(M32_M33_OUT)/$$unit formal/$${unit}_equiv.sby equiv > $$log 2>&1 \
+	    || { grep -E 'failed assertion|ERROR|DONE' $$log; echo "FAIL formal-m32-m33 $$unit equiv"; exit 1; }; \
+	  grep -E '\] DONE \(' $$log; \
+	  log=$(M32_M33_OUT)/$${unit}_check.log; \
+	  $(M32_M33_SBY) --prefix $(M32_M33_OUT)/$$unit formal/$${unit}_equiv.sby check > $$log 2>&1; \
+	  grep -q 'DONE (FAIL' $$log && grep -q 'failed assertion' $$log \
+	    || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m32-m33: planted change in $$unit not caught"; exit 1; }; \
+	done
+	@log=$(M32_M33_OUT)/m33_strict.log; \
+	$(M32_M33_SBY) --prefix $(M32_M33_OUT)/m33 formal/m33_equiv.sby strict > $$log 2>&1; \
+	grep -q 'DONE (FAIL' $$log && grep -q 'failed assertion.*edges_reset_f' $$log \
+	  || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m32-m33: M33 edge count equal from reset"; exit 1; }
+	@echo "formal-m32-m33: M32 and M33 proved, planted changes caught, M33 edge count differs before the first build"
+
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
 MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder
