@@ -988,6 +988,9 @@ end
 
 task automatic ms_port_reader(int slot);
   int col = -1;
+  // The forced nets are the idle engine's own request outputs, so its assertions on them
+  // are off while the testbench drives the port.
+  $assertoff(0, u_dut.u_ms_decoder);
   force u_dut.ct_ms_valid = 1'b0;
   while (ms_drive || col >= 0) begin
     @(negedge clk_i);
@@ -1017,6 +1020,8 @@ task automatic ms_port_reader(int slot);
   release u_dut.ct_ms_valid;
   release u_dut.ct_ms_slot;
   release u_dut.ct_ms_col;
+  @(posedge clk_i);
+  $asserton(0, u_dut.u_ms_decoder);
 endtask
 
 // A failing sector on slot 2, then back-to-back sectors on slot 0; returns their cycles.
