@@ -472,6 +472,33 @@ formal-m32-m33:
 	  || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m32-m33: M33 edge count equal from reset"; exit 1; }
 	@echo "formal-m32-m33: M32 and M33 proved, planted changes caught, M33 edge count differs before the first build"
 
+# Message unit against M39 and the datapath's control against M41, each with a planted change
+# that the harness must catch. Outside CI with the other mutant proofs.
+M39_M41_OUT := $(BUILD)/formal/m39_m41
+M39_M41_SBY = M39_M41_MUTANTS=$(abspath $(M39_M41_OUT))/mutants $(SBY) -f
+.PHONY: formal-m39-m41
+formal-m39-m41:
+	@rm -rf $(M39_M41_OUT) && mkdir -p $(M39_M41_OUT)
+	$(PYTHON) formal/m39_m41_equiv_mutant.py --id M39 --out $(M39_M41_OUT)/mutants/m39/dgn_ms_msg_mutant.sv
+	$(PYTHON) formal/m39_m41_equiv_mutant.py --id M41 --out $(M39_M41_OUT)/mutants/m41/dgn_ms_datapath_mutant.sv
+	$(PYTHON) formal/m39_m41_equiv_mutant.py --file rtl/dgn_ms_msg.sv --line 41 \
+	  --old "    if (r < MB_MAX) begin : g_used" --new "    if (r < MB_MAX - 1) begin : g_used" \
+	  --out $(M39_M41_OUT)/mutants/m39_check/dgn_ms_msg_mutant.sv
+	$(PYTHON) formal/m39_m41_equiv_mutant.py --file rtl/dgn_ms_datapath.sv --line 81 \
+	  --old "      valid_q <= '0;" --new "      valid_q <= '1;" \
+	  --out $(M39_M41_OUT)/mutants/m41_check/dgn_ms_datapath_mutant.sv
+	@for unit in m39 m41; do \
+	  log=$(M39_M41_OUT)/$${unit}_equiv.log; \
+	  $(M39_M41_SBY) --prefix $(M39_M41_OUT)/$$unit formal/$${unit}_equiv.sby equiv > $$log 2>&1 \
+	    || { grep -E 'failed assertion|ERROR|DONE' $$log; echo "FAIL formal-m39-m41 $$unit equiv"; exit 1; }; \
+	  grep -E '\] DONE \(' $$log; \
+	  log=$(M39_M41_OUT)/$${unit}_check.log; \
+	  $(M39_M41_SBY) --prefix $(M39_M41_OUT)/$$unit formal/$${unit}_equiv.sby check > $$log 2>&1; \
+	  grep -q 'DONE (FAIL' $$log && grep -q 'failed assertion' $$log \
+	    || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m39-m41: planted change in $$unit not caught"; exit 1; }; \
+	done
+	@echo "formal-m39-m41: M39 and M41 proved, planted changes caught"
+
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
 MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder

@@ -13,6 +13,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -Wno-index-oob --top dgn_ms_msg_equiv_formal dgn_pkg.sv dgn_ms_msg.sv dgn_ms_msg_mutant.sv dgn_ms_msg_equiv_formal.sv
+setundef -anyseq
 prep -top dgn_ms_msg_equiv_formal
 
 [files]
