@@ -5,7 +5,8 @@ decodes sectors of 512 B to 4 KiB with up to 64 B of metadata, using a proprieta
 family with 256-bit circulants, 130 information block columns and 12, 16 or 20 parity
 block rows (rates 0.915, 0.890 and 0.867). Software submits jobs on a ring in memory and
 gets completions back on another. A bit-flipping decoder serves clean reads, and a
-layered min-sum decoder for hard and soft input is planned.
+layered offset min-sum decoder takes hard and soft input, by escalation or from the
+start.
 
 ```
              APB4                                   AXI4 (256-bit, 40-bit address)
@@ -13,20 +14,25 @@ layered min-sum decoder for hard and soft input is planned.
         +-----+-----+      +------------+         +------+-----+
         | registers |<---->| job engine |<------->|    AXI     |
         |  and irq  |      |  64 tags   |  rings  |  manager   |
-        +-----+-----+      +--+------+--+         +--+--+--+---+
-              |               |      |               |  |  |
-        +-----+------+        |      |   +---------+ |  |  |
-        | code table |--------+------+-->| encoder |<+  |  |
-        |  4 slots   |        |          +---------+    |  |
-        +-----+------+        v                         |  |
-              |        +--------------+    columns      |  |
-              +------->| bit-flipping |<----------------+  |
-                       |   decoder    |                    |
-                       +------+-------+                    |
-                              |                            |
-                       +------+-------+                    |
-                       | result writer|------------------->+
-                       +--------------+
+        +-----+-----+      +--+---+---+-+         +-+--+--+--+-+
+              |               |   |   |             |  |  |  |
+        +-----+------+        |   |   |  +--------+ |  |  |  |
+        | code table |--------+---+---+->| encoder|<+  |  |  |
+        |  RAM, one  |        |   |      +--------+    |  |  |
+        | read port  |        v   |                    |  |  |
+        +--+------+--+  +-----------+   columns        |  |  |
+           |      +---->|bit-flipping|<----------------+  |  |
+           |            |  decoder   |                   |  |
+           |            +-----+------+                   |  |
+           |                  |                          |  |
+           |            +-----+--------+                 |  |
+           |            | result writer|---------------->+  |
+           |            +--------------+   escalation       |
+           |            +----------------+ (job engine)     |
+           +----------->|  min-sum engine|<---------------->+
+                        | view, sequencer|  images, output
+                        | APP memory, CNU|
+                        +----------------+
 ```
 
 ## Features
@@ -41,6 +47,13 @@ layered min-sum decoder for hard and soft input is planned.
 - Double-buffered fast path that builds the syndrome while the sector loads and flips
   eight block columns a cycle
 - Encoder that accumulates parity one column a cycle
+- Layered offset min-sum decoder: 7-bit posteriors in register-file macros, stored minima
+  in a 4-bit soft-bit code, one circulant a cycle with a scoreboard that reorders within
+  a row, early termination with a check pass, a hard iteration cap
+- Soft input from up to five reads at shifted thresholds, merged in place into regions
+  and mapped through an 8-entry LLR table per job
+- Escalation from bit flipping to hard and soft min-sum by the job's first and last stage,
+  with statistics of every stage
 - AXI4 manager with 16 read and 16 write bursts outstanding and error handling
 
 The interface is specified in `doc/interface.rst`, the implementation is described in
@@ -58,8 +71,7 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder it took 6 min 53 s on
-8 cores, and 10 min 20 s in an earlier run with other jobs on the machine. The tools behind each step, with their versions, are listed in
+CI runs `.ci/run`. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
 
@@ -69,21 +81,127 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.36 and 5.43 GB/s (seeds 1 and 2, simulator), 5.39 and 5.41 GB/s (Verilator) | `make test-top_throughput` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.40 GB/s (seed 1, simulator) | `make test-top_throughput` |
+| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 4.72 GB/s against 5.39 GB/s alone; the bit-flipping sectors took 31,573 cycles against 31,217 (2.8 cycles a sector more, known issue) | `make sim-top_throughput_soft` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns clock | 0 or more | +264.0 ps, total negative slack 0 | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 218,121 bits (108,425 flops, 8 macros of 128 x 64, 30 of 32 x 46), 5.7 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 110,239 um2, macros included | `make synth` |
+| Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
+| Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
+| Min-sum cycles per iteration, 512 B with 256 punctured bits (E = 89, 97, 105) | | 101, 107 and 117 cycles | `make test-ms_decoder` |
+| Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder` |
+| Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
+| Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 34 ps to spare (known issue) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +179.6 ps, total negative slack 0 | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,781 bits (235,285 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 210,946 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
-| Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | not measured, min-sum not built | |
-| Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | not run, min-sum not built | |
-| Mutants killed | 30, at most two waived | 29 killed, 1 waived (M30, partly proved by `make formal-m30`) | `make mutants` |
+| Mutants killed | every row, at most two waived | 40 rows: 35 killed, M32, M39 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M30 and M33 waived; M39 runs outside `make mutants` (known issue) | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 100% of lines and 99.8% of branches after 6 listed exclusions (97.6% and 99.2% before), 87 of 87 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.6% of branches after 6 listed exclusions (98.3% and 99.2% before), 125 of 125 cover points | `make coverage` |
 
-The storage and area figures cover the block as built, without the min-sum engine, whose
-stores dominate the budget in `doc/architecture.rst`.
+### Min-sum defaults
+
+The offset and LLR table below come from the precision sweep. Entries 0 to 5 serve the
+regions of the soft stage and entries 6 and 7 the hard stage, so one table serves a job
+that escalates. The interface specification gives the rule by which software picks the
+entries at another noise level.
+
+| Setting | Value |
+|---|---|
+| `MS_OFFSET` (reset value) | 2 |
+| LLR table, soft stage, five reads (regions 0 to 5) | +8, +3, +1, -1, -3, -8 (codes 3, 1, 0, 8, 9, B) |
+| LLR table, hard stage (entries 6 and 7) | +5, -5 (codes 2, A) |
+| Descriptor word `LLR` at sigma 0.473 | `0xA2B98013` |
+
+### Min-sum precision sweep
+
+The bit-exact model has a parametric form: APP width and saturation, APP scale (the
+tables are recomputed from their formulas at that scale), stored minima in the soft-bit
+code or in a linear 4-bit code, and the offset. The linear code spaces its 15 bin edges
+evenly up to the top soft-bit edge and keeps the top soft-bit value, which is how the
+linear LLR quantizer is built in "Soft-Bit Decoding of Regular Low-Density Parity-Check
+Codes", section IV. As in that section, we widened the precision until the frame-error
+curves stopped moving towards the floating-point BP curve. The LLR table of every point is
+the nearest 4-bit channel code to each region's exact LLR times a gain in APP units per
+unit of LLR (`dgn_vt_llr_table`).
+
+`make ms-sweep` (outside CI, 200 frames a point, 36 minutes on a shared 8-core machine)
+decodes the rate-0.890 code with S = 4096 B, M = 64 B, P = 0, five reads and at most 30
+iterations. Frame-error rates by APP width and minima code, at gain 1 and offset 2:
+
+| APP bits | Minima | 4.430 dB | 4.239 dB | 4.052 dB | 3.869 dB | 3.690 dB | Eb/N0 at FER 1e-2 | Gap to BP |
+|---|---|---|---|---|---|---|---|---|
+| 5 | soft-bit | 1.000 | 1.000 | 1.000 | 0.995 | 1.000 | not reached | |
+| 5 | linear | 1.000 | 1.000 | 1.000 | 1.000 | 1.000 | not reached | |
+| 6 | soft-bit | 0.315 | 0.420 | 0.405 | 0.500 | 0.995 | not reached | |
+| 6 | linear | 0.450 | 0.440 | 0.475 | 0.980 | 1.000 | not reached | |
+| 7 | soft-bit | 0 | 0 | 0 | 0.155 | 0.995 | 3.990 dB | 0.18 dB |
+| 7 | linear | 0 | 0 | 0.065 | 0.970 | 1.000 | 4.159 dB | 0.35 dB |
+| 8 | soft-bit | 0 | 0 | 0 | 0.155 | 0.995 | 3.990 dB | 0.18 dB |
+| 8 | linear | 0 | 0 | 0.065 | 0.970 | 1.000 | 4.159 dB | 0.35 dB |
+| BP | floating point | 0 | 0 | 0 | 0 | 0.235 | 3.814 dB | |
+
+Frame-error rates at 4.430 dB and 4.052 dB of the specified widths (7-bit APP, soft-bit
+minima, tables at 8 units per LLR) by channel gain and offset:
+
+| Gain (units per LLR) | Offset 0 | Offset 1 | Offset 2 | Offset 3 | Offset 4 |
+|---|---|---|---|---|---|
+| 0.5 | 1.000, 1.000 | 0.025, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 |
+| 1 | 1.000, 1.000 | 0, 0.145 | 0, 0 | 0.430, 1.000 | 1.000, 1.000 |
+| 2 | 0.880, 1.000 | 0.220, 0.255 | 0.120, 0.090 | 0.015, 0.035 | 0, 0.960 |
+| 4 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 |
+| 8 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 0.995, 1.000 |
+
+With the tables recomputed at a smaller scale and the channel at the same scale, scale 4
+reaches FER 1e-2 at 4.210 dB (offset 2) and 4.323 dB (offset 1), and scale 2 does not
+reach it at any offset from 0 to 2.
+
+What we took from the sweep:
+
+- The widths of the specification hold. Seven APP bits with 4-bit soft-bit minima are
+  the narrowest that approach BP, and an eighth bit changes no frame. Six bits leave an
+  error floor above 0.3 and five bits decode nothing.
+- Soft-bit minima are 0.17 dB better than linear 4-bit minima at 7 and 8 bits.
+- The scale of 8 APP units per unit of LLR falls short as a rule for the LLR table. With
+  the channel codes chosen at 8 units per LLR the decoder fails every frame at every
+  point and every offset. The tables themselves work at scale 8, but only with the channel
+  codes chosen at about 1 unit per LLR, and recomputing the tables at scale 2 or 4 is worse.
+- The offset window is narrow. At gain 1 only offset 2, the reset value of `MS_OFFSET`,
+  comes within 0.2 dB of BP. Offset 1 loses another 0.19 dB, and offset 3 does not reach
+  FER 1e-2 at any point.
+
+The defaults above are those of the target noise level (sigma 0.473, Eb/N0 3.99 dB, where
+the model crosses FER 1e-2). The table stays the same from sigma 0.470 to 0.475. At sigma 0.480 the hard entries
+change to +3 and -3.
+
+### Soft path against BP
+
+`make soft-target` (outside CI) decodes 3,000 frames a point with the bit-exact model
+(`dgn_ms_decode`, soft stage, `MS_OFFSET` = 2 and the LLR table of each point at 1 unit
+per LLR) and with the floating-point LLR-domain BP decoder. The channel and code are those
+of the sweep: rate 0.890, S = 4096 B, M = 64 B, P = 0, five reads and at most 30
+iterations. Each decoder runs only at the points around its own crossing, because BP
+takes most of the time. The crossing of FER 1e-2 is interpolated in log FER between the
+two points around it.
+
+| sigma | Eb/N0 (dB) | LLR table | FER, min-sum | Mean iterations, min-sum | FER, BP | Mean iterations, BP |
+|---|---|---|---|---|---|---|
+| 0.4700 | 4.052 | `0xA2B98013` | 0 | 8.3 | | |
+| 0.4725 | 4.006 | `0xA2B98013` | 0.0003 | 9.4 | | |
+| 0.4750 | 3.960 | `0xA2B98013` | 0.0060 | 11.1 | | |
+| 0.4775 | 3.914 | `0x91B98013` | 0.0400 | 13.9 | | |
+| 0.4800 | 3.869 | | | | 0.0013 | 11.7 |
+| 0.4850 | 3.779 | | | | 0.0177 | 15.4 |
+
+The model crosses FER 1e-2 at 3.948 dB and BP at 3.799 dB, so the soft path is 0.149 dB
+from BP against a target of 0.25 dB. The run took 747 s on eight cores that other jobs
+shared. The soft entries of the table are the same at all four min-sum points, and only
+the unused hard entries change.
+
+In CI, `make test-ms-model` runs the bit-exact model's self-test and a short form of the
+comparison (four frames at sigma 0.44 and 0.49). It checks that both decoders converge at
+the first point and that min-sum has at least as many frame errors as BP at the second.
 
 ### Bit-flipping convergence
 
@@ -141,41 +259,61 @@ The two decoders gave the same hard decisions and iteration counts on every fram
 agreement check (`make test-bp`, in CI with fewer frames) allows up to 1% of frames to
 differ and frame-error counts to differ by at most 2. The curve is coarse at 40 to 150
 frames a point. The 3,000 frames a point of the soft-path target belong to the
-fixed-point comparison, which comes with the min-sum engine.
+fixed-point comparison above.
 
 ## Known issues
 
-Features not built yet:
+Missed targets and failing tests:
 
-- The min-sum engine, hard and soft, is not built. Decode jobs whose first stage is
-  min-sum complete as uncorrectable at once, with no data access and ITERATIONS 0.
-- Escalation is not built. Decode jobs that fail bit flipping complete as uncorrectable
-  whatever their last stage.
-- The soft combiner is not built, so images 1 to 4 and the LLR table are not used yet.
-- The soft-path target (within 0.25 dB of floating-point BP) and the precision sweep wait
-  for the min-sum engine and its bit-exact model.
-- Tests owed by the min-sum engine: the review rows marked owed in
-  `doc/design_review.rst`, the fast-path throughput with a soft job running beside it,
-  and a column shared by the last block of one layer and the first of the next.
+- The fast path is not free of cycles beside the min-sum engine. With soft jobs running,
+  the bit-flipping sectors of `test_throughput_soft` take 31,573 cycles against 31,217
+  alone (+1.1%, seed 1; +334 on seed 2), while the throughput stays at 4.72 GB/s, above
+  3.0. The engine holds no fast-path resource, and the probes of the test show no stall
+  of its own: min-sum bursts share the AXI read and write data channels, and a burst
+  granted between two loader bursts delays the second by up to 16 beats. Only AXI
+  arbitration that keeps min-sum bursts off the channels while a fast-path burst is due
+  could close it. The test stays in the suite as a known issue (`make known-issues`,
+  part of `make test`) and does not fail CI.
+- Timing margin. The synthesis estimate of the layout meets 2.5 ns with 34 ps to spare,
+  less than the tenth of the period we require. The latest path runs from the flipping
+  core's copy of the circulants through a lane of `dgn_bf_core` (select, rotate, count,
+  compare). The syndrome-weight popcount, which was latest before, now has a register
+  stage of its own. The lane path needs a stage that keeps the core's one-word lag, which
+  is a change of the bit-flipping algorithm's timing, so it is left for a later change.
 
 Weaknesses and open checks:
 
+- The storage count is 765,781 bits, 2,219 under the limit, so no store can move from
+  flops into macros without another store giving room. The four AXI write buffers would
+  save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
+- The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
+  one APP unit per unit of LLR and `MS_OFFSET` = 2 (`make ms-sweep`). With the entries
+  chosen at the 8 units per LLR of the table formulas it fails every frame.
 - With 256 punctured bits, bit flipping at raw BER 1e-3 converges on 78 of 100 frames of
-  the rate-0.890 code (`make test-model`). The uncorrected frames are meant for min-sum,
-  which is not built.
+  the rate-0.890 code (`make test-model`). Such jobs escalate to min-sum when their LAST
+  stage allows it.
 - The rate-0.915 default matrix keeps 135 six-cycles in its base graph; the other two
   have none.
 - Window accesses to the code table take the lowest priority on its one read port, so
-  they can wait several hundred cycles while sectors stream in at full rate.
-- The test of the table under min-sum port reads compares the fast path against two runs
-  without them, which already differ by a few cycles of memory timing, so it bounds the
-  effect by that spread rather than proving it zero.
+  they can wait several hundred cycles while sectors stream in at full rate or a min-sum
+  view builds. Nothing bounds that wait by design.
+- The test of the table under min-sum port reads checks directly that the loader and
+  encoder never wait for the port. Its whole-run cycle comparison allows 8 cycles,
+  because two runs without the reads already differ by a few cycles.
+- A min-sum stage whose count pass (the second read of image 0) fails answers
+  `READ_ERROR` after its output pass has written the decoded bytes. The interface
+  specification says so.
+- Mutant M39 (a generate condition in `dgn_ms_msg` that lets a spare row read past its
+  input array) is proved equivalent for the rows the sequencer can select, but its
+  Verilator run did not finish within the 1,200 s limit of `make mutants`, so it runs
+  outside CI. Mutant M33 (a reset value in `dgn_ms_view`) is waived, because its
+  `edges_o` differs until the first build, and it is proved equal from then on.
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
 - The layout flow, equivalence of the netlist and gate-level simulation are not written
-  yet. The timing and storage figures
-  come from synthesis before placement, with the reset path set false until placement.
+  yet. The timing and storage figures come from synthesis before placement, with the
+  reset path set false until placement.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
 - The encoder requests the next job's source only after the current job has read all of
   its columns, so back-to-back encodes at 80-cycle read latency take 215 cycles for 130
