@@ -9,13 +9,10 @@ sys.path.insert(0, str(ROOT / "scripts"))
 
 import mutants  # noqa: E402
 
-MODULES = {"rtl/dgn_code_table.sv": "dgn_code_table", "rtl/dgn_ms_view.sv": "dgn_ms_view"}
-
-
 def main():
     parser = argparse.ArgumentParser(
-        description="Write a copy of the code table or the min-sum view with one line changed, "
-        "as the module <name>_mutant, for the equivalence check against the unchanged unit.")
+        description="Write a copy of one RTL module with one line changed, as the module "
+        "<name>_mutant, for an equivalence check against the unchanged module.")
     parser.add_argument("--out", required=True, help="file to write")
     parser.add_argument("--id", help="row of dv/mutants/table.csv to apply")
     parser.add_argument("--file", help="RTL file to change, without --id")
@@ -33,9 +30,7 @@ def main():
         row = {"file": args.file, "line": str(args.line), "old": args.old, "new": args.new}
     else:
         sys.exit("give --id, or --file, --line, --old and --new")
-    if row["file"] not in MODULES:
-        sys.exit(f"{row['file']}: only {', '.join(MODULES)} are compared")
-    module = MODULES[row["file"]]
+    module = pathlib.Path(row["file"]).stem
 
     # Same rule as the mutant runs, on a one-file tree in the output folder
     out = pathlib.Path(args.out).resolve()
