@@ -255,11 +255,11 @@ test-reg-header:
 # seeds in Verilator, and test-NAME runs one test in both.
 unit-tests: $(addprefix sim-,$(UNIT_TESTS))
 
-top-tests: $(addprefix sim-,$(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS)))
-
 # Tests that fail and stay in the suite as known issues (README). They run with every
 # test target, and their failure is printed but does not fail it.
 KNOWN_ISSUE_TESTS := top_throughput_soft
+
+top-tests: $(addprefix sim-,$(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS)))
 
 .PHONY: known-issues
 known-issues:
