@@ -24,6 +24,7 @@ module dgn_axi_issue
     // Bursts
     output logic [CLIENTS-1:0][LEN_W-1:0] split_len_o,
     output logic [CLIENTS-1:0]            grant_o,
+    output logic [CLIENTS-1:0]            open_o,  // bursts of an accepted transfer remain
     input  logic [CLIENTS-1:0]            burst_ready_i,  // direction's own condition
     input  logic                          issue_en_i,
 
@@ -119,6 +120,7 @@ module dgn_axi_issue
   end
 
   assign split_len_o = split_len;
+  assign open_o = split_valid;
   assign info_valid_o = info_valid;
 
   // ARBITRATION

@@ -15,6 +15,7 @@ module dgn_axi_mgr
     output logic       [RD_CLIENTS-1:0] rd_beat_valid_o,
     output dgn_rbeat_t                  rd_beat_o,
     input  logic       [RD_CLIENTS-1:0] rd_beat_ready_i,
+    input  logic                        load_soon_i,  // fast-path loader reads soon
 
     // Write clients
     input  logic       [WR_CLIENTS-1:0] wr_req_valid_i,
@@ -103,6 +104,7 @@ module dgn_axi_mgr
       .rd_beat_valid_o(rd_beat_valid_o),
       .rd_beat_o      (rd_beat_o),
       .rd_beat_ready_i(rd_beat_ready_i),
+      .load_soon_i    (load_soon_i),
       .err_o          (rd_err),
       .err_take_i     (rd_err_take),
       .idle_o         (rd_idle),

@@ -15,6 +15,7 @@ module dgn_axi_rd
     output logic       [RD_CLIENTS-1:0] rd_beat_valid_o,
     output dgn_rbeat_t                  rd_beat_o,
     input  logic       [RD_CLIENTS-1:0] rd_beat_ready_i,
+    input  logic                        load_soon_i,
 
     // Error event slot
     output dgn_axi_err_t err_o,
@@ -57,6 +58,8 @@ module dgn_axi_rd
   logic                                  run_q;
 
   // Burst issue
+  logic         [   RD_CLIENTS-1:0]      xfer_open;
+  logic         [   RD_CLIENTS-1:0]      burst_ready;
   logic         [   RD_CLIENTS-1:0]      info_valid;
   logic         [     CLIENT_W-1:0]      ar_client;
   logic                                  issue_idle;
@@ -94,6 +97,15 @@ module dgn_axi_rd
   end
 
   // BURST ISSUE
+  // Min-sum bursts wait while the loader or the ring fetch that feeds it has reads open, or while
+  // the loader can start a sector soon. Most memories answer in order, so a min-sum burst issued
+  // just ahead of the loader would delay the fast path by its beats.
+  always_comb begin
+    burst_ready = '1;
+    burst_ready[RD_MS] = !(rd_req_valid_i[RD_LOAD] || xfer_open[RD_LOAD] || rd_req_valid_i[RD_RING]
+                           || xfer_open[RD_RING] || info_valid[RD_RING] || load_soon_i);
+  end
+
   dgn_axi_issue #(
       .CLIENTS   (RD_CLIENTS),
       .PRIORITY  (PRIORITY),
@@ -107,8 +119,9 @@ module dgn_axi_rd
       /* verilator lint_off PINCONNECTEMPTY */
       .split_len_o  (),
       .grant_o      (),
+      .open_o       (xfer_open),
       /* verilator lint_on PINCONNECTEMPTY */
-      .burst_ready_i('1),
+      .burst_ready_i(burst_ready),
       .issue_en_i   (1'b1),
       .a_id_o       (ar_id_o),
       .a_addr_o     (ar_addr_o),

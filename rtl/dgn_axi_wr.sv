@@ -71,6 +71,7 @@ module dgn_axi_wr
   logic [WR_CLIENTS-1:0] grant;
   logic [WR_CLIENTS-1:0] burst_ready;
   logic order_room;
+  logic [WR_CLIENTS-1:0] xfer_open;
   logic grant_any;
   logic [CLIENT_W-1:0] grant_client;
   logic [LEN_W-1:0] grant_len;
@@ -182,6 +183,10 @@ module dgn_axi_wr
     for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
       burst_ready[c] = free_beats_q[c] > SPAN_W'(split_len[c]);
     end
+    // Min-sum bursts wait while the fast path has anything to write, so that none queues on W
+    // between two of its bursts.
+    burst_ready[WR_MS] = burst_ready[WR_MS] && !wr_req_valid_i[WR_FAST] && !xfer_open[WR_FAST]
+                         && free_beats_q[WR_FAST] == '0;
   end
 
   assign order_room = 32'(order_count) < ORDER_DEPTH;
@@ -197,6 +202,7 @@ module dgn_axi_wr
       .req_ready_o  (wr_req_ready_o),
       .split_len_o  (split_len),
       .grant_o      (grant),
+      .open_o       (xfer_open),
       .burst_ready_i(burst_ready),
       .issue_en_i   (order_room),
       .a_id_o       (aw_id_o),

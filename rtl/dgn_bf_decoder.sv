@@ -43,7 +43,10 @@ module dgn_bf_decoder
     input  logic        [COL_W-1:0] col_rd_col_i,
     output logic        [    Z-1:0] col_data_o,
     output logic        [    Z-1:0] col_flips_o,
-    input  logic                    wr_done_i
+    input  logic                    wr_done_i,
+
+    // Memory arbitration
+    output logic rd_soon_o  // the loader can start a sector soon
 );
 
   localparam int unsigned Planes = 2;
@@ -192,6 +195,18 @@ module dgn_bf_decoder
   assign dispatch_skip = next_loaded && next_skip;
   assign dispatch_decode = next_loaded && !next_skip && !flip_plane_held;
   assign wr_job_taken = wr_job_valid_q && wr_job_ready_i;
+
+  // LOADER LOOKAHEAD
+  // A waiting sector starts loading once a plane is free. A plane being reported or written out
+  // frees at the end of its write, so the loader's next read is near then too.
+  always_comb begin
+    rd_soon_o = 1'b0;
+    for (int p = 0; p < Planes; p++) begin
+      rd_soon_o |= cmd_valid_i && (plane_state_q[p] == PLANE_FREE
+                                   || plane_state_q[p] == PLANE_REPORT
+                                   || plane_state_q[p] == PLANE_HOLD);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -146,6 +146,7 @@ module dgn_top
   logic             [         Z-1:0] col_data;
   logic             [         Z-1:0] col_flips;
   logic                              wr_done;
+  logic                              load_soon;
 
   // AXI CLIENTS
   logic             [RD_CLIENTS-1:0] rd_req_valid;
@@ -320,7 +321,8 @@ module dgn_top
       .col_rd_col_i     (col_rd_col),
       .col_data_o       (col_data),
       .col_flips_o      (col_flips),
-      .wr_done_i        (wr_done)
+      .wr_done_i        (wr_done),
+      .rd_soon_o        (load_soon)
   );
 
   dgn_result_writer u_result_writer (
@@ -433,6 +435,7 @@ module dgn_top
       .rd_beat_valid_o(rd_beat_valid),
       .rd_beat_o      (rd_beat),
       .rd_beat_ready_i(rd_beat_ready),
+      .load_soon_i    (load_soon),
       .wr_req_valid_i (wr_req_valid),
       .wr_req_i       (wr_req),
       .wr_req_ready_o (wr_req_ready),
