@@ -89,6 +89,7 @@ module tb_axi_mgr;
   logic         [           2:0] arprot;
   logic         [           3:0] arqos;
   logic                          arvalid;
+  logic                          load_soon = 1'b0;  // fast-path loader lookahead
   logic                          arready;
   logic         [  AXI_ID_W-1:0] rid;
   logic         [AXI_DATA_W-1:0] rdata;
@@ -106,6 +107,7 @@ module tb_axi_mgr;
       .rd_beat_valid_o(rd_beat_valid),
       .rd_beat_o      (rd_beat),
       .rd_beat_ready_i(rd_beat_ready),
+      .load_soon_i    (load_soon),
       .wr_req_valid_i (wr_req_valid),
       .wr_req_i       (wr_req),
       .wr_req_ready_o (wr_req_ready),
@@ -936,6 +938,72 @@ module tb_axi_mgr;
     req_pct = saved_req;
   endtask
 
+  // Min-sum bursts wait for the loader's lookahead, an outstanding ring fetch and an open
+  // fast-path write
+  task automatic phase_fast_first();
+    longint unsigned ring_last = 0;
+    longint unsigned ms_first = 0;
+    int unsigned saved_req;
+    int unsigned saved_wbeat;
+    int unsigned saved_lead;
+    saved_req   = req_pct;
+    saved_wbeat = wbeat_pct;
+    saved_lead  = data_lead;
+    req_pct     = 100;
+    set_bus_knobs(100, 100);
+
+    // the lookahead is a design input, so it changes away from the clock edge
+    ar_log.delete();
+    @(negedge clk);
+    load_soon = 1'b1;
+    queue_read(RD_MS, random_read_addr(RD_MS), 32);
+    repeat (300) @(posedge clk);
+    if (ar_log.size() != 0) fail("min-sum read issued while the loader may start a sector");
+    @(negedge clk);
+    load_soon = 1'b0;
+    drain("fast-first-soon");
+
+    read_latency = 150;
+    hold_req = 1'b1;
+    queue_read(RD_RING, random_read_addr(RD_RING), 16);
+    queue_read(RD_MS, random_read_addr(RD_MS), 16);
+    repeat (4) @(posedge clk);
+    hold_req = 1'b0;
+    fork
+      begin
+        while (ms_first == 0) begin
+          @(posedge clk);
+          if (rvalid && rready && rlast && rid == AXI_ID_W'(RD_RING << 2)) ring_last = cycle;
+          if (arvalid && arready && arid == AXI_ID_W'(RD_MS << 2)) ms_first = cycle;
+        end
+      end
+    join_none
+    drain("fast-first-ring");
+    if (ring_last == 0 || ms_first <= ring_last) begin
+      fail($sformatf("min-sum AR in cycle %0d, ring fetch's last beat in cycle %0d", ms_first,
+                     ring_last));
+    end
+    read_latency = 80;
+
+    // The fast path's data trickles in, so its bursts are ready far apart
+    aw_log.delete();
+    wbeat_pct = 30;
+    data_lead = 1;
+    hold_req  = 1'b1;
+    queue_write(WR_MS, alloc_write(WR_MS, 16, 1'b1), 16, 0);
+    queue_write(WR_FAST, alloc_write(WR_FAST, 64, 1'b1), 64, 0);
+    repeat (100) @(posedge clk);
+    hold_req = 1'b0;
+    drain("fast-first-write");
+    if (aw_log != '{4'h0, 4'h0, 4'h0, 4'h0, 4'h4}) begin
+      fail($sformatf("AW order %p, expected the four fast-path bursts first", aw_log));
+    end
+    wbeat_pct = saved_wbeat;
+    data_lead = saved_lead;
+    req_pct   = saved_req;
+    set_bus_knobs(70, 80);
+  endtask
+
   task automatic phase_read_after_write();
     addr_t a;
     a = alloc_write(WR_ENC, 70, 1'b0);
@@ -1031,6 +1099,7 @@ module tb_axi_mgr;
     phase_ms_cap();
     phase_limits();
     phase_priority();
+    phase_fast_first();
     phase_read_after_write();
     phase_random("random-a", 30);
     r_interleave = 1'b0;

@@ -145,7 +145,8 @@ module tb_bf_decoder;
       .col_rd_col_i     (col_rd_col),
       .col_data_o       (col_data),
       .col_flips_o      (col_flips),
-      .wr_done_i        (wr_done)
+      .wr_done_i        (wr_done),
+      .rd_soon_o        ()
   );
 
   dgn_code_table u_code_table (

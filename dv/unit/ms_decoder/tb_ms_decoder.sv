@@ -343,6 +343,7 @@ module tb_ms_decoder;
       .rd_beat_valid_o(rd_beat_valid),
       .rd_beat_o      (rd_beat),
       .rd_beat_ready_i(rd_beat_ready),
+      .load_soon_i    (1'b0),
       .wr_req_valid_i (wr_req_valid),
       .wr_req_i       (wr_req),
       .wr_req_ready_o (wr_req_ready),
