@@ -251,6 +251,25 @@ interleaved. B responses are counted per transfer, and each transfer gets one re
 with an error flag. At most 16 write bursts are outstanding. Each error response also
 produces a one-cycle event for the error log.
 
+Min-sum bursts take only what the fast path leaves. Fixed priority alone is not enough,
+because most memories answer in order: a min-sum read burst issued a few cycles before the
+loader's next sector puts 16 beats ahead of it on R, and the fast path pays them, since its
+loads, decodes and writes form one loop through the two input planes. So a min-sum read
+burst waits while the loader or the ring fetch has anything left to issue, while a ring
+fetch burst is outstanding (its descriptors start loads), and while ``dgn_bf_decoder``
+raises ``rd_soon_o``: a sector is waiting and a plane is free or in report or write-out,
+which ends by freeing it. A min-sum write burst waits while the fast path has a write
+transfer waiting or open or any beat buffered, so it never sits between two fast-path
+bursts on W.
+
+What remains is a min-sum burst issued just before the fast path needs the channel again
+and not foreseen by these signals: a sector that fails or is aborted frees its plane
+without a write, a fast-path write can start while a min-sum write burst is on W, and a
+memory that reorders may return min-sum beats first. Each costs the fast path at most the
+two outstanding min-sum read bursts or the one buffered min-sum write burst. While the fast
+path runs at full rate the min-sum engine gets the gaps between its loads and writes, and
+nothing bounds its wait if those gaps close.
+
 Registers and code table
 ========================
 

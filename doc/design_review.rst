@@ -43,10 +43,12 @@ later change that moved the code table into a RAM without reset image.
      - Serious
      - Separate output contexts, write bursts granted per burst with the fast path first
        and AW only when the data is buffered, a count pass of its own, at most two
-       min-sum read bursts outstanding
-     - test_throughput, dv/unit/axi_mgr and test_throughput_soft, which fails: the
-       bit-flipping sectors take about 1% more cycles with soft jobs beside them, because
-       min-sum bursts share the AXI data channels (README, known issues)
+       min-sum read bursts outstanding. Min-sum bursts also wait while the loader or the
+       ring fetch has reads left or outstanding, while the loader can start a sector soon,
+       and while the fast path has a write waiting, open or buffered
+     - test_throughput, dv/unit/axi_mgr (phase_ms_cap, phase_fast_first) and
+       test_throughput_soft: the bit-flipping sectors take the same cycles with soft jobs
+       beside them
    * - 4
      - A job escalating from hard to soft min-sum read entry 1 as a reliable one in one
        stage and as region 1 in the other

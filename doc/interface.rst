@@ -721,8 +721,13 @@ Ordering and limits:
   another burst in between,
 * read arbitration is loader, ring fetch, encoder, min-sum in that priority, with at most
   two min-sum bursts outstanding,
+* a min-sum read burst is also held back while the loader or the ring fetch has a
+  transfer waiting or bursts not yet issued, while a ring fetch burst is outstanding, and
+  while a bit-flipping sector waits to load and one of the fast path's two input buffers
+  is free or holds a sector that is being reported or written out,
 * write arbitration is per burst, fast path, completion, encoder, min-sum in that
-  priority,
+  priority, and a min-sum write burst is also held back while the fast path has a write
+  transfer waiting, bursts not yet issued or beats buffered,
 * responses are matched by ID, and responses with different IDs may arrive in any order
   AXI4 allows, including R beats of different IDs interleaved,
 * ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy.

@@ -82,8 +82,8 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.40 GB/s (seed 1, simulator) | `make test-top_throughput` |
-| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 4.72 GB/s against 5.39 GB/s alone; the bit-flipping sectors took 31,573 cycles against 31,217 (2.8 cycles a sector more, known issue) | `make sim-top_throughput_soft` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.36 GB/s (seed 1, simulator), 5.39 GB/s (seed 2) | `make test-top_throughput` |
+| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.00 GB/s against 5.37 GB/s alone (128 sectors, random backpressure); 56 sectors beside 8 soft jobs took 13,768 cycles from the first load to the last result write, as many as alone (seed 1; 14,027 both on seed 2, in-order memory at a fixed 80-cycle latency) | `make test-top_throughput_soft` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
@@ -266,15 +266,6 @@ fixed-point comparison above.
 
 Missed targets and failing tests:
 
-- The fast path is not free of cycles beside the min-sum engine. With soft jobs running,
-  the bit-flipping sectors of `test_throughput_soft` take 31,573 cycles against 31,217
-  alone (+1.1%, seed 1; +334 on seed 2), while the throughput stays at 4.72 GB/s, above
-  3.0. The engine holds no fast-path resource, and the probes of the test show no stall
-  of its own: min-sum bursts share the AXI read and write data channels, and a burst
-  granted between two loader bursts delays the second by up to 16 beats. Only AXI
-  arbitration that keeps min-sum bursts off the channels while a fast-path burst is due
-  could close it. The test stays in the suite as a known issue (`make known-issues`,
-  part of `make test`) and does not fail CI.
 - Timing margin. The synthesis estimate of the layout meets 2.5 ns with 34 ps to spare,
   less than the tenth of the period we require. The latest path runs from the flipping
   core's copy of the circulants through a lane of `dgn_bf_core` (select, rotate, count,
@@ -284,6 +275,13 @@ Missed targets and failing tests:
 
 Weaknesses and open checks:
 
+- The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
+  foresees its needs. A min-sum burst issued just before the fast path needs a channel
+  again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
+  fails or is aborted (its plane frees without a write), a fast-path write that starts while
+  a min-sum write burst is on W, or a memory that returns bursts out of order. Only the
+  in-order case at a fixed latency is measured. The min-sum engine waits without bound
+  while the fast path leaves no gaps on a channel.
 - The storage count is 765,781 bits, 2,219 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
