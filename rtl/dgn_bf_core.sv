@@ -422,20 +422,20 @@ module dgn_bf_core
   // ASSERTIONS
   `include "dgn_assert.svh"
 
-  `DGN_ASSERT(a_start_only_idle, start_i |-> state_q == CORE_IDLE)
-  `DGN_ASSERT(a_cap_nonzero, start_i |-> cap_i != '0)
-  `DGN_ASSERT(a_mb_legal, start_i |-> (mb_i == 5'd12 || mb_i == 5'd16 || mb_i == 5'd20))
-  `DGN_ASSERT(a_iteration_in_cap, iter_q <= cap_q || state_q == CORE_IDLE)
-  `DGN_ASSERT(a_converged_zero_weight, done_o && converged_q |-> weight_q == '0)
-  `DGN_ASSERT(a_issue_back_to_back, issue && !last_issue |=> issue)
-  `DGN_ASSERT_KNOWN(a_state_known, state_q)
-  `DGN_ASSERT_KNOWN(a_syn_valid_known, syn_valid_o)
-  `DGN_COVER(c_converged_at_start, done_o && converged_q && iter_q == '0)
-  `DGN_COVER(c_failed, done_o && !converged_q)
-  `DGN_COVER(c_converged_iterating, done_o && converged_q && iter_q != '0)
+  `DGN_ASSERT(StartOnlyIdle_A, start_i |-> state_q == CORE_IDLE)
+  `DGN_ASSERT(CapNonZero_A, start_i |-> cap_i != '0)
+  `DGN_ASSERT(MbLegal_A, start_i |-> (mb_i == 5'd12 || mb_i == 5'd16 || mb_i == 5'd20))
+  `DGN_ASSERT(IterationInCap_A, iter_q <= cap_q || state_q == CORE_IDLE)
+  `DGN_ASSERT(ConvergedZeroWeight_A, done_o && converged_q |-> weight_q == '0)
+  `DGN_ASSERT(IssueBackToBack_A, issue && !last_issue |=> issue)
+  `DGN_ASSERT_KNOWN(StateKnown_A, state_q)
+  `DGN_ASSERT_KNOWN(SyndromeValidKnown_A, syn_valid_o)
+  `DGN_COVER(ConvergedAtStart_C, done_o && converged_q && iter_q == '0)
+  `DGN_COVER(Failed_C, done_o && !converged_q)
+  `DGN_COVER(ConvergedIterating_C, done_o && converged_q && iter_q != '0)
 
   for (genvar l = 0; l < BF_LANES; l++) begin : g_lane_check
-    `DGN_ASSERT(a_no_flip_inactive, (dec_valid_q && !lane_active_q[l]) |=> lane_flips[l] == '0)
+    `DGN_ASSERT(NoFlipInactive_A, (dec_valid_q && !lane_active_q[l]) |=> lane_flips[l] == '0)
   end
 
 endmodule

@@ -379,37 +379,34 @@ module dgn_bf_decoder
   // ASSERTIONS
   `include "dgn_assert.svh"
 
-  `DGN_ASSERT_HANDSHAKE(a_wr_job_stable, wr_job_valid_o, wr_job_ready_i, wr_job_o)
-  `DGN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)
-  `DGN_ASSERT(a_load_into_loading_plane, ch_we |-> plane_state_q[ld_plane] == PLANE_LOADING)
-  `DGN_ASSERT(a_syndrome_into_loading_set,
-              syn_ld_valid |-> plane_state_q[ld_plane] == PLANE_LOADING)
-  `DGN_ASSERT(a_core_owns_decode_set,
-              core_syn_valid |-> plane_state_q[core_syn_set] == PLANE_DECODE)
-  `DGN_ASSERT_NEVER(a_core_not_on_loading_set,
-                    core_syn_active && ld_busy && core_syn_set == ld_plane)
+  `DGN_ASSERT_HANDSHAKE(WrJobStable_A, wr_job_valid_o, wr_job_ready_i, wr_job_o)
+  `DGN_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
+  `DGN_ASSERT(LoadIntoLoadingPlane_A, ch_we |-> plane_state_q[ld_plane] == PLANE_LOADING)
+  `DGN_ASSERT(SyndromeIntoLoadingSet_A, syn_ld_valid |-> plane_state_q[ld_plane] == PLANE_LOADING)
+  `DGN_ASSERT(CoreOwnsDecodeSet_A, core_syn_valid |-> plane_state_q[core_syn_set] == PLANE_DECODE)
+  `DGN_ASSERT_NEVER(CoreNotOnLoadingSet_A, core_syn_active && ld_busy && core_syn_set == ld_plane)
   `DGN_ASSERT_NEVER(
-      a_one_flip_plane_owner,
+      OneFlipPlaneOwner_A,
       plane_state_q[0] inside {PLANE_DECODE, PLANE_HOLD} && plane_state_q[1] inside {PLANE_DECODE, PLANE_HOLD})
-  `DGN_ASSERT(a_wr_done_with_hold, wr_done_i |-> flip_plane_held)
-  `DGN_ASSERT(a_col_rd_with_hold,
+  `DGN_ASSERT(WriteDoneWithHold_A, wr_done_i |-> flip_plane_held)
+  `DGN_ASSERT(ColumnReadWithHold_A,
               col_rd_valid_i |-> flip_plane_held || (wr_job_taken && report_converged_q))
-  `DGN_ASSERT(a_col_rd_in_range, col_rd_valid_i |-> col_rd_col_i < COL_W'(NB_MAX))
-  `DGN_ASSERT(a_col_data_known, $past(rd_valid_q) |-> !$isunknown({col_data_o, col_flips_o}))
-  `DGN_ASSERT(a_hold_plane_match, flip_plane_held |-> plane_state_q[hold_plane_q] == PLANE_HOLD)
-  `DGN_ASSERT_NEVER(a_core_done_with_report_pending, core_done && wr_job_valid_q)
-  `DGN_ASSERT_KNOWN(a_wr_job_valid_known, wr_job_valid_o)
-  `DGN_ASSERT_KNOWN(a_cmd_ready_known, cmd_ready_o)
-  `DGN_ASSERT_KNOWN(a_rd_req_valid_known, rd_req_valid_o)
-  `DGN_ASSERT(a_wr_job_known, wr_job_valid_o |-> !$isunknown(wr_job_o))
-  `DGN_COVER(c_load_while_decoding, ld_busy && core_busy)
-  `DGN_COVER(c_load_while_holding, ld_busy && flip_plane_held)
-  `DGN_COVER(c_skip_read_error, dispatch_skip && plane_job_q[core_plane_q].read_err)
-  `DGN_COVER(c_skip_aborted, dispatch_skip && plane_job_q[core_plane_q].aborted)
+  `DGN_ASSERT(ColumnReadInRange_A, col_rd_valid_i |-> col_rd_col_i < COL_W'(NB_MAX))
+  `DGN_ASSERT(ColumnDataKnown_A, $past(rd_valid_q) |-> !$isunknown({col_data_o, col_flips_o}))
+  `DGN_ASSERT(HoldPlaneMatch_A, flip_plane_held |-> plane_state_q[hold_plane_q] == PLANE_HOLD)
+  `DGN_ASSERT_NEVER(CoreDoneWithReportPending_A, core_done && wr_job_valid_q)
+  `DGN_ASSERT_KNOWN(WrJobValidKnown_A, wr_job_valid_o)
+  `DGN_ASSERT_KNOWN(CmdReadyKnown_A, cmd_ready_o)
+  `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
+  `DGN_ASSERT(WrJobKnown_A, wr_job_valid_o |-> !$isunknown(wr_job_o))
+  `DGN_COVER(LoadWhileDecoding_C, ld_busy && core_busy)
+  `DGN_COVER(LoadWhileHolding_C, ld_busy && flip_plane_held)
+  `DGN_COVER(SkipReadError_C, dispatch_skip && plane_job_q[core_plane_q].read_err)
+  `DGN_COVER(SkipAborted_C, dispatch_skip && plane_job_q[core_plane_q].aborted)
   `DGN_COVER(
-      c_abort_queued,
+      AbortQueued_C,
       abort_tag_valid_i && ((plane_state_q[0] == PLANE_LOADED && plane_job_q[0].tag == abort_tag_i) || (plane_state_q[1] == PLANE_LOADED && plane_job_q[1].tag == abort_tag_i)))
-  `DGN_COVER(c_abort_while_loading,
+  `DGN_COVER(AbortWhileLoading_C,
              abort_tag_valid_i && ld_busy && plane_job_q[ld_plane].tag == abort_tag_i)
 
 endmodule

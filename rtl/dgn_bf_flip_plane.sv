@@ -72,9 +72,9 @@ module dgn_bf_flip_plane
   // ASSERTIONS
   `include "dgn_assert.svh"
 
-  `DGN_ASSERT(a_wr_word_in_range, wr_valid_i |-> wr_word_i < BF_WORD_W'(BF_WORDS))
-  `DGN_ASSERT_NEVER(a_clear_not_with_write, clear_i && wr_valid_i)
-  `DGN_ASSERT_KNOWN(a_wr_valid_known, wr_valid_i)
-  `DGN_COVER(c_write_after_clear, $past(clear_i) && wr_valid_i)
+  `DGN_ASSERT(WriteWordInRange_A, wr_valid_i |-> wr_word_i < BF_WORD_W'(BF_WORDS))
+  `DGN_ASSERT_NEVER(ClearNotWithWrite_A, clear_i && wr_valid_i)
+  `DGN_ASSERT_KNOWN(WrValidKnown_A, wr_valid_i)
+  `DGN_COVER(WriteAfterClear_C, $past(clear_i) && wr_valid_i)
 
 endmodule

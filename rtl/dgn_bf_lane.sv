@@ -101,12 +101,12 @@ module dgn_bf_lane
   // ASSERTIONS
   `include "dgn_assert.svh"
 
-  `DGN_ASSERT(a_flip_only_on_stored, (flips_d & ~may_flip) == '0)
-  `DGN_ASSERT(a_flip_only_when_valid, valid_i || flips_d == '0)
+  `DGN_ASSERT(FlipOnlyOnStored_A, (flips_d & ~may_flip) == '0)
+  `DGN_ASSERT(FlipOnlyWhenValid_A, valid_i || flips_d == '0)
   `DGN_ASSERT(
-      a_row_in_group,
+      RowInGroup_A,
       valid_i |-> (!circs_i[0].valid || circs_i[0].row[1:0] == 2'd0) && (!circs_i[1].valid || circs_i[1].row[1:0] == 2'd1) && (!circs_i[2].valid || circs_i[2].row[1:0] == 2'd2) && (!circs_i[3].valid || circs_i[3].row[1:0] == 2'd3))
-  `DGN_ASSERT_KNOWN(a_back_valid_known, back_valid_o)
-  `DGN_COVER(c_lane_flips, valid_q && flips_q != '0)
+  `DGN_ASSERT_KNOWN(BackValidKnown_A, back_valid_o)
+  `DGN_COVER(LaneFlips_C, valid_q && flips_q != '0)
 
 endmodule

@@ -207,15 +207,15 @@ module dgn_bf_loader
   // ASSERTIONS
   `include "dgn_assert.svh"
 
-  `DGN_ASSERT_HANDSHAKE(a_rd_req_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `DGN_ASSERT_HANDSHAKE(a_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)
-  `DGN_ASSERT(a_col_order, take |-> col.col == col_idx_q)
-  `DGN_ASSERT(a_col_in_code, take |-> col_idx_q < ColP0 + COL_W'(MB_MAX))
-  `DGN_ASSERT(a_beats_legal, accept |-> image_beats != '0)
-  `DGN_ASSERT_NEVER(a_col_when_idle, col_valid && !busy_q)
-  `DGN_ASSERT_KNOWN(a_rd_req_valid_known, rd_req_valid_o)
-  `DGN_ASSERT_KNOWN(a_ch_we_known, ch_we_o)
-  `DGN_COVER(c_read_error_column, take && col.err)
-  `DGN_COVER(c_partial_tail, accept && cmd_i.geom.mq[1:0] != 2'd0)
+  `DGN_ASSERT_HANDSHAKE(RdReqStable_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DGN_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
+  `DGN_ASSERT(ColumnOrder_A, take |-> col.col == col_idx_q)
+  `DGN_ASSERT(ColumnInCode_A, take |-> col_idx_q < ColP0 + COL_W'(MB_MAX))
+  `DGN_ASSERT(BeatsLegal_A, accept |-> image_beats != '0)
+  `DGN_ASSERT_NEVER(ColumnWhenIdle_A, col_valid && !busy_q)
+  `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
+  `DGN_ASSERT_KNOWN(ChannelWriteKnown_A, ch_we_o)
+  `DGN_COVER(ReadErrorColumn_C, take && col.err)
+  `DGN_COVER(PartialTail_C, accept && cmd_i.geom.mq[1:0] != 2'd0)
 
 endmodule

@@ -71,12 +71,12 @@ module dgn_bf_syndrome
   // ASSERTIONS
   `include "dgn_assert.svh"
 
-  `DGN_ASSERT_NEVER(a_loader_set_not_core_set,
+  `DGN_ASSERT_NEVER(LoaderSetNotCoreSet_A,
                     core_active_i && (ld_valid_i || clear_i) && ld_set_i == core_set_i)
-  `DGN_ASSERT_NEVER(a_core_update_when_active, core_valid_i && !core_active_i)
-  `DGN_ASSERT_NEVER(a_clear_not_with_xor, clear_i && ld_valid_i)
-  `DGN_ASSERT_KNOWN(a_ld_valid_known, ld_valid_i)
-  `DGN_ASSERT_KNOWN(a_core_valid_known, core_valid_i)
-  `DGN_COVER(c_both_sets_busy, core_valid_i && ld_valid_i)
+  `DGN_ASSERT_NEVER(CoreUpdateWhenActive_A, core_valid_i && !core_active_i)
+  `DGN_ASSERT_NEVER(ClearNotWithXor_A, clear_i && ld_valid_i)
+  `DGN_ASSERT_KNOWN(LoaderValidKnown_A, ld_valid_i)
+  `DGN_ASSERT_KNOWN(CoreValidKnown_A, core_valid_i)
+  `DGN_COVER(BothSetsBusy_C, core_valid_i && ld_valid_i)
 
 endmodule

@@ -664,32 +664,32 @@ module dgn_code_table
   assign ct_rsp_o       = ct_rsp_q;
 
   // ASSERTIONS
-  `DGN_ASSERT_KNOWN(CtReqValidKnown, ct_req_valid_i)
-  `DGN_ASSERT_KNOWN(UseValidKnown, {use_inc_valid_i, use_dec_valid_i})
-  `DGN_ASSERT_KNOWN(SlotStatusKnown, slot_status_o)
-  `DGN_ASSERT_KNOWN(SlotEventKnown, slot_event_o)
-  `DGN_ASSERT_KNOWN(CtRspValidKnown, ct_rsp_valid_o)
+  `DGN_ASSERT_KNOWN(CtReqValidKnown_A, ct_req_valid_i)
+  `DGN_ASSERT_KNOWN(UseValidKnown_A, {use_inc_valid_i, use_dec_valid_i})
+  `DGN_ASSERT_KNOWN(SlotStatusKnown_A, slot_status_o)
+  `DGN_ASSERT_KNOWN(SlotEventKnown_A, slot_event_o)
+  `DGN_ASSERT_KNOWN(CtRspValidKnown_A, ct_rsp_valid_o)
 
   // One request at a time: the next request follows the response of the one before.
-  `DGN_ASSERT(OneRequest, ct_req_valid_i |-> !ct_rsp_valid_o && !apb_pending_q && !apb_rsp_q)
-  `DGN_ASSERT(RequestKnownKind, ct_req_valid_i |-> ct_req_i.kind != 2'd3)
-  `DGN_ASSERT(WindowColumnInRange,
+  `DGN_ASSERT(OneRequest_A, ct_req_valid_i |-> !ct_rsp_valid_o && !apb_pending_q && !apb_rsp_q)
+  `DGN_ASSERT(RequestKnownKind_A, ct_req_valid_i |-> ct_req_i.kind != 2'd3)
+  `DGN_ASSERT(WindowColumnInRange_A,
               (ct_req_valid_i && ct_req_i.kind == CT_WINDOW) |-> (ct_req_i.col < COL_W'(KB)))
 
   `DGN_ASSERT(
-      UseIncBelowMax,
+      UseIncBelowMax_A,
       use_inc_valid_i |-> (use_q[use_inc_slot_i] < SLOT_USE_W'(TAGS)) || (use_dec_valid_i && use_dec_slot_i == use_inc_slot_i))
   `DGN_ASSERT(
-      UseDecAboveZero,
+      UseDecAboveZero_A,
       use_dec_valid_i |-> (use_q[use_dec_slot_i] != '0) || (use_inc_valid_i && use_inc_slot_i == use_dec_slot_i))
   `DGN_ASSERT(
-      UseCountRange,
+      UseCountRange_A,
       use_q[0] <= SLOT_USE_W'(TAGS) && use_q[1] <= SLOT_USE_W'(TAGS) && use_q[2] <= SLOT_USE_W'(TAGS) && use_q[3] <= SLOT_USE_W'(TAGS))
 
-  `DGN_ASSERT(CheckingNotEnabled, (checking_q & enabled_q) == '0)
-  `DGN_ASSERT(CheckColumnInRange, check_col_q < COL_W'(KB))
-  `DGN_ASSERT(CheckSlotChecking, check_state_q == CHECK_WALK |-> checking_q[check_slot_q])
-  `DGN_ASSERT(NoWriteUnderCheck, cfg_write |-> !checking_q[ct_req_i.slot])
+  `DGN_ASSERT(CheckingNotEnabled_A, (checking_q & enabled_q) == '0)
+  `DGN_ASSERT(CheckColumnInRange_A, check_col_q < COL_W'(KB))
+  `DGN_ASSERT(CheckSlotChecking_A, check_state_q == CHECK_WALK |-> checking_q[check_slot_q])
+  `DGN_ASSERT(NoWriteUnderCheck_A, cfg_write |-> !checking_q[ct_req_i.slot])
   `DGN_ASSERT(
       WindowWriteUnprotected_A,
       apb_write |-> !enabled_q[apb_req_q.slot] && !checking_q[apb_req_q.slot] && (use_q[apb_req_q.slot] == '0))
@@ -704,18 +704,18 @@ module dgn_code_table
       EnabledSlotWritten_A,
       (!enabled_q[0] || &written_q[0]) && (!enabled_q[1] || &written_q[1]) && (!enabled_q[2] || &written_q[2]) && (!enabled_q[3] || &written_q[3]))
   `DGN_ASSERT(LoaderCircsKnown_A, ld_rsp_read_q |-> !$isunknown(ld_circs_o))
-  `DGN_ASSERT(EventOnlyAfterCheck, slot_event_q |-> $past(check_state_q == CHECK_DONE))
+  `DGN_ASSERT(EventOnlyAfterCheck_A, slot_event_q |-> $past(check_state_q == CHECK_DONE))
 
-  `DGN_COVER(CheckPassed, check_done && check_err == SLOT_ERR_NONE)
-  `DGN_COVER(CheckRejected, check_done && check_err != SLOT_ERR_NONE)
+  `DGN_COVER(CheckPassed_C, check_done && check_err == SLOT_ERR_NONE)
+  `DGN_COVER(CheckRejected_C, check_done && check_err != SLOT_ERR_NONE)
   `DGN_COVER(CheckHeldByPort_C, walk_req && !grant_walk)
   `DGN_COVER(WindowHeldByPort_C, apb_pending_q && !grant_apb)
   `DGN_COVER(EncoderHeldByLoader_C, enc_req_valid_i && !enc_req_ready_o)
   `DGN_COVER(MinSumHeld_C, ms_req_valid_i && !ms_req_ready_o)
   `DGN_COVER(UnwrittenRejected_C, check_done && check_err == SLOT_ERR_UNWRITTEN)
   `DGN_COVER(WindowWriteMerged_C, apb_write && apb_written_q)
-  `DGN_COVER(CheckCancelled, check_state_q != CHECK_IDLE && check_cancel)
-  `DGN_COVER(UseIncDecSameSlot,
+  `DGN_COVER(CheckCancelled_C, check_state_q != CHECK_IDLE && check_cancel)
+  `DGN_COVER(UseIncDecSameSlot_C,
              use_inc_valid_i && use_dec_valid_i && use_inc_slot_i == use_dec_slot_i)
 
 endmodule

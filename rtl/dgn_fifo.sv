@@ -94,18 +94,18 @@ module dgn_fifo #(
   end
 
   // ASSERTIONS
-  `DGN_ASSERT(CountInRange, count_q <= CountW'(DEPTH))
-  `DGN_ASSERT_NEVER(PushWhenFull, push && (count_q == CountW'(DEPTH)))
-  `DGN_ASSERT_NEVER(PopWhenEmpty, pop && (count_q == '0))
-  `DGN_ASSERT(PointersMatchCount,
+  `DGN_ASSERT(CountInRange_A, count_q <= CountW'(DEPTH))
+  `DGN_ASSERT_NEVER(PushWhenFull_A, push && (count_q == CountW'(DEPTH)))
+  `DGN_ASSERT_NEVER(PopWhenEmpty_A, pop && (count_q == '0))
+  `DGN_ASSERT(PointersMatchCount_A,
               (count_q == '0 || count_q == CountW'(DEPTH)) == (wr_ptr_q == rd_ptr_q))
-  `DGN_ASSERT(CountTracksTransfers, !flush_i |=> (count_q == $past(count_q) + CountW'($past(push)
-                                    ) - CountW'($past(pop))))
-  `DGN_ASSERT(OutputHeld, (out_valid_o && !out_ready_i && !flush_i) |=> (out_valid_o && $stable
-                          (out_data_o)))
-  `DGN_ASSERT_KNOWN(ControlKnown, {in_ready_o, out_valid_o, count_o})
-  `DGN_ASSERT_KNOWN(OutDataKnown, !out_valid_o || !$isunknown(out_data_o))
-  `DGN_COVER(Full, !in_ready_o)
-  `DGN_COVER(PushPopFull, !in_ready_o && pop ##1 in_ready_o)
+  `DGN_ASSERT(CountTracksTransfers_A, !flush_i |=> (count_q == $past(count_q) + CountW'($past(push)
+                                      ) - CountW'($past(pop))))
+  `DGN_ASSERT(OutputHeld_A, (out_valid_o && !out_ready_i && !flush_i) |=> (out_valid_o && $stable
+                            (out_data_o)))
+  `DGN_ASSERT_KNOWN(ControlKnown_A, {in_ready_o, out_valid_o, count_o})
+  `DGN_ASSERT_KNOWN(OutDataKnown_A, !out_valid_o || !$isunknown(out_data_o))
+  `DGN_COVER(Full_C, !in_ready_o)
+  `DGN_COVER(PushPopFull_C, !in_ready_o && pop ##1 in_ready_o)
 
 endmodule

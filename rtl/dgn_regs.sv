@@ -601,37 +601,37 @@ module dgn_regs
   assign unused_pprot = ^pprot_i;
 
   // ASSERTIONS
-  `DGN_ASSERT_KNOWN(PselKnown, psel_i)
-  `DGN_ASSERT(ApbControlKnown, psel_i |-> !$isunknown({penable_i, pwrite_i, paddr_i}))
-  `DGN_ASSERT_KNOWN(PreadyKnown, pready_o)
-  `DGN_ASSERT_KNOWN(PslverrKnown, pslverr_o)
-  `DGN_ASSERT_KNOWN(IrqKnown, irq_o)
-  `DGN_ASSERT_KNOWN(CtReqValidKnown, ct_req_valid_o)
-  `DGN_ASSERT_KNOWN(PulsesKnown, {abort_valid_o, resume_o, stat_clr_o, cfg_o.en_rise})
+  `DGN_ASSERT_KNOWN(PselKnown_A, psel_i)
+  `DGN_ASSERT(ApbControlKnown_A, psel_i |-> !$isunknown({penable_i, pwrite_i, paddr_i}))
+  `DGN_ASSERT_KNOWN(PreadyKnown_A, pready_o)
+  `DGN_ASSERT_KNOWN(PslverrKnown_A, pslverr_o)
+  `DGN_ASSERT_KNOWN(IrqKnown_A, irq_o)
+  `DGN_ASSERT_KNOWN(CtReqValidKnown_A, ct_req_valid_o)
+  `DGN_ASSERT_KNOWN(PulsesKnown_A, {abort_valid_o, resume_o, stat_clr_o, cfg_o.en_rise})
 
   // APB protocol
-  `DGN_ASSERT(ApbEnableAfterSetup, (psel_i && penable_i) |-> $past
-                                   (psel_i && (!penable_i || !pready_o)))
-  `DGN_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
-  `DGN_ASSERT_HANDSHAKE(ApbHold, psel_i, penable_i && pready_o, {paddr_i, pwrite_i, pwdata_i,
-                                                                 pstrb_i})
-  `DGN_ASSERT(ApbReadyInAccess, pready_o |-> (psel_i && penable_i))
+  `DGN_ASSERT(ApbEnableAfterSetup_A, (psel_i && penable_i) |-> $past
+                                     (psel_i && (!penable_i || !pready_o)))
+  `DGN_ASSERT(ApbEnableNeedsSelect_A, penable_i |-> psel_i)
+  `DGN_ASSERT_HANDSHAKE(ApbHold_A, psel_i, penable_i && pready_o, {paddr_i, pwrite_i, pwdata_i,
+                                                                   pstrb_i})
+  `DGN_ASSERT(ApbReadyInAccess_A, pready_o |-> (psel_i && penable_i))
 
   // One code-table request at a time
-  `DGN_ASSERT(TableRequestWaits, ct_req_valid_o |-> (apb_state_q == APB_TABLE))
-  `DGN_ASSERT(TableRequestPulse, ct_req_valid_o |=> !ct_req_valid_o)
-  `DGN_ASSERT(TableResponseExpected,
+  `DGN_ASSERT(TableRequestWaits_A, ct_req_valid_o |-> (apb_state_q == APB_TABLE))
+  `DGN_ASSERT(TableRequestPulse_A, ct_req_valid_o |=> !ct_req_valid_o)
+  `DGN_ASSERT(TableResponseExpected_A,
               ct_rsp_valid_i |-> ((apb_state_q == APB_TABLE) && !ct_req_valid_o))
 
-  `DGN_ASSERT(EnRiseWithEn, cfg_o.en_rise |-> cfg_o.en)
-  `DGN_ASSERT(TailInRing, $rose(cfg_o.en) |-> (cfg_o.sq_tail == '0 && cfg_o.cq_head == '0))
-  `DGN_ASSERT(BfCapNonZero, bf_cap_q != '0)
-  `DGN_ASSERT(MsCapNonZero, ms_cap_q != '0)
+  `DGN_ASSERT(EnRiseWithEn_A, cfg_o.en_rise |-> cfg_o.en)
+  `DGN_ASSERT(TailInRing_A, $rose(cfg_o.en) |-> (cfg_o.sq_tail == '0 && cfg_o.cq_head == '0))
+  `DGN_ASSERT(BfCapNonZero_A, bf_cap_q != '0)
+  `DGN_ASSERT(MsCapNonZero_A, ms_cap_q != '0)
 
-  `DGN_COVER(TableWait, (apb_state_q == APB_TABLE) && !ct_rsp_valid_i)
-  `DGN_COVER(WriteRefused, pready_o && pslverr_o && pwrite_i)
-  `DGN_COVER(IrqRaised, $rose(irq_o))
-  `DGN_COVER(AbortRefused, setup && pwrite_i && (paddr_i == REG_ABORT_CID) && abort_blocked)
-  `DGN_COVER(ErrorDuringHalt, axi_err_i.valid && eng_status_i.halted)
+  `DGN_COVER(TableWait_C, (apb_state_q == APB_TABLE) && !ct_rsp_valid_i)
+  `DGN_COVER(WriteRefused_C, pready_o && pslverr_o && pwrite_i)
+  `DGN_COVER(IrqRaised_C, $rose(irq_o))
+  `DGN_COVER(AbortRefused_C, setup && pwrite_i && (paddr_i == REG_ABORT_CID) && abort_blocked)
+  `DGN_COVER(ErrorDuringHalt_C, axi_err_i.valid && eng_status_i.halted)
 
 endmodule

@@ -347,20 +347,21 @@ module dgn_sq_fetch
                            s3_q.dw1_rsvd_a0, s3_q.dw0_rsvd, rd_beat_i.last};
 
   // ASSERTIONS
-  `DGN_ASSERT_HANDSHAKE(RdReqStable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `DGN_ASSERT_HANDSHAKE(EntryStable, entry_valid_o, entry_ready_i, {entry_cid_o, entry_bad_o,
-                                                                    entry_img0_o, entry_dst_o})
-  `DGN_ASSERT_KNOWN(RdReqValidKnown, rd_req_valid_o)
-  `DGN_ASSERT_KNOWN(EntryValidKnown, entry_valid_o)
-  `DGN_ASSERT(ReqBeatsEven, rd_req_valid_o |-> rd_req_o.beats[0] == 1'b0 && rd_req_o.beats != '0)
-  `DGN_ASSERT(CreditHeld, fetch_entries_q <= tags_free_i)
-  `DGN_ASSERT(NoFetchWhenHalted, req_load |-> !halted_i && en_i)
-  `DGN_ASSERT(LastOnEntryEnd, beat_fire && rd_beat_i.last |-> beat_odd_q)
-  `DGN_ASSERT(BeatExpected, rd_beat_valid_i |-> fetch_entries_q != '0)
-  `DGN_ASSERT(HeadInRing, en_i && !en_rise_i |-> head_q <= sq_size_i)
-  `DGN_COVER(FetchMany, req_fire && rd_req_o.beats == XFER_BEATS_W'(MAX_ENTRIES * BEATS_PER_ENTRY))
-  `DGN_COVER(FetchWrap, req_load && req_idx_d == '0)
-  `DGN_COVER(FetchRewind, rewind)
-  `DGN_COVER(EntryOverlap, s3_ready && s2_valid_q && s2_overlap && !s2_fmt_bad_q)
+  `DGN_ASSERT_HANDSHAKE(RdReqStable_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DGN_ASSERT_HANDSHAKE(EntryStable_A, entry_valid_o, entry_ready_i, {entry_cid_o, entry_bad_o,
+                                                                      entry_img0_o, entry_dst_o})
+  `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
+  `DGN_ASSERT_KNOWN(EntryValidKnown_A, entry_valid_o)
+  `DGN_ASSERT(ReqBeatsEven_A, rd_req_valid_o |-> rd_req_o.beats[0] == 1'b0 && rd_req_o.beats != '0)
+  `DGN_ASSERT(CreditHeld_A, fetch_entries_q <= tags_free_i)
+  `DGN_ASSERT(NoFetchWhenHalted_A, req_load |-> !halted_i && en_i)
+  `DGN_ASSERT(LastOnEntryEnd_A, beat_fire && rd_beat_i.last |-> beat_odd_q)
+  `DGN_ASSERT(BeatExpected_A, rd_beat_valid_i |-> fetch_entries_q != '0)
+  `DGN_ASSERT(HeadInRing_A, en_i && !en_rise_i |-> head_q <= sq_size_i)
+  `DGN_COVER(FetchMany_C,
+             req_fire && rd_req_o.beats == XFER_BEATS_W'(MAX_ENTRIES * BEATS_PER_ENTRY))
+  `DGN_COVER(FetchWrap_C, req_load && req_idx_d == '0)
+  `DGN_COVER(FetchRewind_C, rewind)
+  `DGN_COVER(EntryOverlap_C, s3_ready && s2_valid_q && s2_overlap && !s2_fmt_bad_q)
 
 endmodule
