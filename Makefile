@@ -422,7 +422,7 @@ M30_OUT := $(BUILD)/formal/m30
 formal-m30:
 	@rm -rf $(M30_OUT) && mkdir -p $(M30_OUT)
 	$(PYTHON) formal/equiv_mutant.py --id M30 --out $(M30_OUT)/mutants/m30/dgn_bf_core_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_bf_core.sv --line 208 --old "word_q <= word_q + BF_WORD_W'(1);" \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_bf_core.sv --line 211 --old "word_q <= word_q + BF_WORD_W'(1);" \
 	  --new "word_q <= word_q + BF_WORD_W'(2);" --out $(M30_OUT)/mutants/check/dgn_bf_core_mutant.sv
 	@M30_MUTANTS=$(abspath $(M30_OUT))/mutants $(SBY) -f --prefix $(M30_OUT)/run formal/m30_equiv.sby control \
 	  > $(M30_OUT)/control.log 2>&1 \
@@ -448,11 +448,11 @@ M32_M33_SBY = M32_M33_MUTANTS=$(abspath $(M32_M33_OUT))/mutants $(SBY) -f
 formal-m32-m33:
 	@rm -rf $(M32_M33_OUT) && mkdir -p $(M32_M33_OUT)
 	$(PYTHON) formal/equiv_mutant.py --id M32 --out $(M32_M33_OUT)/mutants/m32/dgn_code_table_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_code_table.sv --line 346 \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_code_table.sv --line 347 \
 	  --old "slot_written_q <= &written_q[check_slot_d];" --new "slot_written_q <= |written_q[check_slot_d];" \
 	  --out $(M32_M33_OUT)/mutants/m32_check/dgn_code_table_mutant.sv
 	$(PYTHON) formal/equiv_mutant.py --id M33 --out $(M32_M33_OUT)/mutants/m33/dgn_ms_view_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_view.sv --line 203 \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_view.sv --line 204 \
 	  --old "+ (EDGE_W + 1)'(group_sum_q[2]) + (EDGE_W + 1)'(group_sum_q[3]);" \
 	  --new "+ (EDGE_W + 1)'(group_sum_q[2]) + (EDGE_W + 1)'(group_sum_q[3]) + (EDGE_W + 1)'(1);" \
 	  --out $(M32_M33_OUT)/mutants/m33_check/dgn_ms_view_mutant.sv
@@ -481,10 +481,10 @@ formal-m39-m41:
 	@rm -rf $(M39_M41_OUT) && mkdir -p $(M39_M41_OUT)
 	$(PYTHON) formal/equiv_mutant.py --id M39 --out $(M39_M41_OUT)/mutants/m39/dgn_ms_msg_mutant.sv
 	$(PYTHON) formal/equiv_mutant.py --id M41 --out $(M39_M41_OUT)/mutants/m41/dgn_ms_datapath_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_msg.sv --line 41 \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_msg.sv --line 42 \
 	  --old "    if (r < MB_MAX) begin : g_used" --new "    if (r < MB_MAX - 1) begin : g_used" \
 	  --out $(M39_M41_OUT)/mutants/m39_check/dgn_ms_msg_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_datapath.sv --line 81 \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_datapath.sv --line 82 \
 	  --old "      valid_q <= '0;" --new "      valid_q <= '1;" \
 	  --out $(M39_M41_OUT)/mutants/m41_check/dgn_ms_datapath_mutant.sv
 	@for unit in m39 m41; do \

@@ -1,4 +1,5 @@
 // APP memory of the min-sum engine, one word of Z lanes per block column.
+
 `include "dgn_assert.svh"
 
 module dgn_app_mem

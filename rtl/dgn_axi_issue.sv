@@ -1,4 +1,7 @@
 // Burst issue shared by both AXI directions: split, fixed-priority grant, address register.
+
+`include "dgn_assert.svh"
+
 module dgn_axi_issue
   import dgn_pkg::*;
 #(
@@ -42,8 +45,6 @@ module dgn_axi_issue
     output logic [ CLIENTS-1:0] info_valid_o,
     output logic                idle_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
 

@@ -1,4 +1,7 @@
 // AXI4 manager shared by the ring, loader, encoder and writer clients.
+
+`include "dgn_assert.svh"
+
 module dgn_axi_mgr
   import dgn_pkg::*;
 (
@@ -78,8 +81,6 @@ module dgn_axi_mgr
     input  logic                  m_axi_rvalid_i,
     output logic                  m_axi_rready_o
 );
-
-  `include "dgn_assert.svh"
 
   // Fixed burst attributes
   localparam logic [2:0] AXI_SIZE = 3'($clog2(AXI_DATA_W / 8));

@@ -1,4 +1,7 @@
 // Read side of the AXI manager: burst issue on AR and beat routing from R.
+
+`include "dgn_assert.svh"
+
 module dgn_axi_rd
   import dgn_pkg::*;
 (
@@ -36,8 +39,6 @@ module dgn_axi_rd
     input  logic                  r_valid_i,
     output logic                  r_ready_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;

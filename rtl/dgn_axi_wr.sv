@@ -1,4 +1,7 @@
 // Write side of the AXI manager: burst buffers, AW and W issue, B routing.
+
+`include "dgn_assert.svh"
+
 module dgn_axi_wr
   import dgn_pkg::*;
 (
@@ -44,8 +47,6 @@ module dgn_axi_wr
     input  logic                b_valid_i,
     output logic                b_ready_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;

@@ -1,4 +1,7 @@
 // Eight-column bit-flipping core: punctured start, iterations, stop rule and syndrome weight.
+
+`include "dgn_assert.svh"
+
 module dgn_bf_core
   import dgn_pkg::*;
 (
@@ -420,8 +423,6 @@ module dgn_bf_core
   assign synd_weight_o = weight_q;
 
   // ASSERTIONS
-  `include "dgn_assert.svh"
-
   `DGN_ASSERT(StartOnlyIdle_A, start_i |-> state_q == CORE_IDLE)
   `DGN_ASSERT(CapNonZero_A, start_i |-> cap_i != '0)
   `DGN_ASSERT(MbLegal_A, start_i |-> (mb_i == 5'd12 || mb_i == 5'd16 || mb_i == 5'd20))

@@ -1,4 +1,7 @@
 // Bit-flipping fast path: loader, channel planes, syndrome sets, flip plane and flipping core.
+
+`include "dgn_assert.svh"
+
 module dgn_bf_decoder
   import dgn_pkg::*;
 (
@@ -377,8 +380,6 @@ module dgn_bf_decoder
   assign col_flips_o = col_flips_q;
 
   // ASSERTIONS
-  `include "dgn_assert.svh"
-
   `DGN_ASSERT_HANDSHAKE(WrJobStable_A, wr_job_valid_o, wr_job_ready_i, wr_job_o)
   `DGN_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
   `DGN_ASSERT(LoadIntoLoadingPlane_A, ch_we |-> plane_state_q[ld_plane] == PLANE_LOADING)

@@ -1,4 +1,7 @@
 // Flip plane of the fast path, one bit per codeword bit in words of eight block columns.
+
+`include "dgn_assert.svh"
+
 module dgn_bf_flip_plane
   import dgn_pkg::*;
 (
@@ -70,8 +73,6 @@ module dgn_bf_flip_plane
   end
 
   // ASSERTIONS
-  `include "dgn_assert.svh"
-
   `DGN_ASSERT(WriteWordInRange_A, wr_valid_i |-> wr_word_i < BF_WORD_W'(BF_WORDS))
   `DGN_ASSERT_NEVER(ClearNotWithWrite_A, clear_i && wr_valid_i)
   `DGN_ASSERT_KNOWN(WrValidKnown_A, wr_valid_i)

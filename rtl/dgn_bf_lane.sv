@@ -1,4 +1,7 @@
 // One block column of the flipping core: decide the flips, then rotate them back onto the checks.
+
+`include "dgn_assert.svh"
+
 module dgn_bf_lane
   import dgn_pkg::*;
 (
@@ -99,8 +102,6 @@ module dgn_bf_lane
   end
 
   // ASSERTIONS
-  `include "dgn_assert.svh"
-
   `DGN_ASSERT(FlipOnlyOnStored_A, (flips_d & ~may_flip) == '0)
   `DGN_ASSERT(FlipOnlyWhenValid_A, valid_i || flips_d == '0)
   `DGN_ASSERT(

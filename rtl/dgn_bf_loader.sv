@@ -1,4 +1,7 @@
 // Fast-path loader: reads image 0, fills a channel plane and builds its syndrome on the fly.
+
+`include "dgn_assert.svh"
+
 module dgn_bf_loader
   import dgn_pkg::*;
 (
@@ -205,8 +208,6 @@ module dgn_bf_loader
   assign done_err_o = err_q;
 
   // ASSERTIONS
-  `include "dgn_assert.svh"
-
   `DGN_ASSERT_HANDSHAKE(RdReqStable_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DGN_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
   `DGN_ASSERT(ColumnOrder_A, take |-> col.col == col_idx_q)

@@ -1,4 +1,7 @@
 // Two syndrome sets, one built by the loader while the flipping core updates the other.
+
+`include "dgn_assert.svh"
+
 module dgn_bf_syndrome
   import dgn_pkg::*;
 (
@@ -69,8 +72,6 @@ module dgn_bf_syndrome
   end
 
   // ASSERTIONS
-  `include "dgn_assert.svh"
-
   `DGN_ASSERT_NEVER(LoaderSetNotCoreSet_A,
                     core_active_i && (ld_valid_i || clear_i) && ld_set_i == core_set_i)
   `DGN_ASSERT_NEVER(CoreUpdateWhenActive_A, core_valid_i && !core_active_i)

@@ -1,4 +1,7 @@
 // Splits one client transfer into INCR bursts that stay inside a 512-byte window.
+
+`include "dgn_assert.svh"
+
 module dgn_burst_split
   import dgn_pkg::*;
 #(
@@ -20,8 +23,6 @@ module dgn_burst_split
     output logic                       burst_last_o,   // final burst of the transfer
     input  logic                       burst_take_i
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
   localparam int unsigned SPAN_W = WINDOW_BEATS_W + 1;  // 1..16 beats

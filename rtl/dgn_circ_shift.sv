@@ -1,4 +1,5 @@
 // Pipelined barrel rotator over a vector of lanes, the rotation amount travelling with the data.
+
 `include "dgn_assert.svh"
 
 module dgn_circ_shift #(

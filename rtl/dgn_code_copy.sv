@@ -1,4 +1,5 @@
 // Copies of the information circulants for the flipping core, one per channel plane.
+
 `include "dgn_assert.svh"
 
 module dgn_code_copy

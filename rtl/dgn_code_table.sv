@@ -1,5 +1,6 @@
 // Code table with four slots in a RAM, written bits, enable check, one shared read port and
 // the flipping core's copies per channel plane.
+
 `include "dgn_assert.svh"
 
 module dgn_code_table

@@ -1,4 +1,5 @@
 // Completion queue of finished jobs and the completion ring writer.
+
 `include "dgn_assert.svh"
 
 module dgn_cq_writer

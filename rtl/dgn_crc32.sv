@@ -1,4 +1,7 @@
 // zlib CRC-32 over 32 bytes a cycle, in two pipeline stages.
+
+`include "dgn_assert.svh"
+
 module dgn_crc32
   import dgn_pkg::*;
 (
@@ -13,8 +16,6 @@ module dgn_crc32
     input  logic [           2:0] qwords_i,
     output logic [          31:0] crc_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned CRC_W = 32;
   localparam int unsigned QWORD_W = 64;

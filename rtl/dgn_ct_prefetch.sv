@@ -1,4 +1,5 @@
 // Reads a job's columns from the code table ahead of its data and queues their circulants.
+
 `include "dgn_assert.svh"
 
 module dgn_ct_prefetch

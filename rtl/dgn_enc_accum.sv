@@ -1,4 +1,7 @@
 // Row accumulators of the encoder and the parity recursion over them.
+
+`include "dgn_assert.svh"
+
 module dgn_enc_accum
   import dgn_pkg::*;
 (
@@ -16,8 +19,6 @@ module dgn_enc_accum
     output logic           [Z-1:0] head_o,
     output logic           [Z-1:0] next_head_o
 );
-
-  `include "dgn_assert.svh"
 
   logic [MB_MAX-1:0][Z-1:0] acc_q;
   logic [GROUPS-1:0][Z-1:0] rotated;

@@ -1,4 +1,7 @@
 // Encoder that streams data and metadata to the destination and appends the parity.
+
+`include "dgn_assert.svh"
+
 module dgn_encoder
   import dgn_pkg::*;
 (
@@ -42,8 +45,6 @@ module dgn_encoder
     input  logic       wr_rsp_err_i,
     output logic       wr_rsp_ready_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
   localparam int unsigned QWORDS = Z / 64;

@@ -1,4 +1,5 @@
 // First-word fall-through FIFO in flops.
+
 `include "dgn_assert.svh"
 
 module dgn_fifo #(

@@ -1,4 +1,5 @@
 // Descriptor store and the in-order job queues to the fast path, the encoder and min-sum.
+
 `include "dgn_assert.svh"
 
 module dgn_job_dispatch

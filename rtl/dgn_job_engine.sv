@@ -1,4 +1,5 @@
 // Job engine: submission fetch, job table, dispatch, escalation, abort and completion writes.
+
 `include "dgn_assert.svh"
 
 module dgn_job_engine

@@ -1,4 +1,5 @@
 // Tag state of the jobs in flight and the abort match.
+
 `include "dgn_assert.svh"
 
 module dgn_job_table

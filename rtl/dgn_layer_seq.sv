@@ -1,4 +1,5 @@
 // Layer sequencer of the min-sum decoder with its hazard scoreboard and termination.
+
 `include "dgn_assert.svh"
 
 module dgn_layer_seq

@@ -1,4 +1,5 @@
 // Check-node unit of the min-sum engine: row state, edge signs, messages and minimum finding.
+
 `include "dgn_assert.svh"
 
 module dgn_ms_cnu

@@ -1,4 +1,5 @@
 // Pass pipeline of the layered min-sum engine, one circulant a cycle.
+
 `include "dgn_assert.svh"
 
 module dgn_ms_datapath

@@ -1,4 +1,5 @@
 // Min-sum engine: one job stage from its image reads to its response.
+
 `include "dgn_assert.svh"
 
 module dgn_ms_decoder

@@ -1,4 +1,5 @@
 // Message unit: one row's check-to-variable message in every lane, from the committed row state.
+
 `include "dgn_assert.svh"
 
 module dgn_ms_msg

@@ -1,4 +1,5 @@
 // Row view of the min-sum code, built from the code table by a counting sort.
+
 `include "dgn_assert.svh"
 
 module dgn_ms_view

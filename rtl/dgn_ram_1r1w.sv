@@ -1,4 +1,5 @@
 // Memory with one read and one write port, mapped to register file macros or flops.
+
 `include "dgn_assert.svh"
 
 module dgn_ram_1r1w #(

@@ -1,4 +1,5 @@
 // Single-port memory built on the one-read one-write wrapper.
+
 `include "dgn_assert.svh"
 
 module dgn_ram_1rw #(

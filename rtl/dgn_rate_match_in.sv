@@ -1,4 +1,7 @@
 // Splits a stored image beat stream into information and parity columns.
+
+`include "dgn_assert.svh"
+
 module dgn_rate_match_in
   import dgn_pkg::*;
 (
@@ -18,8 +21,6 @@ module dgn_rate_match_in
     output dgn_col_t              col_o,
     input  logic                  col_ready_i
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned QWORDS = Z / QWORD_W;  // 4 per column

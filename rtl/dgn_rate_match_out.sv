@@ -1,4 +1,7 @@
 // Packs information and parity columns into the stored byte stream.
+
+`include "dgn_assert.svh"
+
 module dgn_rate_match_out
   import dgn_pkg::*;
 (
@@ -18,8 +21,6 @@ module dgn_rate_match_out
     output dgn_wbeat_t            beat_o,
     input  logic                  beat_ready_i
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned HOLD_W = Z - QWORD_W;  // widest tail, 24 bytes

@@ -1,4 +1,7 @@
 // APB4 register file with interrupts, doorbells and the AXI error log.
+
+`include "dgn_assert.svh"
+
 module dgn_regs
   import dgn_pkg::*;
 (
@@ -44,8 +47,6 @@ module dgn_regs
 
     output logic irq_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned WINDOW_SLOT_LSB = $clog2(CT_SLOT_STRIDE);
   localparam int unsigned ERR_COUNT_W = 32;

@@ -1,4 +1,7 @@
 // Fast-path result writer with the output stream, CRC check, responses and statistics.
+
+`include "dgn_assert.svh"
+
 module dgn_result_writer
   import dgn_pkg::*;
 (
@@ -40,8 +43,6 @@ module dgn_result_writer
     input logic         ms_stat_valid_i,
     input dgn_job_rsp_t ms_stat_rsp_i
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned COL_BUF_DEPTH = 4;  // covers the read latency and the credit return
   localparam int unsigned CREDIT_W = $clog2(COL_BUF_DEPTH + 1);

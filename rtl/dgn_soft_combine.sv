@@ -1,4 +1,5 @@
 // Region count and channel value of every lane of one block column.
+
 `include "dgn_assert.svh"
 
 module dgn_soft_combine

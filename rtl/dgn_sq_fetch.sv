@@ -1,4 +1,5 @@
 // Submission ring reader and descriptor checker.
+
 `include "dgn_assert.svh"
 
 module dgn_sq_fetch

@@ -1,4 +1,7 @@
 // Dungun-LDPC codec instance: registers, job engine, AXI manager, fast path, encoder and min-sum engine.
+
+`include "dgn_assert.svh"
+
 module dgn_top
   import dgn_pkg::*;
 (
@@ -66,8 +69,6 @@ module dgn_top
 
     output logic irq_o
 );
-
-  `include "dgn_assert.svh"
 
   // REGISTERS TO UNITS
   dgn_cfg_t                          cfg;
