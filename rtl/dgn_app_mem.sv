@@ -31,8 +31,8 @@ module dgn_app_mem
   );
 
   // ASSERTIONS
-  `DGN_ASSERT(ReadColumnInRange_A, re_i |-> (32'(raddr_i) < NB_MAX))
-  `DGN_ASSERT(WriteColumnInRange_A, we_i |-> (32'(waddr_i) < NB_MAX))
+  `DGN_ASSERT(ReadColumnInRange_A, re_i |-> (int'(raddr_i) < NB_MAX))
+  `DGN_ASSERT(WriteColumnInRange_A, we_i |-> (int'(waddr_i) < NB_MAX))
   `DGN_ASSERT_KNOWN(EnablesKnown_A, {re_i, we_i})
   `DGN_ASSERT_KNOWN(WriteDataKnown_A, !we_i || !$isunknown(wdata_i))
 

@@ -112,7 +112,7 @@ module dgn_axi_issue
         .count_o    (info_count)
     );
 
-    `DGN_ASSERT(InfoCountBound_A, 32'(info_count) <= DEPTH)
+    `DGN_ASSERT(InfoCountBound_A, int'(info_count) <= DEPTH)
 
     if (DEPTH < AXI_MAX_OUTSTANDING) begin : g_capped
       `DGN_COVER(CapReached_C, split_valid[c] && !info_ready[c])
@@ -210,7 +210,7 @@ module dgn_axi_issue
   `DGN_ASSERT_HANDSHAKE(AHandshake_A, a_valid_o, a_ready_i, {a_id_o, a_addr_o, a_len_o})
   `DGN_ASSERT(CountBound_A, count_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
   `DGN_ASSERT(AInWindow_A,
-              a_valid_o |-> (32'(a_addr_o[BEAT_BYTES_W+:LEN_W]) + 32'(a_len_o) < AXI_MAX_BURST))
+              a_valid_o |-> (int'(a_addr_o[BEAT_BYTES_W+:LEN_W]) + int'(a_len_o) < AXI_MAX_BURST))
 
   `DGN_COVER(AllOutstanding_C, count_q == COUNT_W'(AXI_MAX_OUTSTANDING))
 

@@ -208,7 +208,7 @@ module dgn_axi_rd
   `DGN_ASSERT(BeatValidOneHot_A, $onehot0(rd_beat_valid_o))
   `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
-  `DGN_ASSERT(SliceCountBound_A, 32'(slice_count) <= R_SLICE_DEPTH)
+  `DGN_ASSERT(SliceCountBound_A, int'(slice_count) <= R_SLICE_DEPTH)
   `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
 
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_client_assert

@@ -373,7 +373,7 @@ module dgn_axi_wr
   `DGN_ASSERT(BufferHasBeat_A, w_load |-> buffer_valid[w_client])
   `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
-  `DGN_ASSERT(SliceCountBound_A, 32'(slice_count) <= B_SLICE_DEPTH)
+  `DGN_ASSERT(SliceCountBound_A, int'(slice_count) <= B_SLICE_DEPTH)
   `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
 
   `DGN_COVER(OrderFull_C, !order_ready)
@@ -462,7 +462,7 @@ module dgn_axi_wr
   `DGN_ASSERT(WAheadBound_A, w_ahead |-> (aw_valid_o && (seq_gap == '1)))
 
   // AW runs ahead of W by the order queue and the W register
-  `DGN_ASSERT(AwAheadBound_A, !w_ahead |-> (32'(seq_gap) <= ORDER_DEPTH + 1))
+  `DGN_ASSERT(AwAheadBound_A, !w_ahead |-> (int'(seq_gap) <= ORDER_DEPTH + 1))
 
   `DGN_ASSERT(BIdOutstanding_A,
               b_valid_i |-> ((b_id_i[AXI_ID_W-CLIENT_W-1:0] == '0) && (open_q[b_client] != '0)))

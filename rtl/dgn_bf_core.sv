@@ -425,7 +425,9 @@ module dgn_bf_core
   // ASSERTIONS
   `DGN_ASSERT(StartOnlyIdle_A, start_i |-> state_q == CORE_IDLE)
   `DGN_ASSERT(CapNonZero_A, start_i |-> cap_i != '0)
-  `DGN_ASSERT(MbLegal_A, start_i |-> (mb_i == 5'd12 || mb_i == 5'd16 || mb_i == 5'd20))
+  `DGN_ASSERT(
+      MbLegal_A,
+      start_i |-> (mb_i == MB_W'(MB_MIN) || mb_i == MB_W'(MB_MIDDLE) || mb_i == MB_W'(MB_MAX)))
   `DGN_ASSERT(IterationInCap_A, iter_q <= cap_q || state_q == CORE_IDLE)
   `DGN_ASSERT(ConvergedZeroWeight_A, done_o && converged_q |-> weight_q == '0)
   `DGN_ASSERT(IssueBackToBack_A, issue && !last_issue |=> issue)

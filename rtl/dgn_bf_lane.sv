@@ -106,7 +106,7 @@ module dgn_bf_lane
   `DGN_ASSERT(FlipOnlyWhenValid_A, valid_i || flips_d == '0)
   `DGN_ASSERT(
       RowInGroup_A,
-      valid_i |-> (!circs_i[0].valid || circs_i[0].row[1:0] == 2'd0) && (!circs_i[1].valid || circs_i[1].row[1:0] == 2'd1) && (!circs_i[2].valid || circs_i[2].row[1:0] == 2'd2) && (!circs_i[3].valid || circs_i[3].row[1:0] == 2'd3))
+      valid_i |-> (!circs_i[0].valid || circs_i[0].row[GROUP_W-1:0] == GROUP_W'(0)) && (!circs_i[1].valid || circs_i[1].row[GROUP_W-1:0] == GROUP_W'(1)) && (!circs_i[2].valid || circs_i[2].row[GROUP_W-1:0] == GROUP_W'(2)) && (!circs_i[3].valid || circs_i[3].row[GROUP_W-1:0] == GROUP_W'(3)))
   `DGN_ASSERT_KNOWN(BackValidKnown_A, back_valid_o)
   `DGN_COVER(LaneFlips_C, valid_q && flips_q != '0)
 

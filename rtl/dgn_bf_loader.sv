@@ -217,6 +217,6 @@ module dgn_bf_loader
   `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
   `DGN_ASSERT_KNOWN(ChannelWriteKnown_A, ch_we_o)
   `DGN_COVER(ReadErrorColumn_C, take && col.err)
-  `DGN_COVER(PartialTail_C, accept && cmd_i.geom.mq[1:0] != 2'd0)
+  `DGN_COVER(PartialTail_C, accept && cmd_i.geom.mq[MQ_TAIL_W-1:0] != '0)
 
 endmodule

@@ -122,12 +122,12 @@ module dgn_burst_split
   `DGN_ASSERT(ReqAligned_A, req_valid_i |-> (req_i.addr[BEAT_BYTES_W-1:0] == '0))
   `DGN_ASSERT(TakeOnlyValid_A, burst_take_i |-> burst_valid_o)
   `DGN_ASSERT(BurstInWindow_A,
-              burst_valid_o |-> (32'(addr_q[WINDOW_BEATS_W-1:0]) + 32'(len_q) < AXI_MAX_BURST))
+              burst_valid_o |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) < AXI_MAX_BURST))
   `DGN_ASSERT(
       CutAtWindowEnd_A,
-      burst_valid_o && !final_q |-> (32'(addr_q[WINDOW_BEATS_W-1:0]) + 32'(len_q) == AXI_MAX_BURST - 1))
-  `DGN_ASSERT(FinalTakesRest_A, burst_valid_o && final_q |-> (32'(len_q) + 1 == 32'(left_q)))
-  `DGN_ASSERT(MoreThanBurst_A, burst_valid_o && !final_q |-> (32'(len_q) + 1 < 32'(left_q)))
+      burst_valid_o && !final_q |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) == AXI_MAX_BURST - 1))
+  `DGN_ASSERT(FinalTakesRest_A, burst_valid_o && final_q |-> (int'(len_q) + 1 == int'(left_q)))
+  `DGN_ASSERT(MoreThanBurst_A, burst_valid_o && !final_q |-> (int'(len_q) + 1 < int'(left_q)))
   `DGN_COVER(WindowCut_C,
              burst_take_i && !final_q && (addr_q[WINDOW_BEATS_W-1:0] != WINDOW_BEATS_W'(0)))
 

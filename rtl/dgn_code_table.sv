@@ -673,7 +673,8 @@ module dgn_code_table
 
   // One request at a time: the next request follows the response of the one before.
   `DGN_ASSERT(OneRequest_A, ct_req_valid_i |-> !ct_rsp_valid_o && !apb_pending_q && !apb_rsp_q)
-  `DGN_ASSERT(RequestKnownKind_A, ct_req_valid_i |-> ct_req_i.kind != 2'd3)
+  `DGN_ASSERT(RequestKnownKind_A,
+              ct_req_valid_i |-> ct_req_i.kind inside {CT_WINDOW, CT_CFG, CT_CTRL})
   `DGN_ASSERT(WindowColumnInRange_A,
               (ct_req_valid_i && ct_req_i.kind == CT_WINDOW) |-> (ct_req_i.col < COL_W'(KB)))
 

@@ -131,11 +131,11 @@ module dgn_crc32
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(InitKnown_A, init_i)
   `DGN_ASSERT_KNOWN(ValidKnown_A, valid_i)
-  `DGN_ASSERT(QwordsRange_A, valid_i |-> (qwords_i >= 3'd1 && qwords_i <= 3'(QWORDS)))
+  `DGN_ASSERT(QwordsRange_A, valid_i |-> (qwords_i != '0 && int'(qwords_i) <= QWORDS))
   `DGN_ASSERT(DataKnown_A, valid_i |-> !$isunknown(data_i))
   `DGN_ASSERT_KNOWN(CrcKnown_A, crc_o)
 
-  `DGN_COVER(ShortBeat_C, valid_i && qwords_i != 3'(QWORDS))
+  `DGN_COVER(ShortBeat_C, valid_i && int'(qwords_i) != QWORDS)
   `DGN_COVER(InitWithData_C, valid_i && init_i)
 
 endmodule

@@ -71,7 +71,7 @@ module dgn_enc_accum
   for (genvar g = 0; g < GROUPS; g++) begin : gen_group_check
     `DGN_ASSERT(CircRowGroup_A,
                 (add_valid_i && add_circs_i[g].valid) |->
-                                (add_circs_i[g].row[1:0] == 2'(g) &&
+                                (add_circs_i[g].row[GROUP_W-1:0] == GROUP_W'(g) &&
                                  add_circs_i[g].row < ROW_W'(MB_MAX)))
   end
 

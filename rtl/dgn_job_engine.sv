@@ -490,7 +490,7 @@ module dgn_job_engine
   `DGN_ASSERT_HANDSHAKE(MsRspStable_A, ms_rsp_valid_i, ms_rsp_ready_o, ms_rsp_i)
   `DGN_ASSERT_HANDSHAKE(EncRspStable_A, enc_rsp_valid_i, enc_rsp_ready_o, enc_rsp_i)
   `DGN_ASSERT(TagForEveryEntry_A, entry_valid |-> free_valid)
-  `DGN_ASSERT(TagsCover_A, 32'(busy_count) + 32'(tags_free) == TAGS)
+  `DGN_ASSERT(TagsCover_A, int'(busy_count) + int'(tags_free) == TAGS)
   `DGN_ASSERT(QueuedAreBusy_A, queued <= busy_count)
   `DGN_ASSERT(
       UseCountPositive_A,

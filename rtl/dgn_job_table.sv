@@ -296,7 +296,7 @@ module dgn_job_table
   `DGN_ASSERT(UseOnlyBusy_A, (holds_use_q & ~busy_q) == '0)
   `DGN_ASSERT(FreeValidMatches_A, free_valid_q == ~&busy_q)
   `DGN_ASSERT(FreeTagMatches_A, free_valid_q |-> free_tag_q == lowest_tag(~busy_q))
-  `DGN_ASSERT(CountMatches_A, 32'(busy_count_q) == $countones(busy_q))
+  `DGN_ASSERT(CountMatches_A, int'(busy_count_q) == $countones(busy_q))
   `DGN_ASSERT(AbortWhilePending_A, abort_valid_i |-> !pending_q)
   `DGN_ASSERT(OneAbortResult_A, $onehot0({pending_q, found_q, not_found_q, late_q}))
   `DGN_ASSERT_KNOWN(AnnounceKnown_A, abort_tag_valid_o)

@@ -769,15 +769,15 @@ module dgn_layer_seq
 
   // Indices of the compare-selected reads
   `DGN_ASSERT(FetchRowInRange_A, fetch_active_q |-> (fetch_row_q < ROW_W'(mb_q)))
-  `DGN_ASSERT(LoadColInRange_A, load_valid_q |-> (32'(view_col) < NB_MAX))
+  `DGN_ASSERT(LoadColInRange_A, load_valid_q |-> (int'(view_col) < NB_MAX))
   `DGN_ASSERT(HeadRowInRange_A, (fill_q != '0) |-> (head_row < ROW_W'(mb_q)))
-  `DGN_ASSERT(WriteBackColInRange_A, wb_valid_q |-> (32'(wb_col_q) < NB_MAX))
+  `DGN_ASSERT(WriteBackColInRange_A, wb_valid_q |-> (int'(wb_col_q) < NB_MAX))
   `DGN_ASSERT(RowDoneRowInRange_A, row_done_valid_q |-> (row_done_q.row < ROW_W'(mb_q)))
-  `DGN_ASSERT(OutColInRange_A, out_active |-> (32'(out_col_q) < NB_MAX))
+  `DGN_ASSERT(OutColInRange_A, out_active |-> (int'(out_col_q) < NB_MAX))
   for (genvar i = 0; i < WINDOW; i++) begin : g_window_assert
     `DGN_ASSERT(
         WriterRowInRange_A,
-        ((32'(fill_q) > i) && entry_q[i].writer.valid) |-> (entry_q[i].writer.row < ROW_W'(mb_q)))
+        ((int'(fill_q) > i) && entry_q[i].writer.valid) |-> (entry_q[i].writer.row < ROW_W'(mb_q)))
   end
 
   // Scoreboard
@@ -790,7 +790,7 @@ module dgn_layer_seq
   `DGN_ASSERT(WindowOrdered_A, issue |-> (issue_op.row == head_row))
   `DGN_ASSERT(HeadCountCurrent_A, issue |-> (entry_count_q[0] == count_of(row_count, head_row)))
   `DGN_ASSERT(FreshCurrent_A, issue |-> (issue_op.fresh == row_bit(fresh_q, head_row)))
-  `DGN_ASSERT(FillInRange_A, 32'(fill_q) <= WINDOW)
+  `DGN_ASSERT(FillInRange_A, int'(fill_q) <= WINDOW)
 
   // Rows of a pass
   `DGN_ASSERT(RowFirstOpensRow_A, data_op |-> (op_o.row_first == !check_open_q))

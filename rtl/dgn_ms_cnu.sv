@@ -205,9 +205,9 @@ module dgn_ms_cnu
   end
 `endif
 
-  `DGN_ASSERT(OldEdgeInRange_A, (old_sel_i && old_valid_i) |-> (32'(old_edge_i) < EDGES_MAX))
-  `DGN_ASSERT(UpdateRowInRange_A, upd_valid_i |-> (32'(upd_row_i) < MB_MAX))
-  `DGN_ASSERT(UpdateEdgeInRange_A, upd_valid_i |-> (32'(upd_edge_i) < EDGES_MAX))
+  `DGN_ASSERT(OldEdgeInRange_A, (old_sel_i && old_valid_i) |-> (int'(old_edge_i) < EDGES_MAX))
+  `DGN_ASSERT(UpdateRowInRange_A, upd_valid_i |-> (int'(upd_row_i) < MB_MAX))
+  `DGN_ASSERT(UpdateEdgeInRange_A, upd_valid_i |-> (int'(upd_edge_i) < EDGES_MAX))
   `DGN_ASSERT(UpdateSaturated_A, upd_valid_i |-> (&lane_in_range))
   `DGN_ASSERT(MinimaOrdered_A, upd_valid_i |=> (&lane_ordered))
   `DGN_ASSERT_KNOWN(ControlKnown_A, {wr_sel_i, old_sel_i, upd_valid_i})

@@ -383,8 +383,8 @@ module dgn_ms_datapath
   `DGN_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)
   `DGN_ASSERT_KNOWN(OpKnown_A, !op_valid_i || !$isunknown(op_i))
   `DGN_ASSERT(OpKindLegal_A, op_valid_i |-> (op_i.kind inside {MS_OP_ITER, MS_OP_CHECK, MS_OP_OUT}))
-  `DGN_ASSERT(OpRowInRange_A, op_valid_i |-> (32'(op_i.row) < MB_MAX))
-  `DGN_ASSERT(OpColInRange_A, op_valid_i |-> (32'(op_i.col) < NB_MAX))
+  `DGN_ASSERT(OpRowInRange_A, op_valid_i |-> (int'(op_i.row) < MB_MAX))
+  `DGN_ASSERT(OpColInRange_A, op_valid_i |-> (int'(op_i.col) < NB_MAX))
   `DGN_ASSERT(RowStartsWithFirst_A, (row_op && !row_open_q) |-> op_i.row_first)
   `DGN_ASSERT(RowFirstOnlyOnce_A, (row_op && row_open_q) |-> !op_i.row_first)
   `DGN_ASSERT(RowOpsContiguous_A,

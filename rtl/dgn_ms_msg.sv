@@ -88,7 +88,7 @@ module dgn_ms_msg
   end
 
   // ASSERTIONS
-  `DGN_ASSERT(RowInRange_A, (sel_i && valid_i) |-> (32'(row_i) < MB_MAX))
+  `DGN_ASSERT(RowInRange_A, (sel_i && valid_i) |-> (int'(row_i) < MB_MAX))
   `DGN_ASSERT_KNOWN(SelectKnown_A, sel_i)
   `DGN_ASSERT_KNOWN(ValidKnown_A, !sel_i || !$isunknown(valid_i))
   `DGN_ASSERT_KNOWN(MessageKnown_A, !valid_q || !$isunknown(mag_o))

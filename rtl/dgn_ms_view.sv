@@ -300,8 +300,8 @@ module dgn_ms_view
   `DGN_ASSERT(MbSupported_A, (state_q != VIEW_IDLE) |-> mb_supported)
   `DGN_ASSERT(EdgesFit_A, done_o |-> (edges_q <= (EDGE_W + 1)'(EDGES_MAX)))
   `DGN_ASSERT(ReadWhenDone_A, rd_en_i |-> done_o)
-  `DGN_ASSERT(ReadInView_A, rd_en_i |-> (32'(rd_addr_i) < BANK_DEPTH))
-  `DGN_ASSERT(StepInRange_A, (state_q == VIEW_PREFIX) |-> (32'(step_q) < ROWS_PER_GROUP_MAX))
+  `DGN_ASSERT(ReadInView_A, rd_en_i |-> (int'(rd_addr_i) < BANK_DEPTH))
+  `DGN_ASSERT(StepInRange_A, (state_q == VIEW_PREFIX) |-> (int'(step_q) < ROWS_PER_GROUP_MAX))
   `DGN_COVER(TableStall_C, ct_req_valid_o && !ct_req_ready_i)
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group_assert

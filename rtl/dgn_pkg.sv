@@ -4,9 +4,12 @@ package dgn_pkg;
   // CODE FAMILY
   localparam int unsigned Z = 256;  // circulant size
   localparam int unsigned KB = 130;  // information block columns
+  localparam int unsigned MB_MIN = 12;  // parity block rows, smallest code
+  localparam int unsigned MB_MIDDLE = 16;  // parity block rows, middle code
   localparam int unsigned MB_MAX = 20;  // parity block rows, largest code
   localparam int unsigned NB_MAX = KB + MB_MAX;
   localparam int unsigned GROUPS = 4;  // row groups
+  localparam int unsigned GROUP_W = $clog2(GROUPS);  // group of a block row, its low bits
   localparam int unsigned ROWS_PER_GROUP_MAX = MB_MAX / GROUPS;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = 2;  // slot index
@@ -24,6 +27,7 @@ package dgn_pkg;
   localparam int unsigned PQ_MAX = 32;  // punctured bits in 8-bit units
   localparam int unsigned SIZE_W = 3;
   localparam int unsigned MQ_W = 4;  // 0..MQ_MAX
+  localparam int unsigned MQ_TAIL_W = $clog2(COL_BYTES / 8);  // metadata units past a whole column
   localparam int unsigned PQ_W = 6;  // 0..PQ_MAX
   localparam int unsigned COL_BYTES_W = 6;  // 0..32 bytes of a column
   localparam int unsigned IMAGE_LEN_W = 13;  // stored image in bytes, up to 4800

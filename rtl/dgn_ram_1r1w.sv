@@ -216,8 +216,8 @@ module dgn_ram_1r1w #(
   assign rst_ni = 1'b1;
 `endif
 
-  `DGN_ASSERT(ReadAddrInRange_A, re_i |-> (32'(raddr_i) < DEPTH))
-  `DGN_ASSERT(WriteAddrInRange_A, we_i |-> (32'(waddr_i) < DEPTH))
+  `DGN_ASSERT(ReadAddrInRange_A, re_i |-> (int'(raddr_i) < DEPTH))
+  `DGN_ASSERT(WriteAddrInRange_A, we_i |-> (int'(waddr_i) < DEPTH))
   `DGN_COVER(ReadWriteSameRow_C, re_i && we_i && (raddr_i == waddr_i))
 
 `ifndef SYNTHESIS

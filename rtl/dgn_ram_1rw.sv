@@ -42,7 +42,7 @@ module dgn_ram_1rw #(
   assign rst_ni = 1'b1;
 `endif
 
-  `DGN_ASSERT(AddrInRange_A, en_i |-> (32'(addr_i) < DEPTH))
+  `DGN_ASSERT(AddrInRange_A, en_i |-> (int'(addr_i) < DEPTH))
   `DGN_COVER(ReadAfterWrite_C, write ##1 read)
 
 endmodule

@@ -207,7 +207,7 @@ module dgn_rate_match_in
   `DGN_ASSERT(BeatCountBound_A, beat_count_q <= beats_q)
 
   `DGN_COVER(FlushColumn_C, flush)
-  `DGN_COVER(ShiftedParity_C, take_beat && is_parity && tail_q != 2'd0)
+  `DGN_COVER(ShiftedParity_C, take_beat && is_parity && tail_q != '0)
   `DGN_COVER(BackpressureStall_C, col_valid_o && !col_ready_i && beat_valid_i)
 
 endmodule
