@@ -1,4 +1,7 @@
 // Read side of the AXI manager: burst issue on AR and beat routing from R.
+
+`include "dgn_assert.svh"
+
 module dgn_axi_rd
   import dgn_pkg::*;
 (
@@ -37,8 +40,6 @@ module dgn_axi_rd
     input  logic                  r_valid_i,
     output logic                  r_ready_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
@@ -220,7 +221,7 @@ module dgn_axi_rd
   `DGN_ASSERT(BeatValidOneHot_A, $onehot0(rd_beat_valid_o))
   `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
-  `DGN_ASSERT(SliceCountBound_A, 32'(slice_count) <= R_SLICE_DEPTH)
+  `DGN_ASSERT(SliceCountBound_A, int'(slice_count) <= R_SLICE_DEPTH)
   `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
 
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_client_assert

@@ -1,4 +1,7 @@
 // One block column of the flipping core: decide the flips, then rotate them back onto the checks.
+
+`include "dgn_assert.svh"
+
 module dgn_bf_lane
   import dgn_pkg::*;
 (
@@ -99,14 +102,12 @@ module dgn_bf_lane
   end
 
   // ASSERTIONS
-  `include "dgn_assert.svh"
-
-  `DGN_ASSERT(a_flip_only_on_stored, (flips_d & ~may_flip) == '0)
-  `DGN_ASSERT(a_flip_only_when_valid, valid_i || flips_d == '0)
+  `DGN_ASSERT(FlipOnlyOnStored_A, (flips_d & ~may_flip) == '0)
+  `DGN_ASSERT(FlipOnlyWhenValid_A, valid_i || flips_d == '0)
   `DGN_ASSERT(
-      a_row_in_group,
-      valid_i |-> (!circs_i[0].valid || circs_i[0].row[1:0] == 2'd0) && (!circs_i[1].valid || circs_i[1].row[1:0] == 2'd1) && (!circs_i[2].valid || circs_i[2].row[1:0] == 2'd2) && (!circs_i[3].valid || circs_i[3].row[1:0] == 2'd3))
-  `DGN_ASSERT_KNOWN(a_back_valid_known, back_valid_o)
-  `DGN_COVER(c_lane_flips, valid_q && flips_q != '0)
+      RowInGroup_A,
+      valid_i |-> (!circs_i[0].valid || circs_i[0].row[GROUP_W-1:0] == GROUP_W'(0)) && (!circs_i[1].valid || circs_i[1].row[GROUP_W-1:0] == GROUP_W'(1)) && (!circs_i[2].valid || circs_i[2].row[GROUP_W-1:0] == GROUP_W'(2)) && (!circs_i[3].valid || circs_i[3].row[GROUP_W-1:0] == GROUP_W'(3)))
+  `DGN_ASSERT_KNOWN(BackValidKnown_A, back_valid_o)
+  `DGN_COVER(LaneFlips_C, valid_q && flips_q != '0)
 
 endmodule

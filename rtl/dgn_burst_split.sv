@@ -1,4 +1,7 @@
 // Splits one client transfer into INCR bursts that stay inside a 512-byte window.
+
+`include "dgn_assert.svh"
+
 module dgn_burst_split
   import dgn_pkg::*;
 #(
@@ -20,8 +23,6 @@ module dgn_burst_split
     output logic                       burst_last_o,   // final burst of the transfer
     input  logic                       burst_take_i
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
   localparam int unsigned SPAN_W = WINDOW_BEATS_W + 1;  // 1..16 beats
@@ -121,12 +122,12 @@ module dgn_burst_split
   `DGN_ASSERT(ReqAligned_A, req_valid_i |-> (req_i.addr[BEAT_BYTES_W-1:0] == '0))
   `DGN_ASSERT(TakeOnlyValid_A, burst_take_i |-> burst_valid_o)
   `DGN_ASSERT(BurstInWindow_A,
-              burst_valid_o |-> (32'(addr_q[WINDOW_BEATS_W-1:0]) + 32'(len_q) < AXI_MAX_BURST))
+              burst_valid_o |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) < AXI_MAX_BURST))
   `DGN_ASSERT(
       CutAtWindowEnd_A,
-      burst_valid_o && !final_q |-> (32'(addr_q[WINDOW_BEATS_W-1:0]) + 32'(len_q) == AXI_MAX_BURST - 1))
-  `DGN_ASSERT(FinalTakesRest_A, burst_valid_o && final_q |-> (32'(len_q) + 1 == 32'(left_q)))
-  `DGN_ASSERT(MoreThanBurst_A, burst_valid_o && !final_q |-> (32'(len_q) + 1 < 32'(left_q)))
+      burst_valid_o && !final_q |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) == AXI_MAX_BURST - 1))
+  `DGN_ASSERT(FinalTakesRest_A, burst_valid_o && final_q |-> (int'(len_q) + 1 == int'(left_q)))
+  `DGN_ASSERT(MoreThanBurst_A, burst_valid_o && !final_q |-> (int'(len_q) + 1 < int'(left_q)))
   `DGN_COVER(WindowCut_C,
              burst_take_i && !final_q && (addr_q[WINDOW_BEATS_W-1:0] != WINDOW_BEATS_W'(0)))
 

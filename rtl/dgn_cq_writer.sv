@@ -1,4 +1,5 @@
 // Completion queue of finished jobs and the completion ring writer.
+
 `include "dgn_assert.svh"
 
 module dgn_cq_writer
@@ -330,24 +331,24 @@ module dgn_cq_writer
   assign unused_base = ^cq_base_i[3:0];
 
   // ASSERTIONS
-  `DGN_ASSERT_HANDSHAKE(WrReqStable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
-  `DGN_ASSERT_HANDSHAKE(WrBeatStable, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o)
-  `DGN_ASSERT_KNOWN(WrReqValidKnown, wr_req_valid_o)
-  `DGN_ASSERT_KNOWN(WrBeatValidKnown, wr_beat_valid_o)
-  `DGN_ASSERT(QueueNoOverflow, push_valid_i |-> queued < PTR_W'(TAGS))
-  `DGN_ASSERT(IssueBehindPush, PTR_W'(issue_ptr_q - retire_ptr_q) <= queued)
-  `DGN_ASSERT(ReplayBehindPush, replay_q |-> PTR_W'(replay_end_q - issue_ptr_q) <= queued)
-  `DGN_ASSERT(NoIssueWhenHalted, issue |-> !halted_i)
-  `DGN_ASSERT(RspExpected, wr_rsp_valid_i |-> flight_valid)
-  `DGN_ASSERT(FlightRoom, read_valid_q |-> flight_ready)
-  `DGN_ASSERT(FlightBound, 32'(flight_count) <= WINDOW)
-  `DGN_ASSERT(TailInRing, tail_q <= cq_size_i || queued == '0)
-  `DGN_ASSERT(BeatCarriesCqe, wr_beat_valid_o |-> wr_beat_o.last && $countones(wr_beat_o.strb)
-                              == 16)
-  `DGN_COVER(RingFullStall, issue_ptr_q != push_ptr_q && ring_full && !halted_i)
-  `DGN_COVER(PhaseWrap, rsp_ok && tail_q == cq_size_i)
-  `DGN_COVER(WriteRetry, rewind)
-  `DGN_COVER(ReplayPastHead, replay_q && issue_idx_next == cq_head_i && issue)
-  `DGN_COVER(WindowFull, !flight_ready)
+  `DGN_ASSERT_HANDSHAKE(WrReqStable_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `DGN_ASSERT_HANDSHAKE(WrBeatStable_A, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o)
+  `DGN_ASSERT_KNOWN(WrReqValidKnown_A, wr_req_valid_o)
+  `DGN_ASSERT_KNOWN(WrBeatValidKnown_A, wr_beat_valid_o)
+  `DGN_ASSERT(QueueNoOverflow_A, push_valid_i |-> queued < PTR_W'(TAGS))
+  `DGN_ASSERT(IssueBehindPush_A, PTR_W'(issue_ptr_q - retire_ptr_q) <= queued)
+  `DGN_ASSERT(ReplayBehindPush_A, replay_q |-> PTR_W'(replay_end_q - issue_ptr_q) <= queued)
+  `DGN_ASSERT(NoIssueWhenHalted_A, issue |-> !halted_i)
+  `DGN_ASSERT(RspExpected_A, wr_rsp_valid_i |-> flight_valid)
+  `DGN_ASSERT(FlightRoom_A, read_valid_q |-> flight_ready)
+  `DGN_ASSERT(FlightBound_A, int'(flight_count) <= WINDOW)
+  `DGN_ASSERT(TailInRing_A, tail_q <= cq_size_i || queued == '0)
+  `DGN_ASSERT(BeatCarriesCqe_A, wr_beat_valid_o |-> wr_beat_o.last && $countones(wr_beat_o.strb)
+                                == CQE_BYTES)
+  `DGN_COVER(RingFullStall_C, issue_ptr_q != push_ptr_q && ring_full && !halted_i)
+  `DGN_COVER(PhaseWrap_C, rsp_ok && tail_q == cq_size_i)
+  `DGN_COVER(WriteRetry_C, rewind)
+  `DGN_COVER(ReplayPastHead_C, replay_q && issue_idx_next == cq_head_i && issue)
+  `DGN_COVER(WindowFull_C, !flight_ready)
 
 endmodule

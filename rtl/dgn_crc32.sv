@@ -1,4 +1,7 @@
 // zlib CRC-32 over 32 bytes a cycle, in two pipeline stages.
+
+`include "dgn_assert.svh"
+
 module dgn_crc32
   import dgn_pkg::*;
 (
@@ -13,8 +16,6 @@ module dgn_crc32
     input  logic [           2:0] qwords_i,
     output logic [          31:0] crc_o
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned CRC_W = 32;
   localparam int unsigned QWORD_W = 64;
@@ -130,11 +131,11 @@ module dgn_crc32
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(InitKnown_A, init_i)
   `DGN_ASSERT_KNOWN(ValidKnown_A, valid_i)
-  `DGN_ASSERT(QwordsRange_A, valid_i |-> (qwords_i >= 3'd1 && qwords_i <= 3'(QWORDS)))
+  `DGN_ASSERT(QwordsRange_A, valid_i |-> (qwords_i != '0 && int'(qwords_i) <= QWORDS))
   `DGN_ASSERT(DataKnown_A, valid_i |-> !$isunknown(data_i))
   `DGN_ASSERT_KNOWN(CrcKnown_A, crc_o)
 
-  `DGN_COVER(ShortBeat_C, valid_i && qwords_i != 3'(QWORDS))
+  `DGN_COVER(ShortBeat_C, valid_i && int'(qwords_i) != QWORDS)
   `DGN_COVER(InitWithData_C, valid_i && init_i)
 
 endmodule

@@ -1,4 +1,7 @@
 // Row accumulators of the encoder and the parity recursion over them.
+
+`include "dgn_assert.svh"
+
 module dgn_enc_accum
   import dgn_pkg::*;
 (
@@ -16,8 +19,6 @@ module dgn_enc_accum
     output logic           [Z-1:0] head_o,
     output logic           [Z-1:0] next_head_o
 );
-
-  `include "dgn_assert.svh"
 
   logic [MB_MAX-1:0][Z-1:0] acc_q;
   logic [GROUPS-1:0][Z-1:0] rotated;
@@ -70,7 +71,7 @@ module dgn_enc_accum
   for (genvar g = 0; g < GROUPS; g++) begin : gen_group_check
     `DGN_ASSERT(CircRowGroup_A,
                 (add_valid_i && add_circs_i[g].valid) |->
-                                (add_circs_i[g].row[1:0] == 2'(g) &&
+                                (add_circs_i[g].row[GROUP_W-1:0] == GROUP_W'(g) &&
                                  add_circs_i[g].row < ROW_W'(MB_MAX)))
   end
 

@@ -1,4 +1,5 @@
 // Tag state of the jobs in flight and the abort match.
+
 `include "dgn_assert.svh"
 
 module dgn_job_table
@@ -283,26 +284,28 @@ module dgn_job_table
   assign busy_count_o      = busy_count_q;
 
   // ASSERTIONS
-  `DGN_ASSERT(AllocFreeTag, alloc_valid_i |-> free_valid_o && !busy_q[free_tag_o])
-  `DGN_ASSERT(AllocNotInAbort, alloc_valid_i |-> !abort_valid_i)
-  `DGN_ASSERT(CommitOnce, commit_valid_i |-> busy_q[commit_tag_i] && !committed_q[commit_tag_i])
-  `DGN_ASSERT(RetireCommitted, retire_valid_i |-> busy_q[retire_tag_i] && committed_q[retire_tag_i])
-  `DGN_ASSERT(RetireNotAllocated, !(alloc_valid_i && retire_valid_i && free_tag_o == retire_tag_i))
-  `DGN_ASSERT(DispatchOpen, (dispatched_i & ~(busy_q & ~committed_q)) == '0)
-  `DGN_ASSERT(AbortedOpen, (aborted_q & ~busy_q) == '0)
-  `DGN_ASSERT(UseOnlyBusy, (holds_use_q & ~busy_q) == '0)
-  `DGN_ASSERT(FreeValidMatches, free_valid_q == ~&busy_q)
-  `DGN_ASSERT(FreeTagMatches, free_valid_q |-> free_tag_q == lowest_tag(~busy_q))
-  `DGN_ASSERT(CountMatches, 32'(busy_count_q) == $countones(busy_q))
-  `DGN_ASSERT(AbortWhilePending, abort_valid_i |-> !pending_q)
-  `DGN_ASSERT(OneAbortResult, $onehot0({pending_q, found_q, not_found_q, late_q}))
-  `DGN_ASSERT_KNOWN(AnnounceKnown, abort_tag_valid_o)
-  `DGN_COVER(AbortFound, abort_valid_i && |open_hit)
-  `DGN_COVER(AbortLate, abort_valid_i && !(|open_hit) && |late_hit)
-  `DGN_COVER(AbortSameCycleCommit, abort_valid_i && |(cid_hit & commit_mask))
-  `DGN_COVER(AbortPendingHit, pending_fire)
-  `DGN_COVER(AbortNotFound, pending_q && !pending_fire && sq_head_i == pending_tail_q)
-  `DGN_COVER(AbortMany, abort_valid_i && !$onehot0(open_hit))
-  `DGN_COVER(AllTagsBusy, &busy_q)
+  `DGN_ASSERT(AllocFreeTag_A, alloc_valid_i |-> free_valid_o && !busy_q[free_tag_o])
+  `DGN_ASSERT(AllocNotInAbort_A, alloc_valid_i |-> !abort_valid_i)
+  `DGN_ASSERT(CommitOnce_A, commit_valid_i |-> busy_q[commit_tag_i] && !committed_q[commit_tag_i])
+  `DGN_ASSERT(RetireCommitted_A,
+              retire_valid_i |-> busy_q[retire_tag_i] && committed_q[retire_tag_i])
+  `DGN_ASSERT(RetireNotAllocated_A,
+              !(alloc_valid_i && retire_valid_i && free_tag_o == retire_tag_i))
+  `DGN_ASSERT(DispatchOpen_A, (dispatched_i & ~(busy_q & ~committed_q)) == '0)
+  `DGN_ASSERT(AbortedOpen_A, (aborted_q & ~busy_q) == '0)
+  `DGN_ASSERT(UseOnlyBusy_A, (holds_use_q & ~busy_q) == '0)
+  `DGN_ASSERT(FreeValidMatches_A, free_valid_q == ~&busy_q)
+  `DGN_ASSERT(FreeTagMatches_A, free_valid_q |-> free_tag_q == lowest_tag(~busy_q))
+  `DGN_ASSERT(CountMatches_A, int'(busy_count_q) == $countones(busy_q))
+  `DGN_ASSERT(AbortWhilePending_A, abort_valid_i |-> !pending_q)
+  `DGN_ASSERT(OneAbortResult_A, $onehot0({pending_q, found_q, not_found_q, late_q}))
+  `DGN_ASSERT_KNOWN(AnnounceKnown_A, abort_tag_valid_o)
+  `DGN_COVER(AbortFound_C, abort_valid_i && |open_hit)
+  `DGN_COVER(AbortLate_C, abort_valid_i && !(|open_hit) && |late_hit)
+  `DGN_COVER(AbortSameCycleCommit_C, abort_valid_i && |(cid_hit & commit_mask))
+  `DGN_COVER(AbortPendingHit_C, pending_fire)
+  `DGN_COVER(AbortNotFound_C, pending_q && !pending_fire && sq_head_i == pending_tail_q)
+  `DGN_COVER(AbortMany_C, abort_valid_i && !$onehot0(open_hit))
+  `DGN_COVER(AllTagsBusy_C, &busy_q)
 
 endmodule

@@ -1,4 +1,7 @@
 // Splits a stored image beat stream into information and parity columns.
+
+`include "dgn_assert.svh"
+
 module dgn_rate_match_in
   import dgn_pkg::*;
 (
@@ -18,8 +21,6 @@ module dgn_rate_match_in
     output dgn_col_t              col_o,
     input  logic                  col_ready_i
 );
-
-  `include "dgn_assert.svh"
 
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned QWORDS = Z / QWORD_W;  // 4 per column
@@ -206,7 +207,7 @@ module dgn_rate_match_in
   `DGN_ASSERT(BeatCountBound_A, beat_count_q <= beats_q)
 
   `DGN_COVER(FlushColumn_C, flush)
-  `DGN_COVER(ShiftedParity_C, take_beat && is_parity && tail_q != 2'd0)
+  `DGN_COVER(ShiftedParity_C, take_beat && is_parity && tail_q != '0)
   `DGN_COVER(BackpressureStall_C, col_valid_o && !col_ready_i && beat_valid_i)
 
 endmodule
