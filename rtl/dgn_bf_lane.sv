@@ -39,6 +39,8 @@ module dgn_bf_lane
   end
 
   // CHECK VIEWS
+  // The row is rotated left by a left shift of the doubled row. The package's rotl shifts right
+  // by Z minus the shift, which puts a subtraction ahead of the rotator on the critical path.
   logic [GROUPS-1:0][Z-1:0] view;
 
   always_comb begin
@@ -48,11 +50,11 @@ module dgn_bf_lane
       row_sel = circs_i[g].row[ROW_W-1:2];
       row     = '0;
       for (int k = 0; k < MB_MAX / GROUPS; k++) begin
-        if (row_sel == RowSelW'(k)) begin
+        if (circs_i[g].valid && row_sel == RowSelW'(k)) begin
           row = syndrome_i[GROUPS*k+g];
         end
       end
-      view[g] = circs_i[g].valid ? rotl(row, circs_i[g].shift) : '0;
+      view[g] = Z'(({row, row} << circs_i[g].shift) >> Z);
     end
   end
 
