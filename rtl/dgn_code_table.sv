@@ -429,7 +429,8 @@ module dgn_code_table
 
   // Verdict, first failing rule wins
   always_comb begin
-    mb_ok = (check_mb == 5'd12) || (check_mb == 5'd16) || (check_mb == 5'd20);
+    mb_ok = (check_mb == MB_W'(MB_MIN)) || (check_mb == MB_W'(MB_MIDDLE))
+        || (check_mb == MB_W'(MB_MAX));
     m_ok = (check_m != '0) && (check_m <= check_mb - 5'd2)
         && ((check_m[1:0] == 2'd1) || (check_m[1:0] == 2'd2));
     weight_ok = 1'b1;
