@@ -55,6 +55,9 @@ if {![catch {get_ports $::env(SYN_RESET)} reset_port] && [llength $reset_port]} 
   set_false_path -from $reset_port
 }
 
+# Aim at nine tenths of the period, so that the estimate of the layout keeps a tenth of it
+# free on every path for what placement and routing add beyond the estimate.
+set_layout_estimate -figures {aim 0.9}
 synthesize
 
 report_estimate -path_count 4
