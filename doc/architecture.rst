@@ -438,43 +438,43 @@ units of the top kept as modules):
      - 34,544
      - 83
      - 15,322
-     - 45,770
+     - 45,749
    * - ``dgn_bf_decoder``
      - 65,804
      - 19,246
      - 8
      - 2,202
-     - 60,132
+     - 59,512
    * - ``dgn_axi_mgr``
      - 23,372
      - 6,886
      - 0
      - 0
-     - 5,535
+     - 5,550
    * - ``dgn_code_table``
      - 13,515
      - 4,015
      - 16
      - 1,319
-     - 3,319
+     - 3,366
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,247
+     - 4,472
    * - ``dgn_job_engine``
      - 4,855
      - 1,469
      - 16
      - 1,319
-     - 1,490
+     - 1,477
    * - ``dgn_result_writer``
      - 2,248
      - 700
      - 0
      - 0
-     - 1,041
+     - 1,039
    * - ``dgn_regs``
      - 424
      - 161
@@ -482,7 +482,7 @@ units of the top kept as modules):
      - 0
      - 143
 
-The block's cell area is 210,946 um2. Moving the code table from 22,880 reset flops with
+The block's cell area is 210,676 um2. Moving the code table from 22,880 reset flops with
 four read ports into register files, before the min-sum engine was added, changed the
 block from 121,406 to 110,239 um2 and from 204,283 to 218,121 counted bits: the 16 new
 macros count at full capacity and the flipping core keeps two copies in flops, while the
@@ -502,12 +502,15 @@ stages:
 * the 64-way CID compare of an abort,
 * the min-sum pass (add, rotate, subtract, compare), which takes four stages.
 
-``make synth`` (the units of the top kept as modules) meets the 2.5 ns clock by the
-synthesis estimate of the layout with 34 ps to spare, and the worst slack before
-placement is +180 ps. The estimate's latest path runs from the flipping core's copy of the
-circulants in ``dgn_code_table`` through a lane of ``dgn_bf_core`` (select, rotate, count,
-compare) to its flip register. It lies within a tenth of the period, which we treat as
-failing, and it is listed in the README's known issues. No min-sum path is among the
+``make synth`` (the units of the top kept as modules) aims at nine tenths of the period,
+so that a tenth stays free for what the layout adds beyond the estimate. It meets the
+2.5 ns clock by the synthesis estimate of the layout with 260 ps to spare, and the worst
+slack before placement is +160 ps. The estimate's latest path runs from the flipping
+core's copy of the circulants in ``dgn_code_table`` through a lane of ``dgn_bf_core``
+(select, rotate, count, compare) to its flip register. The lane rotates its row left by
+shifting the doubled row, so no subtraction of the shift sits ahead of the rotator. With
+the aim at the full period the same RTL met the clock with 34 to 71 ps to spare, because
+synthesis then trades every spare picosecond for area. No min-sum path is among the
 latest.
 
 Min-sum engine

@@ -92,10 +92,10 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 34 ps to spare (known issue) | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +179.6 ps, total negative slack 0 | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 260 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +159.8 ps, total negative slack 0 | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,781 bits (235,285 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 210,946 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Cell area of dgn_top | least | 210,676 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 40 rows: 35 killed, M32, M39 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M30 and M33 waived; M39 runs outside `make mutants` (known issue) | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
@@ -264,16 +264,9 @@ fixed-point comparison above.
 
 ## Known issues
 
-Missed targets and failing tests:
+No measured target is missed, and every test of `make test` passes.
 
-- Timing margin. The synthesis estimate of the layout meets 2.5 ns with 34 ps to spare,
-  less than the tenth of the period we require. The latest path runs from the flipping
-  core's copy of the circulants through a lane of `dgn_bf_core` (select, rotate, count,
-  compare). The syndrome-weight popcount, which was latest before, now has a register
-  stage of its own. The lane path needs a stage that keeps the core's one-word lag, which
-  is a change of the bit-flipping algorithm's timing, so it is left for a later change.
-
-Weaknesses and open checks:
+Features not built yet, weaknesses and open checks:
 
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
