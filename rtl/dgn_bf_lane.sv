@@ -42,8 +42,6 @@ module dgn_bf_lane
   end
 
   // CHECK VIEWS
-  // The row is rotated left by a left shift of the doubled row. The package's rotl shifts right
-  // by Z minus the shift, which puts a subtraction ahead of the rotator on the critical path.
   logic [GROUPS-1:0][Z-1:0] view;
 
   always_comb begin
@@ -57,7 +55,7 @@ module dgn_bf_lane
           row = syndrome_i[GROUPS*k+g];
         end
       end
-      view[g] = Z'(({row, row} << circs_i[g].shift) >> Z);
+      view[g] = rotl(row, circs_i[g].shift);
     end
   end
 

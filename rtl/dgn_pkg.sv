@@ -556,9 +556,10 @@ package dgn_pkg;
     return Z'({v, v} >> s);
   endfunction
 
-  // Check view of a column's bits through a circulant of shift s
+  // Check view of a column's bits through a circulant of shift s. A left shift of the doubled
+  // word keeps a subtraction of the shift off the rotator's select path.
   function automatic logic [Z-1:0] rotl(input logic [Z-1:0] v, input logic [SHIFT_W-1:0] s);
-    return Z'({v, v} >> (Z - 32'(s)));
+    return Z'(({v, v} << s) >> Z);
   endfunction
 
   // S + M in bytes
