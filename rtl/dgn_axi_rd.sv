@@ -229,6 +229,8 @@ module dgn_axi_rd
   end
 
   `DGN_COVER(ErrorEvent_C, err_q.valid)
+  `DGN_COVER(MinSumHeldForLoader_C, xfer_open[RD_MS] && load_soon_i)
+  `DGN_COVER(MinSumHeldForRing_C, xfer_open[RD_MS] && info_valid[RD_RING] && !load_soon_i)
 
 `ifndef SYNTHESIS
   // Bursts accepted on AR whose RLAST has not arrived, per client

@@ -384,6 +384,8 @@ module dgn_axi_wr
 
   `DGN_COVER(OrderFull_C, !order_ready)
   `DGN_COVER(RspStall_C, slice_valid && head_final && !rsp_room)
+  `DGN_COVER(MinSumHeldForFastPath_C, free_beats_q[WR_MS] > SPAN_W'(split_len[WR_MS])
+                                      && xfer_open[WR_MS] && !burst_ready[WR_MS])
 
 `ifndef SYNTHESIS
   // Independent record of AW and W bursts in bus order, for the W and B checks
