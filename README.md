@@ -71,7 +71,7 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder it took 26 min 12 s on 8 cores,
+CI runs `.ci/run`. On a clean clone with an empty home folder it took 26 min 6 s on 8 cores,
 most of it in the Verilator coverage runs of the top-level min-sum tests. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
@@ -99,7 +99,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 40 rows: 35 killed, M32, M39 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M30 and M33 waived; M39 runs outside `make mutants` (known issue) | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.6% of branches after 6 listed exclusions (98.3% and 99.2% before), 125 of 125 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.6% of branches after 6 listed exclusions (98.3% and 99.2% before), 128 of 128 cover points | `make coverage` |
 
 ### Min-sum defaults
 
