@@ -456,6 +456,32 @@ package dgn_pkg;
     logic [SYND_WEIGHT_W-1:0] synd_weight;
   } dgn_ms_result_t;
 
+  // Fields of a min-sum command kept for the whole stage
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [MB_W-1:0] mb;
+    dgn_geom_t geom;
+    logic [AXI_ADDR_W-1:0] img0;
+    logic [AXI_ADDR_W-1:0] dst;
+    logic [31:0] crc;
+    logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr;
+    logic [ITER_W-1:0] cap;
+    logic [MS_OFFSET_W-1:0] offset;
+  } dgn_ms_job_t;
+
+  // Stage control of the min-sum engine
+  typedef enum logic [3:0] {
+    MS_IDLE,
+    MS_LIST,     // image list read
+    MS_CHECK,    // images 1 to NIMG - 1, one a cycle
+    MS_INPUT,    // image reads into Q
+    MS_DECODE,
+    MS_OUTPUT,   // decisions to the destination
+    MS_COUNT,    // image 0 again beside the decisions
+    MS_FINISH,   // every transfer drains
+    MS_RESPOND
+  } dgn_ms_state_e;
+
   // Decoder to result writer
   typedef struct packed {
     logic [TAG_W-1:0] tag;
