@@ -26,13 +26,13 @@ module dgn_ms_intake
     output logic          rd_err_o,
 
     // Command
-    input  logic                     cmd_valid_i,
-    input  dgn_ms_cmd_t              cmd_i,
-    input  logic                     abort_tag_valid_i,
-    input  logic         [TAG_W-1:0] abort_tag_i,
-    output dgn_ms_job_t              job_o,
-    output logic         [COL_W-1:0] last_info_o,
-    output logic         [COL_W-1:0] last_parity_o,
+    input  logic                    cmd_valid_i,
+    input  dgn_ms_cmd_t             cmd_i,
+    input  logic                    abort_tag_valid_i,
+    input  logic        [TAG_W-1:0] abort_tag_i,
+    output dgn_ms_job_t             job_o,
+    output logic        [COL_W-1:0] last_info_o,
+    output logic        [COL_W-1:0] last_parity_o,
 
     // Read client
     output logic       rd_req_valid_o,
@@ -49,12 +49,12 @@ module dgn_ms_intake
     input  logic     decisions_valid_i,
 
     // APP memory
-    output logic                   app_re_o,
-    output logic [      COL_W-1:0] app_raddr_o,
-    input  logic [    Z*APP_W-1:0] app_rdata_i,
-    output logic                   app_we_o,
-    output logic [      COL_W-1:0] app_waddr_o,
-    output logic [    Z*APP_W-1:0] app_wdata_o
+    output logic               app_re_o,
+    output logic [  COL_W-1:0] app_raddr_o,
+    input  logic [Z*APP_W-1:0] app_rdata_i,
+    output logic               app_we_o,
+    output logic [  COL_W-1:0] app_waddr_o,
+    output logic [Z*APP_W-1:0] app_wdata_o
 );
 
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
@@ -141,20 +141,20 @@ module dgn_ms_intake
   // IMAGE LIST
   // Images 1 to 4 are checked one a cycle against the destination once the list is in. Both
   // ranges start on a beat boundary, so the bounds are kept in beats.
-  logic             [LIST_ENTRIES-1:0][  IMG_ADDR_W-1:0] list_addr_q;
-  logic             [LIST_ENTRIES-1:0]                   list_bad_q;
-  logic             [LIST_ENTRIES-1:0][LIST_ENTRY_W-1:0] list_entry;
-  logic             [      NIMG_W-1:0]                   check_idx_q;
-  logic             [  LIST_IDX_W-1:0]                   check_entry;
-  logic             [    IMG_ADDR_W:0]                   dst_last_q;
-  logic signed      [      SPAN_W-1:0]                   dst_low_q;
-  logic                                                  list_beat;
-  logic             [  IMG_ADDR_W-1:0]                   check_addr;
-  logic                                                  check_below_end;
-  logic                                                  check_above_low;
-  logic                                                  check_bad;
-  logic                                                  check_last;
-  logic                                                  bad_desc_q;
+  logic        [LIST_ENTRIES-1:0][  IMG_ADDR_W-1:0] list_addr_q;
+  logic        [LIST_ENTRIES-1:0]                   list_bad_q;
+  logic        [LIST_ENTRIES-1:0][LIST_ENTRY_W-1:0] list_entry;
+  logic        [      NIMG_W-1:0]                   check_idx_q;
+  logic        [  LIST_IDX_W-1:0]                   check_entry;
+  logic        [    IMG_ADDR_W:0]                   dst_last_q;
+  logic signed [      SPAN_W-1:0]                   dst_low_q;
+  logic                                             list_beat;
+  logic        [  IMG_ADDR_W-1:0]                   check_addr;
+  logic                                             check_below_end;
+  logic                                             check_above_low;
+  logic                                             check_bad;
+  logic                                             check_last;
+  logic                                             bad_desc_q;
 
   assign list_beat = (state_i == MS_LIST) && rd_beat_valid_i;
   assign check_entry = LIST_IDX_W'(check_idx_q - NIMG_W'(1));

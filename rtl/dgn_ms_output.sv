@@ -72,7 +72,7 @@ module dgn_ms_output
   logic [TAIL_W-1:0] tail;
 
   assign accept = cmd_valid_i && (state_i == MS_IDLE);
-  assign tail = job_i.geom.mq[TAIL_W-1:0];
+  assign tail   = job_i.geom.mq[TAIL_W-1:0];
 
   // DECODE RESULT
   dgn_ms_result_t result_q;
