@@ -175,7 +175,9 @@ module dgn_ms_decoder
 
   assign drained = reads_idle && writes_idle && view_done;
 
-  dgn_ms_output u_output (
+  dgn_ms_output #(
+      .OUT_CREDITS(OUT_CREDITS)
+  ) u_output (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .state_i          (state_q),

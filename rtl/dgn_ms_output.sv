@@ -4,7 +4,9 @@
 
 module dgn_ms_output
   import dgn_pkg::*;
-(
+#(
+    parameter int unsigned OUT_CREDITS = 4  // decision FIFO entries and sequencer credits
+) (
     input logic clk_i,
     // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
     /* verilator lint_off SYNCASYNCNET */
@@ -57,7 +59,6 @@ module dgn_ms_output
     output dgn_job_rsp_t rsp_o
 );
 
-  localparam int unsigned OUT_CREDITS = 4;  // decision FIFO entries and sequencer credits
   localparam int unsigned FIFO_COUNT_W = $clog2(OUT_CREDITS + 1);
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned QWORDS = Z / QWORD_W;
