@@ -39,8 +39,11 @@ Units and data flow
    * - ``dgn_result_writer``
      - Fast-path output, CRC check, corrected-bit count, statistics
    * - ``dgn_ms_decoder``
-     - Min-sum engine: job intake, image list, image reader, input, output and count
-       passes
+     - Min-sum engine: stage control, decode command, sequencer and datapath instances
+   * - ``dgn_ms_intake``
+     - Min-sum job intake, abort, image list check, image reads and input passes
+   * - ``dgn_ms_output``
+     - Min-sum decision FIFO, output and count passes, response
    * - ``dgn_soft_combine``
      - Region counts of up to five images, LLR table, channel values of a column
    * - ``dgn_layer_seq``, ``dgn_ms_view``
@@ -535,7 +538,10 @@ Stage flow
 ----------
 
 ``dgn_ms_decoder`` takes one ``dgn_ms_cmd_t`` while idle and starts the sequencer in the
-same cycle, so the code view builds while image 0 is read.
+same cycle, so the code view builds while image 0 is read. It holds the stage state
+machine and the instances of the sequencer (with its view) and the datapath. The passes
+sit in two modules beside them: ``dgn_ms_intake`` runs steps 1 to 3 below, and
+``dgn_ms_output`` runs steps 5 to 7. Both read the stage state from the decoder.
 
 #. Image list. A soft stage with NIMG above 1 reads the 32-byte list as one beat and checks
    images 1 to NIMG - 1, one a cycle, for alignment, bits 63:40 and overlap with
