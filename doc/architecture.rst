@@ -565,7 +565,8 @@ sit in two modules beside them: ``dgn_ms_intake`` runs steps 1 to 3 below, and
    pass over all stored columns. The XOR, masked to stored bits, is counted in three
    pipeline stages. The output never waits on a read this way.
 #. Response, after every requested transfer has drained, the write response has arrived
-   and the CRC has settled.
+   and the CRC has settled. Only a stage whose decode converged and whose CRC matched
+   answers ``OK`` (``CorrectedOnlyClean_A``, proved by ``make formal-ms_decoder``).
 
 An abort stops new reads, stops the decode at the next row boundary, lets an output pass
 that has started finish and skips the count pass. A read error stops new requests and the

@@ -8,7 +8,8 @@ import shutil
 import subprocess
 import sys
 
-# name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label
+# name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label, and the
+# BMC depth where it is not BMC_DEPTH
 MUTANTS = [
     ("bs_window", "burst_split", "safety", "dgn_burst_split.sv",
      "SPAN_W'(AXI_MAX_BURST) -\n", "SPAN_W'(AXI_MAX_BURST + 1) -\n", "window_f", "Window_A"),
@@ -51,12 +52,23 @@ MUTANTS = [
     ("jt_cid", "job_table", "cid", "dgn_job_table.sv",
      "assign commit_cid_o     = cid_q[commit_tag_i];",
      "assign commit_cid_o     = cid_q[retire_tag_i];", "cid_f", "Cid_A"),
+    # The concurrent form, CorrectedOnlyClean_A, runs in the min-sum engine's testbench and
+    # not in formal_sim_tb, so these two have no SVA label. An OK answer needs a full output
+    # pass of at least 16 columns, about 30 cycles after reset.
+    ("ms_clean", "ms_decoder", "prove", "dgn_ms_output.sv",
+     "    end else if (!result_q.converged) begin\n",
+     "    end else if (!result_q.converged && (result_q.iterations == '0)) begin\n", "clean_f",
+     None),
+    ("ms_crc", "ms_decoder", "prove", "dgn_ms_output.sv",
+     "rsp_d.status     = (crc == job_i.crc) ? ST_OK : ST_CRC_MISMATCH;",
+     "rsp_d.status     = (crc[15:0] == job_i.crc[15:0]) ? ST_OK : ST_CRC_MISMATCH;", "crc_f",
+     None, 36),
 ]
 
 BMC_DEPTH = 12
 
 
-def mutant_sby(text, task, rtl_file, mutated):
+def mutant_sby(text, task, rtl_file, mutated, depth):
     """The unit's .sby turned into a bounded run of one task on the mutated file."""
     out = []
     section = None
@@ -67,7 +79,7 @@ def mutant_sby(text, task, rtl_file, mutated):
             if section != "tasks":
                 out.append(line)
             if section == "options":
-                out += ["mode bmc", f"depth {BMC_DEPTH}"]
+                out += ["mode bmc", f"depth {depth}"]
             if section == "engines":
                 out.append("smtbmc --keep-going yices")
             continue
@@ -87,7 +99,8 @@ def mutant_sby(text, task, rtl_file, mutated):
 
 def run_mutant(mutant, out, sim_cmd):
     """One mutant: the bounded check, then the simulator if a command is given."""
-    name, sby, task, rtl_file, old, new, label, sva = mutant
+    name, sby, task, rtl_file, old, new, label, sva = mutant[:8]
+    depth = mutant[8] if len(mutant) > 8 else BMC_DEPTH
     run = out / name
     shutil.rmtree(run, ignore_errors=True)
     run.mkdir(parents=True)
@@ -97,7 +110,7 @@ def run_mutant(mutant, out, sim_cmd):
     mutated = run / rtl_file
     mutated.write_text(src.replace(old, new))
     sby_text = pathlib.Path("formal", f"{sby}.sby").read_text()
-    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated))
+    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth))
     subprocess.run(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     logfile = run / "bmc" / "logfile.txt"
@@ -106,7 +119,7 @@ def run_mutant(mutant, out, sim_cmd):
     formal_ok = "DONE (FAIL" in log and label in failed
 
     sim_ok = None
-    if sim_cmd:
+    if sim_cmd and sva:
         files = pathlib.Path("formal", "formal_sim.f").read_text()
         (run / "sim.f").write_text(files.replace(f"rtl/{rtl_file}", str(mutated)))
         cmd = sim_cmd.format(files=run / "sim.f", top="formal_sim_tb", seed=1)

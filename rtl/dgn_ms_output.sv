@@ -343,6 +343,33 @@ module dgn_ms_output
   `DGN_ASSERT_NEVER(DecisionOverflow_A, dec_valid_i && !fifo_in_ready)
   `DGN_ASSERT(CountPairsColumns_A, take_count |-> (col_i.col == pop_col_q))
 
+`ifndef SYNTHESIS
+  // Stage converged and CRC at the finish
+  logic clean_q;
+  logic crc_matched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_q       <= 1'b0;
+      crc_matched_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        clean_q <= 1'b0;
+      end else if (decode_done_i) begin
+        clean_q <= result_i.converged && !result_i.aborted;
+      end
+      if (state_i == MS_FINISH) begin
+        crc_matched_q <= crc == job_i.crc;
+      end
+    end
+  end
+`endif
+
+  // A stage answers OK only if its decode converged and the CRC of its output matched.
+  `DGN_ASSERT(
+      CorrectedOnlyClean_A,
+      ((state_i == MS_RESPOND) && (rsp_o.status == ST_OK)) |-> (clean_q && crc_matched_q && (rsp_o.crc == job_i.crc)))
+
   `DGN_COVER(WriteError_C, wr_rsp_valid_i && wr_rsp_err_i)
   `DGN_COVER(DecisionsFull_C, !fifo_in_ready)
 

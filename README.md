@@ -98,7 +98,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Cell area of dgn_top | least | 210,676 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 40 rows: 35 killed, M32, M39 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M30 and M33 waived; M39 runs outside `make mutants` (known issue) | `make mutants` |
-| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
+| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count) and the min-sum response (OK only after a converged decode with a matching CRC) | proved | all proved without a depth bound | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.6% of branches after 6 listed exclusions (98.3% and 99.2% before), 128 of 128 cover points | `make coverage` |
 
 ### Min-sum defaults
