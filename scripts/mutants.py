@@ -27,19 +27,21 @@ UNITS = {
     "regs_ct": "dgn_regs dgn_code_table",
     "job_engine": "dgn_job_engine dgn_sq_fetch dgn_job_table dgn_job_dispatch dgn_cq_writer",
     "axi_mgr": "dgn_axi_mgr dgn_axi_rd dgn_axi_wr dgn_burst_split dgn_axi_issue",
-    "ram": "dgn_fifo dgn_ram_1r1w",
+    "ram": "dgn_fifo dgn_ram_1r1w dgn_ram_1rw",
     "rate_match": "dgn_rate_match_in dgn_rate_match_out",
     "crc32": "dgn_crc32",
-    "encoder": "dgn_encoder dgn_enc_accum",
+    "encoder": "dgn_encoder dgn_enc_accum dgn_ct_prefetch",
     "result_writer": "dgn_result_writer",
-    "bf_decoder": "dgn_bf_decoder dgn_bf_loader dgn_bf_syndrome dgn_bf_core dgn_bf_lane dgn_bf_flip_plane",
+    "bf_decoder": "dgn_bf_decoder dgn_bf_loader dgn_bf_syndrome dgn_bf_core dgn_bf_lane dgn_bf_flip_plane "
+                  "dgn_code_copy",
     "ms_decoder": "dgn_ms_decoder dgn_layer_seq dgn_ms_view dgn_ms_datapath dgn_ms_cnu dgn_ms_msg "
                   "dgn_circ_shift dgn_app_mem dgn_soft_combine",
 }
 UNIT_TEST = {unit: test for test, units in UNITS.items() for unit in units.split()}
 CONTROL_UNITS = set("dgn_regs dgn_code_table dgn_job_engine dgn_sq_fetch dgn_job_table dgn_job_dispatch "
                     "dgn_cq_writer dgn_axi_mgr dgn_axi_rd dgn_axi_wr dgn_burst_split dgn_axi_issue dgn_fifo "
-                    "dgn_ram_1r1w dgn_ms_decoder dgn_layer_seq dgn_ms_view".split())
+                    "dgn_ram_1r1w dgn_ram_1rw dgn_code_copy dgn_ct_prefetch dgn_ms_decoder dgn_layer_seq "
+                    "dgn_ms_view".split())
 
 # CANDIDATE LINES
 DECLARATION = re.compile(
@@ -325,6 +327,9 @@ def select(rows, args):
 
 
 def cmd_draw(args):
+    unknown = [u for u in args.units if u not in UNIT_TEST]
+    if unknown:
+        sys.exit(f"not a unit of the mutant draw: {' '.join(unknown)}")
     rows = read_table()
     seed = SEED.read_text().strip()
     draw = max([int(r["draw"]) for r in rows] + [0]) + 1
