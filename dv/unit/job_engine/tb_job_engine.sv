@@ -927,6 +927,50 @@ module tb_job_engine;
     if (rst_n && fp_rsp_valid && enc_rsp_valid && ms_rsp_valid) all_rsps++;
   end
 
+  // ENCODE DISPATCH TIMING
+  // With only encode jobs in flight, a queued job is popped in the cycle after both its entry
+  // and the acceptance of the previous command, the store is read for one cycle and the
+  // command register is loaded in the next. Each command must therefore be presented exactly
+  // three cycles after the later of the two. A job entering behind it must not delay it.
+  localparam int EncDispatchCycles = 3;
+  bit enc_timing_on;
+  int enc_timing_checks;
+  int enc_timing_waits;  // commands that waited for the previous one
+  int enc_entry_cycle[TAGS];
+  int enc_fire_cycle;
+  int tb_cycle;
+  bit enc_presented;
+
+  always @(posedge clk) begin
+    tb_cycle++;
+    if (!rst_n || !enc_timing_on) begin
+      enc_fire_cycle = -EncDispatchCycles;
+      enc_presented  = 1'b0;
+    end else begin
+      if (u_dut.u_dispatch.push_valid_i && u_dut.u_dispatch.push_encode_i) begin
+        enc_entry_cycle[u_dut.u_dispatch.push_cmd_i.tag] = tb_cycle;
+      end
+      if (enc_cmd_valid && !enc_presented) begin
+        int entry;
+        int due;
+        entry = enc_entry_cycle[enc_cmd.tag];
+        due = ((entry > enc_fire_cycle) ? entry : enc_fire_cycle) + EncDispatchCycles;
+        if (enc_fire_cycle > entry) enc_timing_waits++;
+        if (tb_cycle != due) begin
+          fail($sformatf(
+               "encode dispatch: tag %0d at cycle %0d, due at %0d (entry %0d, previous taken %0d)",
+               enc_cmd.tag, tb_cycle, due, entry, enc_fire_cycle));
+        end
+        enc_timing_checks++;
+        enc_presented = 1'b1;
+      end
+      if (enc_cmd_valid && enc_cmd_ready) begin
+        enc_fire_cycle = tb_cycle;
+        enc_presented  = 1'b0;
+      end
+    end
+  end
+
   // Min-sum entries held back by a response that may escalate
   int entry_push_waits;
   always @(posedge clk) begin
@@ -1425,6 +1469,30 @@ module tb_job_engine;
                      all_cmds, all_rsps));
     end
     defaults();
+
+    // Encode jobs back to back, with the encoder taking every command at once and then at
+    // random, so that the dispatcher frees its command register in cycles in which the next
+    // job enters
+    enc_timing_waits = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      restart_rings(40, 40);
+      ring_ready_pct    = 100;
+      beat_gap_max      = 0;
+      unit_ready_pct    = (pass == 0) ? 100 : 50;
+      unit_delay_max    = 0;
+      consume_delay_max = 0;
+      enc_timing_checks = 0;
+      enc_timing_on     = 1'b1;
+      for (int n = 0; n < 30; n++) submit(K_ENC, cid);
+      ring_doorbell();
+      wait_done("encode dispatch timing");
+      enc_timing_on = 1'b0;
+      if (enc_timing_checks != 30) begin
+        fail($sformatf("encode dispatch timing: %0d of 30 commands checked", enc_timing_checks));
+      end
+      defaults();
+    end
+    if (enc_timing_waits == 0) fail("encode dispatch timing: no command waited for another");
 
     // More jobs than tags with slow units
     restart_rings(99, 99);
