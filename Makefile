@@ -502,9 +502,10 @@ formal-m39-m41:
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
 MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder
-# Rows of the min-sum units. M39 is proved equivalent, but its Verilator run did not finish
-# within the script's time limit, so it stays out (dv/mutants/README.rst).
-MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M40 M41 M42
+# Rows of the min-sum units and the soft combiner. M39 is listed but not simulated: its
+# Verilator model runs too slowly for the script's time limit, and waivers.csv names the
+# proof that replaces the run (dv/mutants/README.rst).
+MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52
 MUTANT_FLAGS ?=
 
 .PHONY: mutants

@@ -530,11 +530,17 @@ def cmd_run(args):
         print(f"baseline {test}: {'pass' if verdict == 'survived' else verdict} ({seconds:.0f} s)", flush=True)
         return test, verdict
 
+    # A row whose simulation run is replaced by its equivalence proof is listed, not run
+    def proved(row):
+        return waivers.get(row["id"], {}).get("kind") == "proved"
+
     if not args.no_baseline:
         with ThreadPoolExecutor(parallel) as pool:
-            baseline = dict(pool.map(base, sorted({r["test"] for r in rows})))
+            baseline = dict(pool.map(base, sorted({r["test"] for r in rows if not proved(r)})))
 
     def one(row):
+        if proved(row):
+            return "proved", "run replaced by its proof in waivers.csv", 0
         if baseline and baseline[row["test"]] != "survived":
             return "no baseline", f"{row['test']} unmutated: {baseline[row['test']]}", 0
         tree = args.work / row["id"] / "tree"
@@ -558,6 +564,9 @@ def cmd_run(args):
     for row, (verdict, detail) in zip(rows, results):
         if verdict == "survived" and row["id"] in waivers:
             verdict = f"survived, {waivers[row['id']]['kind']}"
+            skipped += 1
+        elif verdict == "proved":
+            verdict = "proved equivalent, not run"
             skipped += 1
         elif verdict == "killed":
             passed += 1
