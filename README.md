@@ -97,7 +97,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,781 bits (235,285 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
 | Cell area of dgn_top | least | 210,676 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
-| Mutants killed | every row, at most two waived | 40 rows: 35 killed, M32, M39 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M30 and M33 waived; M39 runs outside `make mutants` (known issue) | `make mutants` |
+| Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags) and the job table (exclusive tags, CID read-back, busy count) | proved | all proved without a depth bound | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.6% of branches after 6 listed exclusions (98.3% and 99.2% before), 128 of 128 cover points | `make coverage` |
 
@@ -296,10 +296,12 @@ Features not built yet, weaknesses and open checks:
   `READ_ERROR` after its output pass has written the decoded bytes. The interface
   specification says so.
 - Mutant M39 (a generate condition in `dgn_ms_msg` that lets a spare row read past its
-  input array) is proved equivalent for the rows the sequencer can select, but its
-  Verilator run did not finish within the 1,200 s limit of `make mutants`, so it runs
-  outside CI. Mutant M33 (a reset value in `dgn_ms_view`) is waived, because its
-  `edges_o` differs until the first build, and it is proved equal from then on.
+  input array) is proved equivalent for the rows the sequencer can select. Its Verilator
+  model runs about 50 times slower than the unmutated one, so `make mutants` lists the
+  row with its proof in place of the simulation run, and the proof
+  (`make formal-m39-m41`) runs outside CI. Mutant M33 (a reset value in `dgn_ms_view`)
+  is waived, because its `edges_o` differs until the first build, and it is proved equal
+  from then on.
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
