@@ -474,8 +474,13 @@ def run_test(tree, test, jobs, log):
             return "no test", f"{target} is not in the Makefile", seconds
         if simulator == "simulator" and COMPILE_ERROR_RE.search(text) and not RAN_RE.search(text):
             return "no build", simulator, seconds
+        # Only a failing seed kills, never a make stopped from outside or failing elsewhere
+        if code < 0:
+            return "error", f"{simulator}: make ended by signal {-code}", seconds
         match = re.search(rf"^FAIL {re.escape(test)} \S+ seed (\d+)", text, re.M)
-        return "killed", f"{simulator} seed {match.group(1)}" if match else simulator, seconds
+        if not match:
+            return "error", f"{simulator}: make failed without a failing seed, see {log}", seconds
+        return "killed", f"{simulator} seed {match.group(1)}", seconds
     return "survived", "", time.monotonic() - start
 
 
