@@ -27,19 +27,21 @@ UNITS = {
     "regs_ct": "dgn_regs dgn_code_table",
     "job_engine": "dgn_job_engine dgn_sq_fetch dgn_job_table dgn_job_dispatch dgn_cq_writer",
     "axi_mgr": "dgn_axi_mgr dgn_axi_rd dgn_axi_wr dgn_burst_split dgn_axi_issue",
-    "ram": "dgn_fifo dgn_ram_1r1w",
+    "ram": "dgn_fifo dgn_ram_1r1w dgn_ram_1rw",
     "rate_match": "dgn_rate_match_in dgn_rate_match_out",
     "crc32": "dgn_crc32",
-    "encoder": "dgn_encoder dgn_enc_accum",
+    "encoder": "dgn_encoder dgn_enc_accum dgn_ct_prefetch",
     "result_writer": "dgn_result_writer",
-    "bf_decoder": "dgn_bf_decoder dgn_bf_loader dgn_bf_syndrome dgn_bf_core dgn_bf_lane dgn_bf_flip_plane",
+    "bf_decoder": "dgn_bf_decoder dgn_bf_loader dgn_bf_syndrome dgn_bf_core dgn_bf_lane dgn_bf_flip_plane "
+                  "dgn_code_copy",
     "ms_decoder": "dgn_ms_decoder dgn_ms_intake dgn_ms_output dgn_layer_seq dgn_ms_view dgn_ms_datapath "
                   "dgn_ms_cnu dgn_ms_msg dgn_circ_shift dgn_app_mem dgn_soft_combine",
 }
 UNIT_TEST = {unit: test for test, units in UNITS.items() for unit in units.split()}
 CONTROL_UNITS = set("dgn_regs dgn_code_table dgn_job_engine dgn_sq_fetch dgn_job_table dgn_job_dispatch "
                     "dgn_cq_writer dgn_axi_mgr dgn_axi_rd dgn_axi_wr dgn_burst_split dgn_axi_issue dgn_fifo "
-                    "dgn_ram_1r1w dgn_ms_decoder dgn_ms_intake dgn_ms_output dgn_layer_seq dgn_ms_view".split())
+                    "dgn_ram_1r1w dgn_ram_1rw dgn_code_copy dgn_ct_prefetch dgn_ms_decoder dgn_ms_intake "
+                    "dgn_ms_output dgn_layer_seq dgn_ms_view".split())
 
 # CANDIDATE LINES
 DECLARATION = re.compile(
@@ -325,6 +327,9 @@ def select(rows, args):
 
 
 def cmd_draw(args):
+    unknown = [u for u in args.units if u not in UNIT_TEST]
+    if unknown:
+        sys.exit(f"not a unit of the mutant draw: {' '.join(unknown)}")
     rows = read_table()
     seed = SEED.read_text().strip()
     draw = max([int(r["draw"]) for r in rows] + [0]) + 1
@@ -469,8 +474,13 @@ def run_test(tree, test, jobs, log):
             return "no test", f"{target} is not in the Makefile", seconds
         if simulator == "simulator" and COMPILE_ERROR_RE.search(text) and not RAN_RE.search(text):
             return "no build", simulator, seconds
+        # Only a failing seed kills, never a make stopped from outside or failing elsewhere
+        if code < 0:
+            return "error", f"{simulator}: make ended by signal {-code}", seconds
         match = re.search(rf"^FAIL {re.escape(test)} \S+ seed (\d+)", text, re.M)
-        return "killed", f"{simulator} seed {match.group(1)}" if match else simulator, seconds
+        if not match:
+            return "error", f"{simulator}: make failed without a failing seed, see {log}", seconds
+        return "killed", f"{simulator} seed {match.group(1)}", seconds
     return "survived", "", time.monotonic() - start
 
 
@@ -525,11 +535,17 @@ def cmd_run(args):
         print(f"baseline {test}: {'pass' if verdict == 'survived' else verdict} ({seconds:.0f} s)", flush=True)
         return test, verdict
 
+    # A row whose simulation run is replaced by its equivalence proof is listed, not run
+    def proved(row):
+        return waivers.get(row["id"], {}).get("kind") == "proved"
+
     if not args.no_baseline:
         with ThreadPoolExecutor(parallel) as pool:
-            baseline = dict(pool.map(base, sorted({r["test"] for r in rows})))
+            baseline = dict(pool.map(base, sorted({r["test"] for r in rows if not proved(r)})))
 
     def one(row):
+        if proved(row):
+            return "proved", "run replaced by its proof in waivers.csv", 0
         if baseline and baseline[row["test"]] != "survived":
             return "no baseline", f"{row['test']} unmutated: {baseline[row['test']]}", 0
         tree = args.work / row["id"] / "tree"
@@ -553,6 +569,9 @@ def cmd_run(args):
     for row, (verdict, detail) in zip(rows, results):
         if verdict == "survived" and row["id"] in waivers:
             verdict = f"survived, {waivers[row['id']]['kind']}"
+            skipped += 1
+        elif verdict == "proved":
+            verdict = "proved equivalent, not run"
             skipped += 1
         elif verdict == "killed":
             passed += 1
