@@ -763,7 +763,7 @@ Reads of a mapped address never fail, and write-only registers read as 0. Bits n
 listed read as 0 and ignore writes. ``pprot_i`` is ignored. Accesses complete with
 no wait state, except accesses to ``SLOT_CTRL`` and ``SLOT_CFG``, which hold ``pready_o``
 low for a few cycles, and accesses to the code-table window, which also wait for the
-table's read port (see *Read port* under *Code table*).
+table's read port within the bound given under *Read port* in *Code table*.
 
 Register map
 ------------
@@ -1193,7 +1193,7 @@ Enable check
 Writing 1 to ``SLOT_CTRL.EN`` starts a check that walks the slot one column at a time
 with ``SLOT_STATUS.CHECKING`` = 1. The walk reads through the table's shared read port,
 so it takes about 135 cycles on an idle port and longer while the data path reads the
-table. A slot with a column not written since reset is rejected without a walk. At the
+table, each read waiting no longer than the bound given under *Read port*. A slot with a column not written since reset is rejected without a walk. At the
 end of the check the slot is either enabled, or left disabled with REJECTED = 1 and one
 of these codes in ERR:
 
@@ -1244,17 +1244,35 @@ The default matrices for MB = 12, 16 and 20 are in ``sw/dgn_default_codes.h`` as
 Read port
 ---------
 
-The table has one read port. It serves, in this order of priority, the fast-path loader
-and the encoder (which share the AXI read data, so together they need at most one read a
-cycle), the min-sum view build, the enable check and last the register window. Parity
-columns are built from ``SLOT_CFG`` and take no read. The flipping core reads its own
-copy of the circulants, filled by the loader, and never uses the port.
+The table has one read port. It serves the fast-path loader and the encoder first (they
+share the AXI read data, so together they need at most one read a cycle), then the
+min-sum view build, and then the enable walk and the register window. Parity columns are
+built from ``SLOT_CFG`` and take no read. The flipping core reads its own copy of the
+circulants, filled by the loader, and never uses the port.
 
-A window read or write therefore waits until the port has a free cycle. On an idle block
-a window access takes about 4 cycles. During a walk it waits for the walk to end, and
-while sectors stream in at full rate it can wait for several hundred cycles. Window
-writes are only allowed to slots that are disabled and unused, so the wait never changes
-what a job sees.
+The walk and the window take every port cycle that the loader, encoder and min-sum view
+leave free. When a walk read or a window access has waited 16 cycles without a grant, the
+next port cycle goes to the walk or the window ahead of the other clients. When both
+wait, they take turns: the one that did not have the last grant of the two goes first.
+A window access therefore waits for at most one walk read, never for the rest of a walk.
+These bounds hold whatever the other clients request:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Bound
+   * - Cycles from the first cycle of a window access with ``psel_i`` and ``penable_i``
+       high to the cycle with ``pready_o`` high (wait states)
+     - at most 37, and 4 when the port is idle
+   * - Cycles a walk read waits for the port
+     - at most 33
+   * - Port cycles taken ahead of the loader, encoder and min-sum view
+     - at most one in any 17 consecutive cycles
+
+Window writes are only allowed to slots that are disabled and unused, so the wait never
+changes what a job sees.
 
 Interrupts
 ==========
