@@ -42,7 +42,7 @@ module dgn_code_copy
 
     // The column check keeps the write address in range even before reset.
     assign lane_we = we_i && (wcol_i < COL_W'(KB)) && (wcol_i[LaneW-1:0] == LaneW'(l));
-    assign lane_re = 32'(rword_i) < LaneDepth;
+    assign lane_re = int'(rword_i) < LaneDepth;
 
     for (genvar p = 0; p < Planes; p++) begin : g_plane
       dgn_ram_1r1w #(

@@ -70,7 +70,12 @@ module dgn_code_table
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned WEIGHT_W = 7;
   // Every parity row holds two dual-diagonal circulants, and row m one more from p0.
-  localparam logic [WEIGHT_W-1:0] PARITY_ROW_WEIGHT = 7'd2;
+  localparam logic [WEIGHT_W-1:0] PARITY_ROW_WEIGHT = 2;
+  localparam int unsigned PORT_HOLD_W = $clog2(CT_PORT_HOLD + 1);
+  // Row m lies at least two rows below MB, in the second or third row of its group.
+  localparam int unsigned M_BELOW_MB = 2;
+  localparam logic [GROUP_W-1:0] M_GROUP_LOW = 1;
+  localparam logic [GROUP_W-1:0] M_GROUP_HIGH = 2;
 
   typedef logic [ENTRY_W-1:0] entry_t;  // {row index within group, shift}
   typedef entry_t [GROUPS-1:0] col_entries_t;
@@ -94,20 +99,20 @@ module dgn_code_table
     if (col < COL_W'(KB)) begin
       for (int g = 0; g < GROUPS; g++) begin
         circs[g].valid = 1'b1;
-        circs[g].row   = {entries[g][ENTRY_W-1:SHIFT_W], 2'(g)};
+        circs[g].row   = {entries[g][ENTRY_W-1:SHIFT_W], GROUP_W'(g)};
         circs[g].shift = entries[g][SHIFT_W-1:0];
       end
     end else if (parity < COL_W'(cfg.mb)) begin
       if (parity == '0) begin
         circs[0] = '{valid: 1'b1, row: '0, shift: cfg.x};
         row = cfg.mb - 1'b1;
-        circs[row[1:0]] = '{valid: 1'b1, row: row, shift: cfg.x};
-        circs[cfg.m[1:0]] = '{valid: 1'b1, row: cfg.m, shift: '0};
+        circs[row[GROUP_W-1:0]] = '{valid: 1'b1, row: row, shift: cfg.x};
+        circs[cfg.m[GROUP_W-1:0]] = '{valid: 1'b1, row: cfg.m, shift: '0};
       end else begin
         row = parity[ROW_W-1:0];
-        circs[row[1:0]] = '{valid: 1'b1, row: row, shift: '0};
+        circs[row[GROUP_W-1:0]] = '{valid: 1'b1, row: row, shift: '0};
         row = row - 1'b1;
-        circs[row[1:0]] = '{valid: 1'b1, row: row, shift: '0};
+        circs[row[GROUP_W-1:0]] = '{valid: 1'b1, row: row, shift: '0};
       end
     end
     return circs;
@@ -172,7 +177,7 @@ module dgn_code_table
     check_start  = '0;
     slot_disable = '0;
     if (ctrl_write) begin
-      if (!ct_req_i.wdata[0]) begin
+      if (!ct_req_i.wdata[SLOT_CTRL_EN_BIT]) begin
         slot_disable[ct_req_i.slot] = 1'b1;
       end else if (!enabled_q[ct_req_i.slot] && !checking_q[ct_req_i.slot]) begin
         check_start[ct_req_i.slot] = 1'b1;
@@ -192,28 +197,67 @@ module dgn_code_table
   /* verilator lint_on UNUSEDSIGNAL */
 
   // READ PORT
-  // Fixed priority: loader, encoder, min-sum view, enable walk, window. Parity columns are
-  // built from SLOT_CFG without a read, so their requests are always ready.
+  // Loader, encoder and min-sum view in that order, then the enable walk and the window,
+  // which take turns. Once the walk or the window has waited CT_PORT_HOLD cycles without a
+  // grant, the next cycle is theirs. Parity columns are built from SLOT_CFG without a read,
+  // so their requests are always ready.
+  logic ld_want;
+  logic enc_want;
+  logic ms_want;
   logic ld_read;
   logic enc_read;
   logic ms_read;
   logic walk_req;
+  logic side_wait;
+  logic side_force;
+  logic side_free;
+  logic window_first;
   logic grant_walk;
   logic grant_apb;
   logic port_read;
   logic [SLOT_W-1:0] port_slot;
   logic [COL_W-1:0] port_col;
+  logic [PORT_HOLD_W-1:0] side_hold_d;
+  logic [PORT_HOLD_W-1:0] side_hold_q;
+  logic window_turn_d;
+  logic window_turn_q;
 
-  assign ld_read = ld_req_valid_i && (ld_col_i < COL_W'(KB));
-  assign enc_read = enc_req_valid_i && (enc_col_i < COL_W'(KB)) && !ld_read;
-  assign ms_read = ms_req_valid_i && (ms_col_i < COL_W'(KB)) && !ld_read && !enc_read;
-  assign grant_walk = walk_req && !ld_read && !enc_read && !ms_read;
-  assign grant_apb = apb_pending_q && !ld_read && !enc_read && !ms_read && !walk_req;
+  assign ld_want = ld_req_valid_i && (ld_col_i < COL_W'(KB));
+  assign enc_want = enc_req_valid_i && (enc_col_i < COL_W'(KB));
+  assign ms_want = ms_req_valid_i && (ms_col_i < COL_W'(KB));
+  assign side_wait = walk_req || apb_pending_q;
+  assign side_force = side_wait && (side_hold_q == PORT_HOLD_W'(CT_PORT_HOLD));
+
+  assign ld_read = ld_want && !side_force;
+  assign enc_read = enc_want && !ld_want && !side_force;
+  assign ms_read = ms_want && !ld_want && !enc_want && !side_force;
+  assign side_free = !ld_read && !enc_read && !ms_read;
+  assign window_first = apb_pending_q && (!walk_req || window_turn_q);
+  assign grant_apb = side_free && window_first;
+  assign grant_walk = side_free && walk_req && !window_first;
   assign port_read = ld_read || enc_read || ms_read || grant_walk || grant_apb;
 
-  assign ld_req_ready_o = 1'b1;
-  assign enc_req_ready_o = (enc_col_i >= COL_W'(KB)) || !ld_read;
-  assign ms_req_ready_o = (ms_col_i >= COL_W'(KB)) || (!ld_read && !enc_read);
+  assign ld_req_ready_o = (ld_col_i >= COL_W'(KB)) || !side_force;
+  assign enc_req_ready_o = (enc_col_i >= COL_W'(KB)) || (!ld_want && !side_force);
+  assign ms_req_ready_o = (ms_col_i >= COL_W'(KB)) || (!ld_want && !enc_want && !side_force);
+
+  always_comb begin
+    side_hold_d = side_hold_q;
+    if (grant_walk || grant_apb || !side_wait) begin
+      side_hold_d = '0;
+    end else begin
+      side_hold_d = side_hold_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    window_turn_d = window_turn_q;
+    if (grant_walk) begin
+      window_turn_d = 1'b1;
+    end else if (grant_apb) begin
+      window_turn_d = 1'b0;
+    end
+  end
 
   always_comb begin
     if (ld_read) begin
@@ -302,7 +346,7 @@ module dgn_code_table
     if (port_read) begin
       read_tail_q <= (port_col >= COL_W'(MAIN_COLS));
     end
-    if (ld_req_valid_i) begin
+    if (ld_req_valid_i && ld_req_ready_o) begin
       ld_slot_q  <= ld_slot_i;
       ld_col_q   <= ld_col_i;
       ld_plane_q <= ld_plane_i;
@@ -337,7 +381,7 @@ module dgn_code_table
 
   assign check_mb = cfg_q[check_slot_q].mb;
   assign check_m = cfg_q[check_slot_q].m;
-  assign check_rows_per_group = check_mb[4:2];
+  assign check_rows_per_group = check_mb[MB_W-1:GROUP_W];
   assign check_cancel = !checking_q[check_slot_q] || slot_disable[check_slot_q];
   // Written bits of a checking slot cannot change, so they are reduced a cycle early.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,8 +475,8 @@ module dgn_code_table
   always_comb begin
     mb_ok = (check_mb == MB_W'(MB_MIN)) || (check_mb == MB_W'(MB_MIDDLE))
         || (check_mb == MB_W'(MB_MAX));
-    m_ok = (check_m != '0) && (check_m <= check_mb - 5'd2)
-        && ((check_m[1:0] == 2'd1) || (check_m[1:0] == 2'd2));
+    m_ok = (check_m != '0) && (check_m <= check_mb - MB_W'(M_BELOW_MB))
+        && ((check_m[GROUP_W-1:0] == M_GROUP_LOW) || (check_m[GROUP_W-1:0] == M_GROUP_HIGH));
     weight_ok = 1'b1;
     weight = '0;
     for (int r = 0; r < MB_MAX; r++) begin
@@ -498,7 +542,7 @@ module dgn_code_table
     ct_rsp_d = '0;
     if (apb_rsp_q) begin
       if (!apb_req_q.write) begin
-        ct_rsp_d.rdata = 32'(port_entries[apb_req_q.group]);
+        ct_rsp_d.rdata = REG_DATA_W'(port_entries[apb_req_q.group]);
       end
     end else begin
       unique case (ct_req_i.kind)
@@ -516,10 +560,10 @@ module dgn_code_table
         end
         CT_CTRL: begin
           if (ct_req_i.write) begin
-            ct_rsp_d.err = ct_req_i.wdata[0]
+            ct_rsp_d.err = ct_req_i.wdata[SLOT_CTRL_EN_BIT]
                 && (enabled_q[ct_req_i.slot] || checking_q[ct_req_i.slot]);
           end else begin
-            ct_rsp_d.rdata[0] = enabled_q[ct_req_i.slot];
+            ct_rsp_d.rdata[SLOT_CTRL_EN_BIT] = enabled_q[ct_req_i.slot];
           end
         end
         default: begin
@@ -599,6 +643,8 @@ module dgn_code_table
       apb_written_q <= 1'b0;
       ld_rsp_read_q <= 1'b0;
       walk_rsp_q    <= 1'b0;
+      side_hold_q   <= '0;
+      window_turn_q <= 1'b0;
     end else begin
       if (window_access) begin
         apb_pending_q <= 1'b1;
@@ -610,6 +656,8 @@ module dgn_code_table
       apb_rsp_q     <= grant_apb;
       ld_rsp_read_q <= ld_read;
       walk_rsp_q    <= grant_walk;
+      side_hold_q   <= side_hold_d;
+      window_turn_q <= window_turn_d;
     end
   end
 
@@ -666,6 +714,30 @@ module dgn_code_table
   assign ct_rsp_o       = ct_rsp_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Port wait bounds. A walk read or window access may see the other granted once first.
+  localparam int unsigned SIDE_WAIT_MAX = 2 * CT_PORT_HOLD + 1;
+  int unsigned apb_held_q;
+  int unsigned walk_held_q;
+  int unsigned force_gap_q;  // cycles since the last forced grant
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_held_q  <= 0;
+      walk_held_q <= 0;
+      force_gap_q <= CT_PORT_HOLD;
+    end else begin
+      apb_held_q  <= (apb_pending_q && !grant_apb) ? apb_held_q + 1 : 0;
+      walk_held_q <= (walk_req && !grant_walk) ? walk_held_q + 1 : 0;
+      if (side_force) begin
+        force_gap_q <= 0;
+      end else if (force_gap_q < CT_PORT_HOLD) begin
+        force_gap_q <= force_gap_q + 1;
+      end
+    end
+  end
+`endif
+
   `DGN_ASSERT_KNOWN(CtReqValidKnown_A, ct_req_valid_i)
   `DGN_ASSERT_KNOWN(UseValidKnown_A, {use_inc_valid_i, use_dec_valid_i})
   `DGN_ASSERT_KNOWN(SlotStatusKnown_A, slot_status_o)
@@ -697,6 +769,11 @@ module dgn_code_table
       WindowWriteUnprotected_A,
       apb_write |-> !enabled_q[apb_req_q.slot] && !checking_q[apb_req_q.slot] && (use_q[apb_req_q.slot] == '0))
   `DGN_ASSERT(OnePortRead_A, $onehot0({ld_read, enc_read, ms_read, grant_walk, grant_apb}))
+  `DGN_ASSERT(WindowWaitBound_A, apb_held_q <= SIDE_WAIT_MAX)
+  `DGN_ASSERT(WalkWaitBound_A, walk_held_q <= SIDE_WAIT_MAX)
+  `DGN_ASSERT(ForcedGrantSpaced_A, side_force |-> (force_gap_q >= CT_PORT_HOLD))
+  `DGN_ASSERT(ForcedGrantTaken_A, side_force |-> (grant_walk || grant_apb))
+  `DGN_ASSERT(LoaderHeldOnlyByForce_A, (ld_req_valid_i && !ld_req_ready_o) |-> side_force)
   `DGN_ASSERT(CopyWriteInfoColumn_A, copy_we |-> ld_col_q < COL_W'(KB))
   `DGN_ASSERT(LoaderColumnInCode_A, ld_req_valid_i |-> ld_col_i < COL_W'(KB + MB_MAX))
   `DGN_ASSERT(EncoderInfoOnly_A, enc_req_valid_i |-> enc_col_i < COL_W'(KB))
@@ -713,6 +790,10 @@ module dgn_code_table
   `DGN_COVER(CheckRejected_C, check_done && check_err != SLOT_ERR_NONE)
   `DGN_COVER(CheckHeldByPort_C, walk_req && !grant_walk)
   `DGN_COVER(WindowHeldByPort_C, apb_pending_q && !grant_apb)
+  `DGN_COVER(WindowForced_C, side_force && grant_apb && ld_want)
+  `DGN_COVER(WalkForced_C, side_force && grant_walk && ld_want)
+  `DGN_COVER(WindowAfterWalkTurn_C, grant_apb && walk_req)
+  `DGN_COVER(WalkAfterWindowTurn_C, grant_walk && apb_pending_q)
   `DGN_COVER(EncoderHeldByLoader_C, enc_req_valid_i && !enc_req_ready_o)
   `DGN_COVER(MinSumHeld_C, ms_req_valid_i && !ms_req_ready_o)
   `DGN_COVER(UnwrittenRejected_C, check_done && check_err == SLOT_ERR_UNWRITTEN)

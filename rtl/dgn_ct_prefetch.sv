@@ -46,7 +46,7 @@ module dgn_ct_prefetch
 
   // The count does not wait for this cycle's pop, so the queue holds one entry more than a
   // stream of one column a cycle needs. That keeps the pop off the table's address path.
-  assign ct_req_valid_o = active_q && (32'(count) + 32'(inflight_q) < DEPTH);
+  assign ct_req_valid_o = active_q && (int'(count) + int'(inflight_q) < DEPTH);
   assign ct_slot_o = slot_q;
   assign ct_col_o = col_q;
   assign issue = ct_req_valid_o && ct_req_ready_i;

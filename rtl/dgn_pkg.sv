@@ -19,6 +19,7 @@ package dgn_pkg;
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned COL_W = 8;  // block column number 0..149
   localparam int unsigned ROW_WEIGHT_MAX = 64;
+  localparam int unsigned CT_PORT_HOLD = 16;  // cycles before the walk or window goes first
 
   // Sector, metadata and puncturing limits
   localparam int unsigned INFO_BYTES = KB * Z / 8;  // 4160
@@ -124,6 +125,7 @@ package dgn_pkg;
 
   // REGISTER MAP
   localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned REG_DATA_W = 32;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   localparam logic [15:0] REG_VERSION = 16'h0000;
@@ -196,6 +198,8 @@ package dgn_pkg;
   localparam int unsigned SLOT_REJECTED_BIT = 2;
   localparam int unsigned SLOT_ERR_LSB = 4;
   localparam int unsigned SLOT_USE_LSB = 8;
+
+  localparam int unsigned SLOT_CTRL_EN_BIT = 0;
 
   localparam int unsigned SLOT_CFG_MB_LSB = 0;
   localparam int unsigned SLOT_CFG_M_LSB = 8;
@@ -349,13 +353,13 @@ package dgn_pkg;
     dgn_ct_kind_e kind;
     logic [SLOT_W-1:0] slot;
     logic [COL_W-1:0] col;
-    logic [1:0] group;
-    logic [31:0] wdata;
+    logic [GROUP_W-1:0] group;
+    logic [REG_DATA_W-1:0] wdata;
   } dgn_ct_req_t;
 
   typedef struct packed {
     logic err;
-    logic [31:0] rdata;
+    logic [REG_DATA_W-1:0] rdata;
   } dgn_ct_rsp_t;
 
   // JOB COMMANDS AND RESPONSES

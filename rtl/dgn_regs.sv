@@ -602,6 +602,20 @@ module dgn_regs
   assign unused_pprot = ^pprot_i;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // A window access waits for the code-table port, after four cycles of request and response.
+  localparam int unsigned APB_WAIT_MAX = 2 * CT_PORT_HOLD + 5;
+  int unsigned apb_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_wait_q <= 0;
+    end else begin
+      apb_wait_q <= (psel_i && penable_i && !pready_o) ? apb_wait_q + 1 : 0;
+    end
+  end
+`endif
+
   `DGN_ASSERT_KNOWN(PselKnown_A, psel_i)
   `DGN_ASSERT(ApbControlKnown_A, psel_i |-> !$isunknown({penable_i, pwrite_i, paddr_i}))
   `DGN_ASSERT_KNOWN(PreadyKnown_A, pready_o)
@@ -617,6 +631,7 @@ module dgn_regs
   `DGN_ASSERT_HANDSHAKE(ApbHold_A, psel_i, penable_i && pready_o, {paddr_i, pwrite_i, pwdata_i,
                                                                    pstrb_i})
   `DGN_ASSERT(ApbReadyInAccess_A, pready_o |-> (psel_i && penable_i))
+  `DGN_ASSERT(ApbWaitBound_A, apb_wait_q <= APB_WAIT_MAX)
 
   // One code-table request at a time
   `DGN_ASSERT(TableRequestWaits_A, ct_req_valid_o |-> (apb_state_q == APB_TABLE))
