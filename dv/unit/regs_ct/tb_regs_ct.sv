@@ -8,6 +8,11 @@ module tb_regs_ct;
   localparam int unsigned COLS_MAX = 256;
   localparam int unsigned PORT_COLS = KB + MB_MAX;  // columns a column port may name
   localparam int unsigned CHECK_TIMEOUT = 1000;
+  // Code-table read port bounds of the interface specification
+  localparam int unsigned APB_WAIT_MAX = 37;  // wait states of a window access
+  localparam int unsigned WALK_WAIT_MAX = 33;  // cycles a walk read waits for the port
+  localparam int unsigned PORT_LOSS_SPAN = 17;  // one cycle taken from the data path at most
+  localparam int unsigned IDLE_WINDOW_WAIT = 4;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -177,6 +182,7 @@ module tb_regs_ct;
   end
 
   // APB DRIVER
+  int last_waits;  // wait states of the last access
   // Inputs change at the falling edge, so the design samples them at the next rising edge.
   task automatic apb_access(input logic [APB_ADDR_W-1:0] addr, input bit write,
                             input logic [31:0] data, input logic [3:0] strb,
@@ -195,11 +201,13 @@ module tb_regs_ct;
     while (!pready) begin
       @(negedge clk);
       waits++;
-      // A window access waits behind the enable walks of every checking slot.
-      if (waits > SLOTS * (KB + 16)) begin
+      if (waits > 4 * APB_WAIT_MAX) begin
         $fatal(1, "APB access to %h never completed", addr);
       end
     end
+    check(waits <= APB_WAIT_MAX, $sformatf(
+          "APB access to %h: %0d wait states, bound %0d", addr, waits, APB_WAIT_MAX));
+    last_waits = waits;
     rdata = prdata;
     err   = pslverr;
     @(negedge clk);
@@ -353,6 +361,10 @@ module tb_regs_ct;
     return 32'(mb) | (32'(m) << SLOT_CFG_M_LSB) | (32'(x) << SLOT_CFG_X_LSB);
   endfunction
 
+  function automatic logic [31:0] window_word(input int s, input int c, input int g);
+    return 32'(exp_shift[s][c][g]) | (32'(exp_idx[s][c][g]) << SHIFT_W);
+  endfunction
+
   task automatic write_slot(input int s);
     wr(APB_ADDR_W'(REG_SLOT_CFG0 + 4 * s), cfg_word(exp_mb[s], exp_m[s], exp_x[s]), 1'b0);
     for (int c = 0; c < KB; c++) begin
@@ -382,13 +394,13 @@ module tb_regs_ct;
     end
   endtask
 
-  task automatic wait_check_done(input int s);
+  task automatic wait_check_done(input int s, input int timeout = CHECK_TIMEOUT);
     int cycles;
     cycles = 0;
     while (slot_status[s].checking) begin
       @(negedge clk);
       cycles++;
-      if (cycles > CHECK_TIMEOUT) $fatal(1, "slot %0d check never finished", s);
+      if (cycles > timeout) $fatal(1, "slot %0d check never finished", s);
     end
   endtask
 
@@ -1226,6 +1238,176 @@ module tb_regs_ct;
     disable_slot(3);
   endtask
 
+  // DATA-PATH LOAD
+  // While stream_on is set, the loader asks for a column of slot 1 in three cycles of four and
+  // the encoder (slot 2) and min-sum view (slot 0) ask every cycle, so every port cycle has a
+  // data-path request. Every answer is compared with the base matrix, and a cycle in which no
+  // data-path request is granted counts as lost.
+  bit stream_on = 1'b0;
+  bit stream_driving = 1'b0;
+  int stream_cycle;
+  int lost_cycles;
+  int lost_close;  // lost cycles less than PORT_LOSS_SPAN after the one before
+  int last_lost;
+  int ld_next_col;
+  int enc_next_col;
+  int ms_next_col;
+  int ld_answer;
+  int enc_answer;
+  int ms_answer;
+
+  always @(negedge clk) begin
+    if (stream_on) begin
+      if (!stream_driving) begin
+        stream_driving = 1'b1;
+        ld_answer      = -1;
+        enc_answer     = -1;
+        ms_answer      = -1;
+      end
+      if (ld_answer >= 0) begin
+        check(ld_circs == expected_circs(1, ld_answer), $sformatf(
+              "streamed ld col %0d: %h", ld_answer, ld_circs));
+      end
+      if (enc_answer >= 0) begin
+        check(enc_circs == expected_circs(2, enc_answer), $sformatf(
+              "streamed enc col %0d: %h", enc_answer, enc_circs));
+      end
+      if (ms_answer >= 0) begin
+        check(ms_circs == expected_circs(0, ms_answer), $sformatf(
+              "streamed ms col %0d: %h", ms_answer, ms_circs));
+      end
+      ld_req_valid  = ($urandom_range(3) != 0);
+      ld_slot       = 2'd1;
+      ld_col        = COL_W'(ld_next_col);
+      ld_plane      = 1'b0;
+      enc_req_valid = 1'b1;
+      enc_slot      = 2'd2;
+      enc_col       = COL_W'(enc_next_col);
+      ms_req_valid  = 1'b1;
+      ms_slot       = 2'd0;
+      ms_col        = COL_W'(ms_next_col);
+      #1;
+      ld_answer  = (ld_req_valid && ld_req_ready) ? ld_next_col : -1;
+      enc_answer = enc_req_ready ? enc_next_col : -1;
+      ms_answer  = ms_req_ready ? ms_next_col : -1;
+      if (ld_answer >= 0) ld_next_col = (ld_next_col + 1) % KB;
+      if (enc_answer >= 0) enc_next_col = (enc_next_col + 1) % KB;
+      if (ms_answer >= 0) ms_next_col = (ms_next_col + 1) % KB;
+      if (ld_answer < 0 && enc_answer < 0 && ms_answer < 0) begin
+        lost_cycles++;
+        if (stream_cycle - last_lost < PORT_LOSS_SPAN) lost_close++;
+        last_lost = stream_cycle;
+      end
+      stream_cycle++;
+    end else if (stream_driving) begin
+      // The encoder keeps a held request until it is granted.
+      ld_req_valid = 1'b0;
+      ms_req_valid = 1'b0;
+      if (enc_answer >= 0) begin
+        check(enc_circs == expected_circs(2, enc_answer), $sformatf(
+              "streamed enc col %0d: %h", enc_answer, enc_circs));
+      end
+      if (enc_req_valid && enc_answer < 0) begin
+        #1;
+        enc_answer = enc_req_ready ? enc_next_col : -1;
+      end else begin
+        stream_driving = 1'b0;
+        enc_req_valid  = 1'b0;
+      end
+    end
+  end
+
+  // Window accesses and an enable walk beside a data path that requests every cycle
+  task automatic test_port_bound();
+    logic [31:0] data;
+    int waits_max;
+    int waits_min;
+    int reads;
+    int start;
+    int cycles;
+
+    stream_cycle = 0;
+    lost_cycles  = 0;
+    lost_close   = 0;
+    last_lost    = -int'(PORT_LOSS_SPAN);
+    ld_next_col  = 0;
+    enc_next_col = 0;
+    ms_next_col  = 0;
+    stream_on    = 1'b1;
+    idle_cycles(20);
+
+    // Window reads with no walk
+    waits_min = APB_WAIT_MAX;
+    waits_max = 0;
+    for (int i = 0; i < 24; i++) begin
+      rd_check(window_addr(2, 5 * i, i % 4), window_word(2, 5 * i, i % 4));
+      waits_min = (last_waits < waits_min) ? last_waits : waits_min;
+      waits_max = (last_waits > waits_max) ? last_waits : waits_max;
+    end
+    check(waits_min > IDLE_WINDOW_WAIT, $sformatf(
+          "window read under load waited only %0d cycles", waits_min));
+    $display("window reads under load, no walk: %0d to %0d wait states", waits_min, waits_max);
+
+    // Window writes to a disabled, unused slot, read back later
+    for (int c = 0; c < 8; c++) begin
+      exp_shift[3][c][1] = (exp_shift[3][c][1] + 1) % 256;
+      wr(window_addr(3, c, 1), window_word(3, c, 1), 1'b0);
+    end
+
+    // Enable walks of slots 0 and 2, queued, with window reads beside them
+    waits_max = 0;
+    reads = 0;
+    start = stream_cycle;
+    wr(REG_SLOT_CTRL0, 32'h1, 1'b0);
+    wr(REG_SLOT_CTRL0 + 16'h8, 32'h1, 1'b0);
+    while (slot_status[0].checking || slot_status[2].checking) begin
+      idle_cycles($urandom_range(PORT_LOSS_SPAN));
+      rd_check(window_addr(1, reads % KB, reads % 4), window_word(1, reads % KB, reads % 4));
+      waits_max = (last_waits > waits_max) ? last_waits : waits_max;
+      reads++;
+    end
+    cycles = stream_cycle - start;
+    check(slot_status[0].enabled && slot_status[2].enabled, "walks under load failed");
+    check(reads > KB / 2, $sformatf("only %0d window reads during the walks", reads));
+    check(cycles <= 2 * KB * (WALK_WAIT_MAX + 1) + 2 * APB_WAIT_MAX, $sformatf(
+          "two walks under load took %0d cycles", cycles));
+    $display(
+        "two walks under load: %0d cycles, %0d window reads beside them, at most %0d wait states",
+        cycles, reads, waits_max);
+    disable_slot(0);
+    disable_slot(2);
+
+    // Walk alone under load
+    start = stream_cycle;
+    wr(REG_SLOT_CTRL0, 32'h1, 1'b0);
+    wait_check_done(0, KB * (WALK_WAIT_MAX + 1) + 2 * APB_WAIT_MAX);
+    cycles = stream_cycle - start;
+    check(slot_status[0].enabled, "slot 0 not enabled by the walk alone under load");
+    $display("walk alone under load: %0d cycles", cycles);
+    disable_slot(0);
+
+    stream_on = 1'b0;
+    idle_cycles(2);
+    check(lost_cycles > 0, "no data-path cycle was taken");
+    check(lost_close == 0, $sformatf("%0d lost data-path cycles too close", lost_close));
+    $display("data path lost %0d of %0d cycles", lost_cycles, stream_cycle);
+
+    // A window read beside a walk on an idle port waits for one walk read at most
+    wr(REG_SLOT_CTRL0, 32'h1, 1'b0);
+    waits_max = 0;
+    while (slot_status[0].checking) begin
+      rd_check(window_addr(2, 7, 2), window_word(2, 7, 2));
+      waits_max = (last_waits > waits_max) ? last_waits : waits_max;
+    end
+    check(waits_max <= IDLE_WINDOW_WAIT + 1, $sformatf(
+          "window read beside a walk on an idle port waited %0d cycles", waits_max));
+    check(slot_status[0].enabled, "slot 0 not enabled");
+    disable_slot(0);
+    for (int c = 0; c < 8; c++) begin
+      rd_check(window_addr(3, c, 1), window_word(3, c, 1));
+    end
+  endtask
+
   // MAIN
   initial begin
     logic [31:0] data;
@@ -1261,6 +1443,7 @@ module tb_regs_ct;
     test_window_and_protection();
     test_use_counts();
     test_enable_checks();
+    test_port_bound();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("1 passed, 0 failed");
