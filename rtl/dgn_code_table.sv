@@ -765,6 +765,20 @@ module dgn_code_table
   `DGN_ASSERT(CheckColumnInRange_A, check_col_q < COL_W'(KB))
   `DGN_ASSERT(CheckSlotChecking_A, check_state_q == CHECK_WALK |-> checking_q[check_slot_q])
   `DGN_ASSERT(NoWriteUnderCheck_A, cfg_write |-> !checking_q[ct_req_i.slot])
+  `DGN_ASSERT(UseIncEnabled_A, use_inc_valid_i |-> enabled_q[use_inc_slot_i])
+
+  // Slot protection and use counts, also proved in formal/dgn_code_table_formal.sv
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_assert
+    logic use_inc_here;
+    logic use_dec_here;
+    assign use_inc_here = use_inc_valid_i && (use_inc_slot_i == SLOT_W'(s));
+    assign use_dec_here = use_dec_valid_i && (use_dec_slot_i == SLOT_W'(s));
+    `DGN_ASSERT(ProtectedCfgStable_A,
+                (enabled_q[s] || checking_q[s] || (use_q[s] != '0)) |=> $stable(cfg_q[s]))
+    `DGN_ASSERT(UseCountNoWrap_A,
+                int'(use_d[s]) == int'(use_q[s]) + int'(use_inc_here) - int'(use_dec_here))
+  end
+
   `DGN_ASSERT(
       WindowWriteUnprotected_A,
       apb_write |-> !enabled_q[apb_req_q.slot] && !checking_q[apb_req_q.slot] && (use_q[apb_req_q.slot] == '0))

@@ -990,13 +990,13 @@ module tb_regs_ct;
     wr(REG_SLOT_CTRL0, 32'h1, 1'b1);  // already enabled
     read_slot(0);
 
-    // Disabled but in use: refused too
-    disable_slot(0);
+    // Disabled but in use: refused too. Jobs take a use count only while the slot is enabled.
     @(negedge clk);
     use_inc_valid = 1'b1;
     use_inc_slot  = 2'd0;
     @(negedge clk);
     use_inc_valid = 1'b0;
+    disable_slot(0);
     rd_check(REG_SLOT_STATUS0, 32'h0000_0100);
     wr(window_addr(0, sample_c, sample_g), 32'h0, 1'b1);
     wr(REG_SLOT_CFG0, cfg_word(20, 13, 1), 1'b1);
@@ -1028,6 +1028,9 @@ module tb_regs_ct;
   endtask
 
   task automatic test_use_counts();
+    enable_slot(1);
+    enable_slot(2);
+
     // Fill slot 1 to 64, with increments and decrements in the same cycle on the way
     for (int i = 0; i < TAGS; i++) begin
       @(negedge clk);
@@ -1045,7 +1048,7 @@ module tb_regs_ct;
         use_inc_valid = 1'b0;
       end
     end
-    rd_check(REG_SLOT_STATUS0 + 16'h4, 32'(TAGS) << SLOT_USE_LSB);
+    rd_check(REG_SLOT_STATUS0 + 16'h4, (32'(TAGS) << SLOT_USE_LSB) | (32'd1 << SLOT_ENABLED_BIT));
     // Both on different slots in one cycle
     @(negedge clk);
     use_inc_valid = 1'b1;
@@ -1067,6 +1070,8 @@ module tb_regs_ct;
     use_dec_valid = 1'b0;
     check(slot_status[1].use_count == '0 && slot_status[2].use_count == '0,
           "use counts back to zero");
+    disable_slot(1);
+    disable_slot(2);
   endtask
 
   // Enable over an unwritten column, a write behind the walk, and a warm reset
