@@ -286,20 +286,33 @@ column, replace one entry and write it back in the next cycle. The written bit i
 up when the request arrives, which keeps it off the write data path.
 
 The RAM has one read port, with the read data valid the cycle after a granted request.
-The priority is fixed:
+The data path comes first:
 
-#. the fast-path loader, which is always granted,
+#. the fast-path loader,
 #. the encoder,
 #. the min-sum view build (``ms_req_valid_i``, ``ms_slot_i``, ``ms_col_i``, with
    ``ms_circs_o`` the cycle after ``ms_req_ready_o``),
-#. the enable walk,
-#. window reads and writes.
+#. the enable walk and window reads and writes, which take turns.
+
+The walk and the window would starve behind a data path that streams at full rate, so a
+5-bit counter (``side_hold_q``) counts the cycles in which either of them waits without a
+grant. When it reaches ``CT_PORT_HOLD`` (16), the next port cycle goes to whichever of the
+two has the turn, and the loader, encoder and min-sum view see their requests held for that
+cycle. The turn bit (``window_turn_q``) passes to the other side at every grant of the
+walk or the window, so a window access waits for at most one walk read. The counter
+restarts at every grant to either side, so forced cycles lie at least 17 cycles apart. A
+window access or walk read then waits at most 33 cycles for the port, which gives the APB
+bound of the interface specification. Both the counter and the turn are registers, so the
+loader's ready comes from a flop compare and stays off the request path. With 16 the data
+path loses at most one port cycle in 17 (under 6%), and the APB wait stays within a few
+tens of cycles.
 
 The loader and encoder share the AXI read data, so together they need at most one read a
 cycle. Each reads ahead through a three-entry prefetch queue, which absorbs the cycles
-where both want the port. Requests for parity columns are always ready, because their
-circulants come from MB, m and x without a read. Every column port answers with the full
-view of the column, parity circulants included.
+where both want the port and the forced cycles of the walk and the window. Requests for
+parity columns are always ready, because their circulants come from MB, m and x without a
+read. Every column port answers with the full view of the column, parity circulants
+included.
 
 The flipping core reads eight columns a cycle from ``dgn_code_copy``, one copy of the
 information entries per channel plane in 16 flop arrays of 16 or 17 rows. The loader's
@@ -308,8 +321,10 @@ example one that fails and runs to its cap) never forces a refill, and the min-s
 build never delays the fast path. Parity lanes are built from MB, m and x a cycle early,
 so the core sees a register or a copy read behind one select.
 
-The enable walk reads the slot one column at a time at its priority, stages each column
-in a register and counts circulants per row in the next cycle. A slot with any column
+The enable walk reads the slot one column at a time, stages each column in a register and
+counts circulants per row in the next cycle. With the data path asking for the port every
+cycle, a walk of 130 columns took 2,217 cycles, and two queued walks took 8,846 to 8,850
+cycles beside a stream of window reads (``make test-regs_ct``). A slot with any column
 unwritten is rejected with ERR 5 without a walk. Window writes to a checking slot fail
 with PSLVERR, so nothing changes behind the walk.
 

@@ -7,7 +7,8 @@ requirements and the plan. Each finding below is a concrete failing case, and th
 was fixed before the RTL was written. Rows 1 to 15 come from the first round, which
 looked at ordinary operation, limits, errors and mode changes, and the budgets. Rows 16
 to 20 come from a second round on the fixed plan. Rows 21 to 25 come from a review of the
-later change that moved the code table into a RAM without reset image.
+later change that moved the code table into a RAM without reset image. Row 26 comes from a
+review of the table's read port.
 
 .. list-table::
    :header-rows: 1
@@ -184,3 +185,15 @@ later change that moved the code table into a RAM without reset image.
        part that the pass does not hide
      - dv/unit/ms_decoder (cycles from the last image beat to the response at every
        rate, against the bound plus the view build that is not hidden)
+   * - 26
+     - A window read while sectors stream in at full rate and a min-sum view builds never
+       found a free port cycle, so PREADY stayed low for hundreds of cycles with no bound,
+       and a window access behind an enable walk waited for the whole walk
+     - Serious
+     - The walk and the window take turns, and after 16 cycles in which either waits
+       without a grant they take the next port cycle ahead of the data path, which loses
+       at most one port cycle in 17. A window access has at most 37 wait states.
+     - top_ct_window_wait, regs_ct (window reads and queued walks beside a data path that
+       asks for the port every cycle), WindowWaitBound_A, WalkWaitBound_A and
+       ForcedGrantSpaced_A in ``dgn_code_table``, ApbWaitBound_A in ``dgn_regs``, and
+       ``make formal-code_table`` (response_f, walk_f, force_f)

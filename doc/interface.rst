@@ -1193,9 +1193,9 @@ Enable check
 Writing 1 to ``SLOT_CTRL.EN`` starts a check that walks the slot one column at a time
 with ``SLOT_STATUS.CHECKING`` = 1. The walk reads through the table's shared read port,
 so it takes about 135 cycles on an idle port and longer while the data path reads the
-table, each read waiting no longer than the bound given under *Read port*. A slot with a column not written since reset is rejected without a walk. At the
-end of the check the slot is either enabled, or left disabled with REJECTED = 1 and one
-of these codes in ERR:
+table, each read waiting no longer than the bound given under *Read port*. A slot with a
+column not written since reset is rejected without a walk. At the end of the check the
+slot is either enabled, or left disabled with REJECTED = 1 and one of these codes in ERR:
 
 .. list-table::
    :header-rows: 1
@@ -1251,11 +1251,11 @@ built from ``SLOT_CFG`` and take no read. The flipping core reads its own copy o
 circulants, filled by the loader, and never uses the port.
 
 The walk and the window take every port cycle that the loader, encoder and min-sum view
-leave free. When a walk read or a window access has waited 16 cycles without a grant, the
-next port cycle goes to the walk or the window ahead of the other clients. When both
-wait, they take turns: the one that did not have the last grant of the two goes first.
-A window access therefore waits for at most one walk read, never for the rest of a walk.
-These bounds hold whatever the other clients request:
+leave free. When the walk or the window has waited 16 cycles with neither granted, the
+next port cycle goes to one of them ahead of the other clients. When both wait, they take
+turns, and the one that did not have the last grant of the two goes first. A window access
+therefore waits for at most one walk read, never for the rest of a walk. These bounds hold
+whatever the other clients request:
 
 .. list-table::
    :header-rows: 1
