@@ -21,7 +21,7 @@ help:
 	@echo "make ci         everything CI runs: lint, test, elab, coverage and formal, then the mutants"
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
-	@echo "make formal     unbounded proofs of the burst splitter, FIFO and job table"
+	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table and code table"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -399,7 +399,7 @@ $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
 # FORMAL
 # One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
 SBY ?= sby
-FORMAL_UNITS := burst_split fifo job_table
+FORMAL_UNITS := burst_split fifo job_table code_table
 
 .PHONY: formal formal-mutants
 
@@ -448,7 +448,7 @@ M32_M33_SBY = M32_M33_MUTANTS=$(abspath $(M32_M33_OUT))/mutants $(SBY) -f
 formal-m32-m33:
 	@rm -rf $(M32_M33_OUT) && mkdir -p $(M32_M33_OUT)
 	$(PYTHON) formal/equiv_mutant.py --id M32 --out $(M32_M33_OUT)/mutants/m32/dgn_code_table_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_code_table.sv --line 347 \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_code_table.sv --line 391 \
 	  --old "slot_written_q <= &written_q[check_slot_d];" --new "slot_written_q <= |written_q[check_slot_d];" \
 	  --out $(M32_M33_OUT)/mutants/m32_check/dgn_code_table_mutant.sv
 	$(PYTHON) formal/equiv_mutant.py --id M33 --out $(M32_M33_OUT)/mutants/m33/dgn_ms_view_mutant.sv

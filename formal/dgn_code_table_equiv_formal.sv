@@ -196,7 +196,8 @@ module dgn_code_table_equiv_formal
     window_h :
     assert (u_ref.apb_pending_q == u_mut.apb_pending_q && u_ref.apb_rsp_q == u_mut.apb_rsp_q
         && u_ref.apb_req_q == u_mut.apb_req_q && u_ref.apb_written_q == u_mut.apb_written_q
-        && u_ref.ct_rsp_valid_q == u_mut.ct_rsp_valid_q && u_ref.ct_rsp_q == u_mut.ct_rsp_q);
+        && u_ref.ct_rsp_valid_q == u_mut.ct_rsp_valid_q && u_ref.ct_rsp_q == u_mut.ct_rsp_q
+        && u_ref.side_hold_q == u_mut.side_hold_q && u_ref.window_turn_q == u_mut.window_turn_q);
     check_h :
     assert (u_ref.check_state_q == u_mut.check_state_q
         && u_ref.check_slot_q == u_mut.check_slot_q && u_ref.check_col_q == u_mut.check_col_q

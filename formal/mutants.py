@@ -51,12 +51,34 @@ MUTANTS = [
     ("jt_cid", "job_table", "cid", "dgn_job_table.sv",
      "assign commit_cid_o     = cid_q[commit_tag_i];",
      "assign commit_cid_o     = cid_q[retire_tag_i];", "cid_f", "Cid_A"),
+    ("ct_window", "code_table", "slots", "dgn_code_table.sv",
+     "      || (use_q[ct_req_i.slot] != '0);", "      || 1'b0;", "window_f",
+     "WindowWriteUnprotected_A"),
+    ("ct_cfg", "code_table", "slots", "dgn_code_table.sv",
+     "(ct_req_i.kind == CT_CFG)\n      && !slot_protected;", "(ct_req_i.kind == CT_CFG);",
+     "cfg_f", "ProtectedCfgStable_A"),
+    ("ct_use", "code_table", "slots", "dgn_code_table.sv",
+     "- SLOT_USE_W'(use_dec_valid_i && (use_dec_slot_i == SLOT_W'(s)));",
+     "- SLOT_USE_W'(use_dec_valid_i);", "use_f", "UseCountNoWrap_A"),
+    ("ct_response", "code_table", "port", "dgn_code_table.sv",
+     "assign window_first = apb_pending_q && (!walk_req || window_turn_q);",
+     "assign window_first = apb_pending_q && !walk_req;", "response_f", "WindowWaitBound_A"),
+    ("ct_walk", "code_table", "port", "dgn_code_table.sv",
+     "assign window_first = apb_pending_q && (!walk_req || window_turn_q);",
+     "assign window_first = apb_pending_q;", "walk_f", "WalkWaitBound_A"),
+    ("ct_force", "code_table", "port", "dgn_code_table.sv",
+     "      side_hold_d = '0;", "      side_hold_d = PORT_HOLD_W'(CT_PORT_HOLD - 1);", "force_f",
+     "ForcedGrantSpaced_A"),
 ]
 
 BMC_DEPTH = 12
+# The code table's properties are concurrent assertions in the RTL, so its mutants run the
+# regs_ct unit test. Its bounded checks need an enable walk, a use count or a port wait first.
+SIM_TESTS = {"code_table": ("dv/unit/regs_ct/tb_regs_ct.f", "tb_regs_ct")}
+BMC_DEPTHS = {("code_table", "slots"): 20, ("code_table", "port"): 48}
 
 
-def mutant_sby(text, task, rtl_file, mutated):
+def mutant_sby(text, task, rtl_file, mutated, depth):
     """The unit's .sby turned into a bounded run of one task on the mutated file."""
     out = []
     section = None
@@ -67,7 +89,7 @@ def mutant_sby(text, task, rtl_file, mutated):
             if section != "tasks":
                 out.append(line)
             if section == "options":
-                out += ["mode bmc", f"depth {BMC_DEPTH}"]
+                out += ["mode bmc", f"depth {depth}"]
             if section == "engines":
                 out.append("smtbmc --keep-going yices")
             continue
@@ -97,7 +119,8 @@ def run_mutant(mutant, out, sim_cmd):
     mutated = run / rtl_file
     mutated.write_text(src.replace(old, new))
     sby_text = pathlib.Path("formal", f"{sby}.sby").read_text()
-    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated))
+    depth = BMC_DEPTHS.get((sby, task), BMC_DEPTH)
+    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth))
     subprocess.run(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     logfile = run / "bmc" / "logfile.txt"
@@ -107,9 +130,10 @@ def run_mutant(mutant, out, sim_cmd):
 
     sim_ok = None
     if sim_cmd:
-        files = pathlib.Path("formal", "formal_sim.f").read_text()
+        sim_files, sim_top = SIM_TESTS.get(sby, ("formal/formal_sim.f", "formal_sim_tb"))
+        files = pathlib.Path(sim_files).read_text()
         (run / "sim.f").write_text(files.replace(f"rtl/{rtl_file}", str(mutated)))
-        cmd = sim_cmd.format(files=run / "sim.f", top="formal_sim_tb", seed=1)
+        cmd = sim_cmd.format(files=run / "sim.f", top=sim_top, seed=1)
         res = subprocess.run(shlex.split(cmd), capture_output=True, text=True, check=False)
         (run / "sim.log").write_text(res.stdout + res.stderr)
         sim_ok = res.returncode != 0 and f"assertion {sva} failed" in res.stdout + res.stderr
