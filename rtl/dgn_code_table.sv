@@ -768,6 +768,7 @@ module dgn_code_table
   `DGN_ASSERT(UseIncEnabled_A, use_inc_valid_i |-> enabled_q[use_inc_slot_i])
 
   // Slot protection and use counts, also proved in formal/dgn_code_table_formal.sv
+`ifndef SYNTHESIS
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_assert
     logic use_inc_here;
     logic use_dec_here;
@@ -778,6 +779,7 @@ module dgn_code_table
     `DGN_ASSERT(UseCountNoWrap_A,
                 int'(use_d[s]) == int'(use_q[s]) + int'(use_inc_here) - int'(use_dec_here))
   end
+`endif
 
   `DGN_ASSERT(
       WindowWriteUnprotected_A,
