@@ -286,9 +286,12 @@ Features not built yet, weaknesses and open checks:
   stage allows it.
 - The rate-0.915 default matrix keeps 135 six-cycles in its base graph; the other two
   have none.
-- Window accesses to the code table take the lowest priority on its one read port, so
-  they can wait several hundred cycles while sectors stream in at full rate or a min-sum
-  view builds. Nothing bounds that wait by design.
+- While sectors stream in at full rate or a min-sum view builds, a code-table window
+  access can hold PREADY low for up to 37 cycles and an enable walk read can wait up to 33,
+  and the data path gives up at most one table port cycle in 17 (`make formal-code_table`).
+  The unit test saw at most 32 wait states (`make test-regs_ct`). By our reasoning the bound
+  is reached only by a window access that arrives just as a queued walk starts, and no test
+  has shown 37.
 - The test of the table under min-sum port reads checks directly that the loader and
   encoder never wait for the port. Its whole-run cycle comparison allows 8 cycles,
   because two runs without the reads already differ by a few cycles.
