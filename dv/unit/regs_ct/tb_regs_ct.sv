@@ -1331,6 +1331,11 @@ module tb_regs_ct;
     int start;
     int cycles;
 
+    // Idle port
+    rd_check(window_addr(2, 3, 1), window_word(2, 3, 1));
+    check(last_waits == IDLE_WINDOW_WAIT, $sformatf(
+          "window read on an idle port: %0d wait states", last_waits));
+
     stream_cycle = 0;
     lost_cycles  = 0;
     lost_close   = 0;
