@@ -448,7 +448,7 @@ M32_M33_SBY = M32_M33_MUTANTS=$(abspath $(M32_M33_OUT))/mutants $(SBY) -f
 formal-m32-m33:
 	@rm -rf $(M32_M33_OUT) && mkdir -p $(M32_M33_OUT)
 	$(PYTHON) formal/equiv_mutant.py --id M32 --out $(M32_M33_OUT)/mutants/m32/dgn_code_table_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_code_table.sv --line 391 \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_code_table.sv --line 390 \
 	  --old "slot_written_q <= &written_q[check_slot_d];" --new "slot_written_q <= |written_q[check_slot_d];" \
 	  --out $(M32_M33_OUT)/mutants/m32_check/dgn_code_table_mutant.sv
 	$(PYTHON) formal/equiv_mutant.py --id M33 --out $(M32_M33_OUT)/mutants/m33/dgn_ms_view_mutant.sv

@@ -242,7 +242,6 @@ module dgn_code_table
   assign ms_req_ready_o = (ms_col_i >= COL_W'(KB)) || (!ld_want && !enc_want && !side_force);
 
   always_comb begin
-    side_hold_d = side_hold_q;
     if (grant_walk || grant_apb || !side_wait) begin
       side_hold_d = '0;
     end else begin
