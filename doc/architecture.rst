@@ -323,7 +323,7 @@ so the core sees a register or a copy read behind one select.
 
 The enable walk reads the slot one column at a time, stages each column in a register and
 counts circulants per row in the next cycle. With the data path asking for the port every
-cycle, a walk of 130 columns took 2,217 cycles, and two queued walks took 8,846 to 8,852
+cycle, a walk of 130 columns took 2,217 cycles, and two queued walks took about 8,850
 cycles beside a stream of window reads (``make test-regs_ct``). A slot with any column
 unwritten is rejected with ERR 5 without a walk. Window writes to a checking slot fail
 with PSLVERR, so nothing changes behind the walk.
