@@ -289,9 +289,9 @@ Features not built yet, weaknesses and open checks:
 - While sectors stream in at full rate or a min-sum view builds, a code-table window
   access can hold PREADY low for up to 37 cycles and an enable walk read can wait up to 33,
   and the data path gives up at most one table port cycle in 17 (`make formal-code_table`).
-  The unit test saw at most 32 wait states (`make test-regs_ct`). By our reasoning the bound
-  is reached only by a window access that arrives just as a queued walk starts, and no test
-  has shown 37.
+  The unit test saw at most 32 wait states (`make test-regs_ct`), and no test has shown 37.
+  The table itself reaches its part of the bound only when the next request follows a
+  response at once, which the APB side cannot do (`formal/README.rst`).
 - The test of the table under min-sum port reads checks directly that the loader and
   encoder never wait for the port. Its whole-run cycle comparison allows 8 cycles,
   because two runs without the reads already differ by a few cycles.
