@@ -13,6 +13,10 @@ module tb_regs_ct;
   localparam int unsigned WALK_WAIT_MAX = 33;  // cycles a walk read waits for the port
   localparam int unsigned PORT_LOSS_SPAN = 17;  // one cycle taken from the data path at most
   localparam int unsigned IDLE_WINDOW_WAIT = 4;
+  localparam int unsigned PORT_HOLD = 16;  // waiting cycles before the walk or window goes first
+  // A lone window access under full load goes first after the hold, never before
+  localparam int unsigned LONE_WINDOW_WAIT = IDLE_WINDOW_WAIT + PORT_HOLD;
+  localparam int unsigned CANCEL_QUIET = 100;  // cycles checked after a walk cancel
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -1254,6 +1258,9 @@ module tb_regs_ct;
   int lost_cycles;
   int lost_close;  // lost cycles less than PORT_LOSS_SPAN after the one before
   int last_lost;
+  int last_ld_held;  // last cycle with the loader's request held
+  int ctrl_cycle;  // last SLOT_CTRL write on the table request
+  int ctrl_phase;  // its cycles since the lost cycle before it
   int ld_next_col;
   int enc_next_col;
   int ms_next_col;
@@ -1298,6 +1305,11 @@ module tb_regs_ct;
       if (ld_answer >= 0) ld_next_col = (ld_next_col + 1) % KB;
       if (enc_answer >= 0) enc_next_col = (enc_next_col + 1) % KB;
       if (ms_answer >= 0) ms_next_col = (ms_next_col + 1) % KB;
+      if (ld_req_valid && !ld_req_ready) last_ld_held = stream_cycle;
+      if (ct_req_valid && ct_req.write && ct_req.kind == CT_CTRL) begin
+        ctrl_cycle = stream_cycle;
+        ctrl_phase = stream_cycle - last_lost;
+      end
       if (ld_answer < 0 && enc_answer < 0 && ms_answer < 0) begin
         lost_cycles++;
         if (stream_cycle - last_lost < PORT_LOSS_SPAN) lost_close++;
@@ -1418,6 +1430,85 @@ module tb_regs_ct;
     end
   endtask
 
+  // An enable walk under load cancelled at every phase of the forced-cycle period
+  task automatic test_walk_cancel();
+    logic [31:0] data;
+    int events;
+    int lost;
+    int cycles;
+    int waits_min;
+    int waits_max;
+    bit [PORT_HOLD:0] phases;  // waiting cycles before the cancel, 0 to PORT_HOLD
+
+    stream_cycle = 0;
+    lost_cycles  = 0;
+    lost_close   = 0;
+    last_lost    = -int'(PORT_LOSS_SPAN);
+    last_ld_held = -1;
+    ld_next_col  = 0;
+    enc_next_col = 0;
+    ms_next_col  = 0;
+    stream_on    = 1'b1;
+    idle_cycles(20);
+    wr(REG_IRQ_CLEAR, 32'h1F, 1'b0);
+
+    phases = '0;
+    waits_min = APB_WAIT_MAX;
+    waits_max = 0;
+    for (int k = 0; k <= PORT_HOLD; k++) begin
+      events = n_slot_event;
+      wr(REG_SLOT_CTRL0, 32'h1, 1'b0);
+      // A forced walk grant is a lost data-path cycle.
+      lost = lost_cycles;
+      cycles = 0;
+      while (lost_cycles == lost && cycles < 4 * PORT_LOSS_SPAN) begin
+        @(negedge clk);
+        cycles++;
+      end
+      check(lost_cycles != lost, $sformatf("offset %0d: walk never forced", k));
+      idle_cycles(k);
+      check(slot_status[0].checking, $sformatf("offset %0d: walk ended before the cancel", k));
+      ctrl_cycle = -1;
+      wr(REG_SLOT_CTRL0, 32'h0, 1'b0);
+      check(ctrl_cycle >= 0 && ctrl_phase >= 1 && ctrl_phase <= PORT_HOLD + 1, $sformatf(
+            "offset %0d: cancel at cycle %0d, %0d after a lost cycle", k, ctrl_cycle, ctrl_phase));
+      if (ctrl_phase >= 1 && ctrl_phase <= PORT_HOLD + 1) phases[ctrl_phase-1] = 1'b1;
+
+      rd(REG_SLOT_STATUS0, data);
+      check(!data[SLOT_ENABLED_BIT] && !data[SLOT_CHECKING_BIT] && !data[SLOT_REJECTED_BIT],
+            $sformatf("offset %0d: SLOT_STATUS %h after the cancel", k, data));
+      rd_check(REG_SLOT_CTRL0, 32'h0);
+      rd(REG_IRQ_STATUS, data);
+      check(!data[IRQ_SLOT_BIT], $sformatf("offset %0d: SLOT interrupt after the cancel", k));
+
+      // No walk or window request now, so the data path is never held.
+      while (stream_cycle <= ctrl_cycle + CANCEL_QUIET) @(negedge clk);
+      check(n_slot_event == events, $sformatf("offset %0d: slot event after the cancel", k));
+      check(last_lost <= ctrl_cycle, $sformatf(
+            "offset %0d: data path lost cycle %0d, cancel at %0d", k, last_lost, ctrl_cycle));
+      check(last_ld_held <= ctrl_cycle, $sformatf(
+            "offset %0d: loader held in cycle %0d, cancel at %0d", k, last_ld_held, ctrl_cycle));
+
+      // A later window read waits the full hold, no count left from the walk
+      idle_cycles(k);
+      rd_check(window_addr(2, 7 * k, k % 4), window_word(2, 7 * k, k % 4));
+      check(last_waits == LONE_WINDOW_WAIT, $sformatf(
+            "offset %0d: window read after the cancel waited %0d cycles, want %0d", k, last_waits,
+            LONE_WINDOW_WAIT));
+      waits_min = (last_waits < waits_min) ? last_waits : waits_min;
+      waits_max = (last_waits > waits_max) ? last_waits : waits_max;
+    end
+    check(&phases, $sformatf("cancel phases seen %b, want all %0d", phases, PORT_HOLD + 1));
+
+    stream_on = 1'b0;
+    idle_cycles(2);
+    check(lost_close == 0, $sformatf("%0d lost data-path cycles too close", lost_close));
+    $display("walk cancelled at %0d phases under load: later window reads %0d to %0d wait states",
+             $countones(phases), waits_min, waits_max);
+    $display("data path lost %0d of %0d cycles beside the cancelled walks", lost_cycles,
+             stream_cycle);
+  endtask
+
   // MAIN
   initial begin
     logic [31:0] data;
@@ -1454,6 +1545,7 @@ module tb_regs_ct;
     test_use_counts();
     test_enable_checks();
     test_port_bound();
+    test_walk_cancel();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("1 passed, 0 failed");
