@@ -299,16 +299,21 @@ The data path comes first:
 
 The walk and the window would starve behind a data path that streams at full rate, so a
 5-bit counter (``side_hold_q``) counts the cycles in which either of them waits without a
-grant. When it reaches ``CT_PORT_HOLD`` (16), the next port cycle goes to whichever of the
-two has the turn, and the loader, encoder and min-sum view see their requests held for that
-cycle. The turn bit (``window_turn_q``) passes to the other side at every grant of the
-walk or the window, so a window access waits for at most one walk read. The counter
-restarts at every grant to either side, so forced cycles lie at least 17 cycles apart. A
-window access or walk read then waits at most 33 cycles for the port, which gives the APB
-bound of the interface specification. Both the counter and the turn are registers, so the
-loader's ready comes from a flop compare and stays off the request path. With 16 the data
-path loses at most one port cycle in 17 (under 6%), and the APB wait stays within a few
-tens of cycles.
+grant. When it has reached ``CT_PORT_HOLD`` (16) and the walk or the window still waits,
+the next port cycle goes to the side that waits, and the loader, encoder and min-sum view
+see their requests held for that cycle. The turn bit (``window_turn_q``) passes to the
+other side at every grant of the walk or the window, but it decides only when both wait,
+so a window access waits for at most one walk read and a lone walk or window is never held
+for a side that is absent. We clear the counter at every grant to either side and in every
+cycle in which neither waits, so forced cycles lie at least 17 cycles apart. A walk
+cancelled by a write of 0 to ``SLOT_CTRL.EN`` therefore leaves no count behind. If only a
+grant cleared it, a cancel as the count reached 16 would hold the data path with no side
+to grant, and an earlier cancel would let a later window access go first before it had
+waited 16 cycles. Both registers reset to 0. A window access or walk read then waits at
+most 33 cycles for the port, which gives the APB bound of the interface specification.
+Both the counter and the turn are registers, so the loader's ready comes from a flop
+compare and stays off the request path. With 16 the data path loses at most one port cycle
+in 17 (under 6%), and the APB wait stays within a few tens of cycles.
 
 The loader and encoder share the AXI read data, so together they need at most one read a
 cycle. Each reads ahead through a three-entry prefetch queue, which absorbs the cycles

@@ -8,7 +8,8 @@ was fixed before the RTL was written. Rows 1 to 15 come from the first round, wh
 looked at ordinary operation, limits, errors and mode changes, and the budgets. Rows 16
 to 20 come from a second round on the fixed plan. Rows 21 to 25 come from a review of the
 later change that moved the code table into a RAM without reset image. Row 26 comes from a
-review of the table's read port.
+review of the table's read port. Rows 27 and 28 come from a review of the bounded read
+port.
 
 .. list-table::
    :header-rows: 1
@@ -197,3 +198,25 @@ review of the table's read port.
        asks for the port every cycle), WindowWaitBound_A, WalkWaitBound_A and
        ForcedGrantSpaced_A in ``dgn_code_table``, ApbWaitBound_A in ``dgn_regs``, and
        ``make formal-code_table`` (response_f, walk_f, force_f)
+   * - 27
+     - An enable walk waited behind a streaming data path until the wait count reached 16,
+       and a write of 0 to ``SLOT_CTRL.EN`` cancelled it in that cycle. With the count
+       cleared only by a grant, the data path was held in every later cycle with no side to
+       grant, and a cancel at a count of 10 made a later window access go first after 6
+       cycles
+     - Serious
+     - Plan text corrected. The count clears in every cycle in which neither side waits and
+       at every grant. The RTL already cleared it when neither side waits and forces a cycle
+       only while a side waits.
+     - regs_ct (test_walk_cancel, a walk under load cancelled at each of the 17 phases of
+       the count), ForcedGrantTaken_A and LoaderHeldOnlyByForce_A in ``dgn_code_table``
+   * - 28
+     - The forced cycle went to whichever of the walk and the window had the turn, and the
+       turn passed at every grant, so a lone walk or a lone window could be held forever
+       while the forced cycle went to the side that was absent
+     - Serious
+     - Plan text corrected. The forced cycle goes to the side that waits, the turn decides
+       only when both wait, and the count and the turn reset to 0. The RTL already granted
+       the forced cycle to the waiting side.
+     - regs_ct (test_walk_cancel, with a lone walk and lone window reads under load),
+       ForcedGrantTaken_A and LoaderHeldOnlyByForce_A in ``dgn_code_table``
