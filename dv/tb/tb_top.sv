@@ -846,6 +846,21 @@ module tb_top;
              status_count[3], status_count[4], status_count[5], status_count[6], status_count[7]);
   endtask
 
+  // Every job has released its slot once the block is idle, whatever the test did to it
+  task automatic slot_use_check();
+    logic [31:0] status;
+    string counts = "";
+    wait_all();
+    reg_poll(REG_STATUS, 32'h1, 32'h1, 20000, "idle at the end of the test");
+    for (int s = 0; s < SLOTS; s++) begin
+      reg_read(REG_SLOT_STATUS0 + 16'(4 * s), status);
+      counts = $sformatf("%s %0d", counts, status[14:8]);
+      if (status[14:8] != 0)
+        fail($sformatf("slot %0d ends the test with USE %0d (SLOT_STATUS %h)", s, status[14:8], status));
+    end
+    $display("tb: slot use counts at the end:%s", counts);
+  endtask
+
   `include "tb_tests.svh"
   `include "tb_tests_spec.svh"
   `include "tb_tests_ms.svh"
@@ -887,7 +902,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -900,6 +915,7 @@ module tb_top;
     if (found) begin
       test_started = 1'b1;
       wait (test_finished);
+      slot_use_check();
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end
@@ -927,6 +943,10 @@ module tb_top;
   `TB_TEST(test_ms_reset, "test_ms_reset")
   `TB_TEST(test_ms_random, "test_ms_random")
   `TB_TEST(test_throughput_soft, "test_throughput_soft")
+  `TB_TEST(test_ct_window_wait, "test_ct_window_wait")
+
+  // Its monitors are static processes too, so they come last as well
+  `include "tb_tests_ct.svh"
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
