@@ -264,7 +264,8 @@ fixed-point comparison above.
 
 ## Known issues
 
-No measured target is missed, and every test of `make test` passes.
+Every test of `make test` passes except `top_ct_window_wait`, which is listed in
+`KNOWN_ISSUE_TESTS` and fails as described below.
 
 Features not built yet, weaknesses and open checks:
 
@@ -288,7 +289,10 @@ Features not built yet, weaknesses and open checks:
   have none.
 - Window accesses to the code table take the lowest priority on its one read port, so
   they can wait several hundred cycles while sectors stream in at full rate or a min-sum
-  view builds. Nothing bounds that wait by design.
+  view builds. Nothing bounds that wait by design. `make test-top_ct_window_wait` measured
+  up to 260 wait states (seed 1, simulator) against the bound of 37 in the interface
+  specification (Code table, Read port), so the test fails until the read port bounds the
+  window's wait.
 - The test of the table under min-sum port reads checks directly that the loader and
   encoder never wait for the port. Its whole-run cycle comparison allows 8 cycles,
   because two runs without the reads already differ by a few cycles.
