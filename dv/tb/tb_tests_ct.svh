@@ -286,6 +286,7 @@ task automatic test_ct_window_wait();
   real gbps;
   void'($value$plusargs("JOBS=%d", jobs));
   standard_setup();
+  reg_expect(REG_SLOT_STATUS0 + 16'(4 * CT_FREE_SLOT), 32'h7F03, 32'h0, "free slot disabled and unused");
 
   // free slot filled with known words on an idle block
   ct_watch = 1'b1;
