@@ -205,6 +205,12 @@ task automatic ct_window_access(ct_moment_e moment);
     expected = write ? 32'(value) : 32'(ct_free_words[word]);
   end
   addr = REG_CT_WINDOW + 16'(CT_SLOT_STRIDE * slot) + 16'(4 * word);
+
+  // The access starts at a falling edge with the bus free. Where two accesses meet at one
+  // rising edge, PSEL gets nonblocking writes from both, and Verilator was seen to leave it
+  // low under PENABLE.
+  if (clk_i !== 1'b0) @(negedge clk_i);
+  while (apb_busy) @(negedge clk_i);
   ct_moment = moment;
   apb_access(write, addr, expected, 4'hF, data, err, 1'b1);
   ct_moment = CT_AT_RANDOM;
