@@ -290,9 +290,9 @@ Features not built yet, weaknesses and open checks:
 - Window accesses to the code table take the lowest priority on its one read port, so
   they can wait several hundred cycles while sectors stream in at full rate or a min-sum
   view builds. Nothing bounds that wait by design. `make test-top_ct_window_wait` measured
-  up to 260 wait states (seed 1, simulator) against the bound of 37 in the interface
-  specification (Code table, Read port), so the test fails until the read port bounds the
-  window's wait.
+  at most 235 and 264 wait states (seeds 1 and 2, simulator) against the bound of 37 in the
+  interface specification (Code table, Read port), so the test fails until the read port
+  bounds the window's wait.
 - The test of the table under min-sum port reads checks directly that the loader and
   encoder never wait for the port. Its whole-run cycle comparison allows 8 cycles,
   because two runs without the reads already differ by a few cycles.
