@@ -26,8 +26,8 @@ int unsigned ct_wait_max = 0;
 string ct_wait_max_what = "";
 int unsigned ct_count_at[5];
 int unsigned ct_max_at[5];
-int unsigned ct_in_build = 0;  // accesses started while an image 0 and its view build were in
-int unsigned ct_in_build_loading = 0;  // the same with a sector's load burst outstanding
+int unsigned ct_in_build = 0;  // accesses started during a view build
+int unsigned ct_in_build_loading = 0;  // of those, with a sector's load burst outstanding
 int unsigned ct_in_build_max = 0;
 ct_moment_e ct_started_moment;
 bit ct_started_in_build;
@@ -75,7 +75,8 @@ always @(posedge clk_i) begin
       load_ars++;
     end
     if (rvalid && rready && rid[3:2] == 2'(RD_LOAD)) begin
-      if (!load_in_burst && load_first_bursts.size() > 0 && load_first_bursts[0] == load_lasts) begin
+      if (!load_in_burst && load_first_bursts.size() > 0 &&
+          load_first_bursts[0] == load_lasts) begin
         void'(load_first_bursts.pop_front());
         sector_beats++;
       end
@@ -292,14 +293,16 @@ task automatic test_ct_window_wait();
   real gbps;
   void'($value$plusargs("JOBS=%d", jobs));
   standard_setup();
-  reg_expect(REG_SLOT_STATUS0 + 16'(4 * CT_FREE_SLOT), 32'h7F03, 32'h0, "free slot disabled and unused");
+  reg_expect(REG_SLOT_STATUS0 + 16'(4 * CT_FREE_SLOT), 32'h7F03, 32'h0,
+             "free slot disabled and unused");
 
   // free slot filled with known words on an idle block
   ct_watch = 1'b1;
   ct_idle = 1'b1;
   for (int w = 0; w < 4 * KB; w++) begin
     ct_free_words[w] = 11'($urandom);
-    reg_write(REG_CT_WINDOW + 16'(CT_SLOT_STRIDE * CT_FREE_SLOT) + 16'(4 * w), 32'(ct_free_words[w]));
+    reg_write(REG_CT_WINDOW + 16'(CT_SLOT_STRIDE * CT_FREE_SLOT) + 16'(4 * w),
+              32'(ct_free_words[w]));
   end
   @(posedge clk_i);
   ct_idle = 1'b0;

@@ -856,7 +856,8 @@ module tb_top;
       reg_read(REG_SLOT_STATUS0 + 16'(4 * s), status);
       counts = $sformatf("%s %0d", counts, status[14:8]);
       if (status[14:8] != 0)
-        fail($sformatf("slot %0d ends the test with USE %0d (SLOT_STATUS %h)", s, status[14:8], status));
+        fail($sformatf("slot %0d ends the test with USE %0d (SLOT_STATUS %h)", s, status[14:8],
+                       status));
     end
     $display("tb: slot use counts at the end:%s", counts);
   endtask
@@ -945,7 +946,7 @@ module tb_top;
   `TB_TEST(test_throughput_soft, "test_throughput_soft")
   `TB_TEST(test_ct_window_wait, "test_ct_window_wait")
 
-  // Its monitors are static processes too, so they come last as well
+  // Static processes of the window test, placed last for the same reason
   `include "tb_tests_ct.svh"
 
 endmodule
