@@ -264,7 +264,8 @@ fixed-point comparison above.
 
 ## Known issues
 
-No measured target is missed, and every test of `make test` passes.
+Every test of `make test` passes except `top_ct_window_wait`, which is listed in
+`KNOWN_ISSUE_TESTS` and fails as described below.
 
 Features not built yet, weaknesses and open checks:
 
