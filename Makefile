@@ -257,8 +257,7 @@ unit-tests: $(addprefix sim-,$(UNIT_TESTS))
 
 # Tests that fail and stay in the suite as known issues (README). They run with every
 # test target, and their failure is printed but does not fail it.
-# top_ct_window_wait passes once the code table's read port bounds the window's wait.
-KNOWN_ISSUE_TESTS := top_ct_window_wait
+KNOWN_ISSUE_TESTS :=
 
 top-tests: $(addprefix sim-,$(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS)))
 
