@@ -499,6 +499,9 @@ module dgn_job_engine
   `DGN_ASSERT(IdleMeansEmpty_A, idle_q |-> !fp_cmd_valid_o && !enc_cmd_valid_o && !ms_cmd_valid_o)
   `DGN_ASSERT_NEVER(EscalateWithEntry_A, escalate && alloc_dispatch && entry_ms)
   `DGN_ASSERT(EscalateFromDecoder_A, escalate |-> fp_rsp_valid_i || rsp_from_ms)
+  `DGN_ASSERT(OkFromStage_A,
+              push_valid && push_rsp.status == ST_OK |->
+              commit_valid && !commit_aborted && rsp.status == ST_OK)
   `DGN_COVER(BothResponses_C, fp_rsp_valid_i && enc_rsp_valid_i)
   `DGN_COVER(AllResponses_C, fp_rsp_valid_i && ms_rsp_valid_i && enc_rsp_valid_i)
   `DGN_COVER(AbortWithResponse_C, abort_valid_i && commit_valid)

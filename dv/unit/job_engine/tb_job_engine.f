@@ -9,3 +9,5 @@ rtl/dgn_job_dispatch.sv
 rtl/dgn_cq_writer.sv
 rtl/dgn_job_engine.sv
 dv/unit/job_engine/tb_job_engine.sv
+formal/dgn_job_engine_check.sv
+dv/tb/tb_job_engine_bind.sv

@@ -1,0 +1,261 @@
+// Follows every tag of the job engine and checks that each job completes once.
+`include "dgn_assert.svh"
+
+module dgn_job_engine_check
+  import dgn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation
+    input logic             free_valid_i,
+    input logic [TAG_W-1:0] free_tag_i,
+    input logic             alloc_i,
+    input logic             alloc_now_i,   // completes at fetch
+    input logic [CID_W-1:0] alloc_cid_i,
+
+    // Abort write
+    input logic             abort_valid_i,
+    input logic [CID_W-1:0] abort_cid_i,
+
+    // Stage hand-over, from the command handshakes
+    input logic             fp_start_i,
+    input logic [TAG_W-1:0] fp_start_tag_i,
+    input logic             enc_start_i,
+    input logic [TAG_W-1:0] enc_start_tag_i,
+    input logic             ms_start_i,
+    input logic [TAG_W-1:0] ms_start_tag_i,
+
+    // Unit responses, valid and ready
+    input logic         fp_rsp_valid_i,
+    input dgn_job_rsp_t fp_rsp_i,
+    input logic         enc_rsp_valid_i,
+    input logic         enc_rsp_ready_i,
+    input dgn_job_rsp_t enc_rsp_i,
+    input logic         ms_rsp_valid_i,
+    input logic         ms_rsp_ready_i,
+    input dgn_job_rsp_t ms_rsp_i,
+
+    // Engine decisions
+    input logic                    escalate_i,
+    input logic                    push_valid_i,  // completion queued for its write
+    input logic        [TAG_W-1:0] push_tag_i,
+    input dgn_status_e             push_status_i,
+    input logic                    retire_valid_i,
+    input logic        [TAG_W-1:0] retire_tag_i,
+
+    // Shadow state, read by the formal harness
+    output logic [TAGS-1:0] busy_o,
+    output logic [TAGS-1:0] done_o,
+    output logic [TAGS-1:0] queued_o,
+    output logic [TAGS-1:0] at_fp_o,
+    output logic [TAGS-1:0] at_enc_o,
+    output logic [TAGS-1:0] at_ms_o,
+    output logic [TAGS-1:0] aborted_o,
+    output logic [TAGS-1:0][CID_W-1:0] cid_o
+);
+
+  // SHADOW STATE
+  logic [TAGS-1:0]             busy_q;  // holds a tag
+  logic [TAGS-1:0]             done_q;  // completion queued, tag not yet back
+  logic [TAGS-1:0]             queued_q;  // waiting for its next stage
+  logic [TAGS-1:0]             at_fp_q;
+  logic [TAGS-1:0]             at_enc_q;
+  logic [TAGS-1:0]             at_ms_q;
+  logic [TAGS-1:0]             aborted_q;
+  logic [TAGS-1:0][CID_W-1:0]  cid_q;
+
+  // RESPONSE TAKEN
+  logic             rsp_taken;
+  logic [TAG_W-1:0] rsp_tag;
+  dgn_status_e      rsp_status;
+  logic             rsp_from_fp;
+  logic             rsp_from_enc;
+  logic             rsp_from_ms;
+  logic             commit;
+
+  assign rsp_from_fp  = fp_rsp_valid_i;
+  assign rsp_from_ms  = ms_rsp_valid_i && ms_rsp_ready_i;
+  assign rsp_from_enc = enc_rsp_valid_i && enc_rsp_ready_i;
+  assign rsp_taken    = rsp_from_fp || rsp_from_ms || rsp_from_enc;
+
+  always_comb begin
+    rsp_tag    = enc_rsp_i.tag;
+    rsp_status = enc_rsp_i.status;
+    if (rsp_from_fp) begin
+      rsp_tag    = fp_rsp_i.tag;
+      rsp_status = fp_rsp_i.status;
+    end else if (rsp_from_ms) begin
+      rsp_tag    = ms_rsp_i.tag;
+      rsp_status = ms_rsp_i.status;
+    end
+  end
+
+  assign commit = rsp_taken && !escalate_i;
+
+  // Abort marks every open job with the CID whose response is not committed this cycle
+  logic [TAGS-1:0] abort_hit;
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      abort_hit[t] = abort_valid_i && busy_q[t] && !done_q[t] && cid_q[t] == abort_cid_i &&
+          !(commit && rsp_tag == TAG_W'(t));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= '0;
+      done_q    <= '0;
+      queued_q  <= '0;
+      at_fp_q   <= '0;
+      at_enc_q  <= '0;
+      at_ms_q   <= '0;
+      aborted_q <= '0;
+      cid_q     <= '0;
+    end else begin
+      aborted_q <= aborted_q | abort_hit;
+      if (fp_start_i) begin
+        queued_q[fp_start_tag_i] <= 1'b0;
+        at_fp_q[fp_start_tag_i]  <= 1'b1;
+      end
+      if (enc_start_i) begin
+        queued_q[enc_start_tag_i] <= 1'b0;
+        at_enc_q[enc_start_tag_i] <= 1'b1;
+      end
+      if (ms_start_i) begin
+        queued_q[ms_start_tag_i] <= 1'b0;
+        at_ms_q[ms_start_tag_i]  <= 1'b1;
+      end
+      if (rsp_taken) begin
+        at_fp_q[rsp_tag]  <= at_fp_q[rsp_tag] && !rsp_from_fp;
+        at_enc_q[rsp_tag] <= at_enc_q[rsp_tag] && !rsp_from_enc;
+        at_ms_q[rsp_tag]  <= at_ms_q[rsp_tag] && !rsp_from_ms;
+        if (escalate_i) begin
+          queued_q[rsp_tag] <= 1'b1;
+        end
+      end
+      if (push_valid_i) begin
+        done_q[push_tag_i] <= 1'b1;
+      end
+      if (alloc_i) begin
+        busy_q[free_tag_i]    <= 1'b1;
+        queued_q[free_tag_i]  <= !alloc_now_i;
+        aborted_q[free_tag_i] <= 1'b0;
+        cid_q[free_tag_i]     <= alloc_cid_i;
+      end
+      if (retire_valid_i) begin
+        busy_q[retire_tag_i]    <= 1'b0;
+        done_q[retire_tag_i]    <= 1'b0;
+        aborted_q[retire_tag_i] <= 1'b0;
+      end
+    end
+  end
+
+  assign busy_o    = busy_q;
+  assign done_o    = done_q;
+  assign queued_o  = queued_q;
+  assign at_fp_o   = at_fp_q;
+  assign at_enc_o  = at_enc_q;
+  assign at_ms_o   = at_ms_q;
+  assign aborted_o = aborted_q;
+  assign cid_o     = cid_q;
+
+  // PROPERTIES
+  logic open_push;
+  logic [TAGS-1:0] open;
+  logic [TAGS-1:0] places;
+
+  assign open = busy_q & ~done_q;
+
+  // The completion is the allocated tag's at fetch or the committed response's
+  assign open_push = alloc_i && alloc_now_i ? push_tag_i == free_tag_i :
+      commit && push_tag_i == rsp_tag && open[rsp_tag];
+
+  // An open job is in exactly one place: queued or at one unit. A free tag is neither
+  // completed nor aborted.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      places[t] = 3'(queued_q[t]) + 3'(at_fp_q[t]) + 3'(at_enc_q[t]) + 3'(at_ms_q[t]) ==
+          3'(open[t]) && (busy_q[t] || !(done_q[t] || aborted_q[t]));
+    end
+  end
+
+  logic prop_free;
+  logic prop_alloc;
+  logic prop_push;
+  logic prop_commit;
+  logic prop_status;
+  logic prop_start;
+  logic prop_escalate;
+  logic prop_retire;
+  logic prop_places;
+  logic prop_rsp;
+
+  // The offered tag is free, and a fetched entry takes it
+  assign prop_free = !free_valid_i || !busy_q[free_tag_i];
+  assign prop_alloc = !alloc_i || (free_valid_i && !busy_q[free_tag_i]);
+  // A completion only for a job in flight, never a second one
+  assign prop_push = !push_valid_i || (open_push && !done_q[push_tag_i]);
+  // Every commit and every entry completing at fetch is queued for its write, one a cycle
+  assign prop_commit = (!(commit || (alloc_i && alloc_now_i)) || push_valid_i) &&
+      !(commit && alloc_i && alloc_now_i);
+  // An aborted job completes as ABORTED, any other with its unit's status
+  assign prop_status = !(push_valid_i && commit) ||
+      (push_status_i == (aborted_q[rsp_tag] ? ST_ABORTED : rsp_status));
+  // A stage starts only for a queued job
+  assign prop_start = (!fp_start_i || queued_q[fp_start_tag_i]) &&
+      (!enc_start_i || queued_q[enc_start_tag_i]) && (!ms_start_i || queued_q[ms_start_tag_i]);
+  // Only a decoder stage of an open job escalates, and never after its abort
+  assign prop_escalate = !escalate_i ||
+      ((rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag]);
+  // A tag returns to the pool once, after its completion is written
+  assign prop_retire = !retire_valid_i || done_q[retire_tag_i];
+  assign prop_places = &places;
+  // A unit answers only for the job it holds
+  assign prop_rsp = (!fp_rsp_valid_i || at_fp_q[fp_rsp_i.tag]) &&
+      (!enc_rsp_valid_i || at_enc_q[enc_rsp_i.tag]) && (!ms_rsp_valid_i || at_ms_q[ms_rsp_i.tag]);
+
+`ifdef FORMAL
+  // The units and the completion writer keep their side, so these are assumed
+  always_comb begin
+    if (rst_ni) begin
+      assume (prop_rsp);
+      assume (prop_retire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      free_f : assert (prop_free);
+      alloc_f : assert (prop_alloc);
+      push_f : assert (prop_push);
+      commit_f : assert (prop_commit);
+      status_f : assert (prop_status);
+      start_f : assert (prop_start);
+      escalate_f : assert (prop_escalate);
+      places_f : assert (prop_places);
+    end
+  end
+`endif
+
+  // CONCURRENT FORM
+  `DGN_ASSERT(FreeTagIdle_A, free_valid_i |-> !busy_q[free_tag_i])
+  `DGN_ASSERT(AllocIdleTag_A, alloc_i |-> free_valid_i && !busy_q[free_tag_i])
+  `DGN_ASSERT(CompletionOpen_A, push_valid_i |-> open_push && !done_q[push_tag_i])
+  `DGN_ASSERT(CommitQueued_A, commit || (alloc_i && alloc_now_i) |-> push_valid_i)
+  `DGN_ASSERT_NEVER(CommitWithFetch_A, commit && alloc_i && alloc_now_i)
+  `DGN_ASSERT(CompletionStatus_A,
+              push_valid_i && commit |->
+              push_status_i == (aborted_q[rsp_tag] ? ST_ABORTED : rsp_status))
+  `DGN_ASSERT(StartQueued_A, prop_start)
+  `DGN_ASSERT(EscalateOpen_A,
+              escalate_i |->
+              (rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag])
+  `DGN_ASSERT(OnePlace_A, &places)
+  `DGN_ASSERT(RetireDone_A, retire_valid_i |-> done_q[retire_tag_i])
+  `DGN_ASSERT(RspFromHolder_A, prop_rsp)
+  `DGN_COVER(AbortedCommit_C, push_valid_i && commit && aborted_q[rsp_tag])
+  `DGN_COVER(EscalatedStart_C, ms_start_i && aborted_q[ms_start_tag_i])
+  `DGN_COVER(RetireReuse_C, retire_valid_i && alloc_i)
+
+endmodule
