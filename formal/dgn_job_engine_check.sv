@@ -43,6 +43,7 @@ module dgn_job_engine_check
     input dgn_status_e             push_status_i,
     input logic                    retire_valid_i,
     input logic        [TAG_W-1:0] retire_tag_i,
+    input logic        [  TAG_W:0] queued_i,  // jobs held by the dispatch
 
     // Shadow state, read by the formal harness
     output logic [TAGS-1:0] busy_o,
@@ -190,6 +191,15 @@ module dgn_job_engine_check
   logic prop_retire;
   logic prop_places;
   logic prop_rsp;
+  logic prop_queued;
+  logic [TAG_W:0] queued_count;
+
+  always_comb begin
+    queued_count = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      queued_count = queued_count + (TAG_W + 1)'(queued_q[t]);
+    end
+  end
 
   // The offered tag is free, and a fetched entry takes it
   assign prop_free = !free_valid_i || !busy_q[free_tag_i];
@@ -211,6 +221,8 @@ module dgn_job_engine_check
   // A tag returns to the pool once, after its completion is written
   assign prop_retire = !retire_valid_i || done_q[retire_tag_i];
   assign prop_places = &places;
+  // The dispatch holds every queued job, so none is lost or doubled on its way to a unit
+  assign prop_queued = queued_i == queued_count;
   // A unit answers only for the job it holds
   assign prop_rsp = (!fp_rsp_valid_i || at_fp_q[fp_rsp_i.tag]) &&
       (!enc_rsp_valid_i || at_enc_q[enc_rsp_i.tag]) && (!ms_rsp_valid_i || at_ms_q[ms_rsp_i.tag]);
@@ -234,6 +246,7 @@ module dgn_job_engine_check
       start_f : assert (prop_start);
       escalate_f : assert (prop_escalate);
       places_f : assert (prop_places);
+      queued_f : assert (prop_queued);
     end
   end
 `endif
@@ -252,6 +265,7 @@ module dgn_job_engine_check
               escalate_i |->
               (rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag])
   `DGN_ASSERT(OnePlace_A, &places)
+  `DGN_ASSERT(QueuedHeld_A, prop_queued)
   `DGN_ASSERT(RetireDone_A, retire_valid_i |-> done_q[retire_tag_i])
   `DGN_ASSERT(RspFromHolder_A, prop_rsp)
   `DGN_COVER(AbortedCommit_C, push_valid_i && commit && aborted_q[rsp_tag])

@@ -139,6 +139,7 @@ module dgn_job_engine_formal
       .push_status_i  (u_dut.push_rsp.status),
       .retire_valid_i (u_dut.retire_valid),
       .retire_tag_i   (u_dut.retire_tag),
+      .queued_i       (u_dut.queued),
       .busy_o         (busy_s),
       .done_o         (done_s),
       .queued_o       (queued_s),
@@ -151,7 +152,8 @@ module dgn_job_engine_formal
 
   // CORRECTED ONLY FROM A STAGE
   // A completion is OK only as the response of a unit that said OK, which for a decode is a
-  // decoder stage and otherwise the encoder.
+  // decoder stage and otherwise the encoder. The engine's OkFromStage_A states it in
+  // simulation, and the dispatch's queue room assertions state room_f.
   logic prop_ok;
   assign prop_ok = !(u_dut.push_valid && u_dut.push_rsp.status == ST_OK) ||
       (fp_rsp_valid_i ? fp_rsp_i.status == ST_OK && fp_rsp_i.tag == u_dut.push_rsp.tag :
@@ -159,7 +161,8 @@ module dgn_job_engine_formal
        enc_rsp_valid_i && enc_rsp_i.status == ST_OK && enc_rsp_i.tag == u_dut.push_rsp.tag);
 
   // JOBS HELD BY THE DISPATCH
-  // Copies of each tag in the three queues, the descriptor read and the command registers
+  // Copies of each tag in the three queues, the descriptor read and the command registers.
+  // The count of all of them is checked in simulation too, the copies only here.
   logic [DEPTH-1:0]            fp_live;
   logic [DEPTH-1:0]            enc_live;
   logic [DEPTH-1:0]            ms_live;
@@ -226,12 +229,7 @@ module dgn_job_engine_formal
 
   logic [TAGS-1:0] ms_run;
   logic [TAGS-1:0] cid_kept;
-  logic [ TAG_W:0] queued_count;
   always_comb begin
-    queued_count = '0;
-    for (int t = 0; t < TAGS; t++) begin
-      queued_count = queued_count + (TAG_W + 1)'(queued_s[t]);
-    end
     for (int t = 0; t < TAGS; t++) begin
       cid_kept[t] = !busy_s[t] || u_dut.u_job_table.cid_q[t] == cid_s[t];
     end
@@ -244,7 +242,7 @@ module dgn_job_engine_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       ok_f : assert (prop_ok);
-      held_f : assert (&held_once);
+      held_h : assert (&held_once);
       room_f : assert (room);
 
       // Induction helpers: the table and the dispatch agree with the shadow
@@ -254,7 +252,6 @@ module dgn_job_engine_formal
       free_h : assert (u_dut.u_job_table.free_valid_q == !(&busy_s));
       free_tag_h : assert (!u_dut.u_job_table.free_valid_q || !busy_s[u_dut.u_job_table.free_tag_q]);
       ms_run_h : assert (ms_run == at_ms_s);
-      queued_h : assert (u_dut.queued == queued_count);
       cid_h : assert (&cid_kept);
       fp_ptr_h : assert (u_dut.u_dispatch.u_fp_queue.wr_ptr_q == PTR_W'(
           (int'(u_dut.u_dispatch.u_fp_queue.rd_ptr_q) +
@@ -283,10 +280,5 @@ module dgn_job_engine_formal
     end
   end
 `endif
-
-  // CONCURRENT FORM
-  `DGN_ASSERT(OkFromStage_A, prop_ok)
-  `DGN_ASSERT(HeldOnce_A, &held_once)
-  `DGN_ASSERT(QueueRoom_A, room)
 
 endmodule

@@ -29,6 +29,7 @@ bind dgn_job_engine dgn_job_engine_check u_completion_check (
     .push_status_i  (push_rsp.status),
     .retire_valid_i (retire_valid),
     .retire_tag_i   (retire_tag),
+    .queued_i       (queued),
     .busy_o         (),
     .done_o         (),
     .queued_o       (),
