@@ -21,7 +21,7 @@ help:
 	@echo "make ci         everything CI runs: lint, test, elab, coverage and formal, then the mutants"
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
-	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table and job engine"
+	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table, job engine and result writer"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -399,7 +399,7 @@ $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
 # FORMAL
 # One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
 SBY ?= sby
-FORMAL_UNITS := burst_split fifo job_table job_engine
+FORMAL_UNITS := burst_split fifo job_table job_engine result_writer
 
 # The job engine is proved at 4 tags, on a copy of the package with the tag count reduced
 FORMAL_PKG4 := $(BUILD)/formal/pkg4/dgn_pkg.sv

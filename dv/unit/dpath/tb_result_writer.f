@@ -5,3 +5,5 @@ rtl/dgn_crc32.sv
 rtl/dgn_rate_match_out.sv
 rtl/dgn_result_writer.sv
 dv/unit/dpath/tb_result_writer.sv
+formal/dgn_result_writer_check.sv
+dv/tb/tb_result_writer_bind.sv
