@@ -243,11 +243,6 @@ module dgn_result_writer_formal
                        (u_dut.ret_last_q[0] && u_dut.issue_col_q <= COL_W'(2)) ||
                        (u_dut.ret_last_q[1] && u_dut.issue_col_q <= COL_W'(3)) ||
                        (u_dut.ret_last_q[2] && u_dut.issue_col_q <= COL_W'(4)));
-      registered_h : assert (!(following && u_dut.rsp_valid_q && u_dut.rsp_q.tag == watch_tag &&
-                               u_dut.rsp_q.status == ST_OK) ||
-                             (u_check.converged_q && u_check.crc_seen_q &&
-                              u_check.crc_seen_value_q == u_check.expected_q &&
-                              u_dut.rsp_q.synd_weight == '0));
     end
   end
 `endif

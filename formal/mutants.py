@@ -8,7 +8,19 @@ import shutil
 import subprocess
 import sys
 
-# name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label
+BMC_DEPTH = 12
+SIM_LOG_LINES = 2000
+RW_DEPTH = 40  # the result writer answers a converged job from step 37
+# Simulator test of each mutant: file list and top. The harnesses' own random test is the
+# default, and the job engine and result writer checkers are bound into their unit tests.
+BENCHES = {
+    "formal": ("formal/formal_sim.f", "formal_sim_tb"),
+    "job_engine": ("dv/unit/job_engine/tb_job_engine.f", "tb_job_engine"),
+    "result_writer": ("dv/unit/dpath/tb_result_writer.f", "tb_result_writer"),
+}
+
+# name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label, and
+# optionally the bench and the depth of the bounded check
 MUTANTS = [
     ("bs_window", "burst_split", "safety", "dgn_burst_split.sv",
      "SPAN_W'(AXI_MAX_BURST) -\n", "SPAN_W'(AXI_MAX_BURST + 1) -\n", "window_f", "Window_A"),
@@ -51,12 +63,39 @@ MUTANTS = [
     ("jt_cid", "job_table", "cid", "dgn_job_table.sv",
      "assign commit_cid_o     = cid_q[commit_tag_i];",
      "assign commit_cid_o     = cid_q[retire_tag_i];", "cid_f", "Cid_A"),
+    ("je_escalate", "job_engine", "prove", "dgn_job_engine.sv",
+     "rsp.status == ST_UNCORRECTABLE && rsp_more && !commit_aborted;",
+     "rsp.status == ST_UNCORRECTABLE && rsp_more;", "escalate_f", "EscalateOpen_A", "job_engine"),
+    ("je_status", "job_engine", "prove", "dgn_job_engine.sv",
+     "push_rsp.status = ST_ABORTED;", "push_rsp.status = rsp.status;", "status_f",
+     "CompletionStatus_A", "job_engine"),
+    ("je_twice", "job_engine", "prove", "dgn_job_engine.sv",
+     "assign commit_valid = rsp_valid && !escalate;", "assign commit_valid = rsp_valid;",
+     "push_f", "CompletionOpen_A", "job_engine"),
+    ("je_start", "job_engine", "prove", "dgn_job_dispatch.sv",
+     "read_tag_q  <= read_tag_d;", "read_tag_q  <= ms_head_tag;", "start_f", "StartQueued_A",
+     "job_engine"),
+    ("je_queued", "job_engine", "prove", "dgn_job_dispatch.sv",
+     "assign ms_push  = (push_valid_i && push_ms_i) || esc_valid_i;",
+     "assign ms_push  = push_valid_i && push_ms_i;", "queued_f", "QueuedHeld_A", "job_engine"),
+    ("je_ok", "job_engine", "prove", "dgn_job_engine.sv",
+     "entry_status = ST_BAD_SLOT;", "entry_status = ST_OK;", "ok_f", "OkFromStage_A",
+     "job_engine"),
+    ("rw_crc", "result_writer", "prove", "dgn_result_writer.sv",
+     "(result_out.crc == track.crc) ? ST_OK : ST_CRC_MISMATCH;", "ST_OK;", "ok_f",
+     "OkOnlyClean_A", "result_writer", RW_DEPTH),
+    ("rw_failed", "result_writer", "prove", "dgn_result_writer.sv",
+     "rsp_d.status      = ST_UNCORRECTABLE;", "rsp_d.status      = ST_OK;", "ok_f",
+     "OkOnlyClean_A", "result_writer"),
+    ("rw_inside", "result_writer", "prove", "dgn_result_writer.sv",
+     "end else if (rsp_ready_i) begin\n      rsp_valid_q <= 1'b0;",
+     "end else if (rsp_ready_i) begin\n      rsp_valid_q <= 1'b1;", "inside_f", "RspInside_A",
+     "result_writer"),
 ]
 
-BMC_DEPTH = 12
 
 
-def mutant_sby(text, task, rtl_file, mutated):
+def mutant_sby(text, task, rtl_file, mutated, depth):
     """The unit's .sby turned into a bounded run of one task on the mutated file."""
     out = []
     section = None
@@ -67,7 +106,7 @@ def mutant_sby(text, task, rtl_file, mutated):
             if section != "tasks":
                 out.append(line)
             if section == "options":
-                out += ["mode bmc", f"depth {BMC_DEPTH}"]
+                out += ["mode bmc", f"depth {depth}"]
             if section == "engines":
                 out.append("smtbmc --keep-going yices")
             continue
@@ -85,9 +124,33 @@ def mutant_sby(text, task, rtl_file, mutated):
     return "\n".join(out) + "\n"
 
 
+def run_sim(cmd, logfile, pattern):
+    """Run the simulator until it reports the pattern. A mutant can fail an assertion in
+    every cycle, so the output is read as it comes and only its start is kept."""
+    found = False
+    with open(logfile, "w") as log, subprocess.Popen(
+            shlex.split(cmd), stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+            text=True) as proc:
+        for count, line in enumerate(proc.stdout):
+            if count < SIM_LOG_LINES:
+                log.write(line)
+            if pattern in line:
+                # A failed assertion fails the run, so the rest need not be simulated
+                log.write(line)
+                found = True
+                proc.kill()
+                break
+        proc.wait()
+        if not found:
+            log.write(f"exit {proc.returncode}\n")
+    return found
+
+
 def run_mutant(mutant, out, sim_cmd):
     """One mutant: the bounded check, then the simulator if a command is given."""
-    name, sby, task, rtl_file, old, new, label, sva = mutant
+    name, sby, task, rtl_file, old, new, label, sva = mutant[:8]
+    bench = mutant[8] if len(mutant) > 8 else "formal"
+    depth = mutant[9] if len(mutant) > 9 else BMC_DEPTH
     run = out / name
     shutil.rmtree(run, ignore_errors=True)
     run.mkdir(parents=True)
@@ -97,7 +160,7 @@ def run_mutant(mutant, out, sim_cmd):
     mutated = run / rtl_file
     mutated.write_text(src.replace(old, new))
     sby_text = pathlib.Path("formal", f"{sby}.sby").read_text()
-    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated))
+    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth))
     subprocess.run(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     logfile = run / "bmc" / "logfile.txt"
@@ -107,12 +170,13 @@ def run_mutant(mutant, out, sim_cmd):
 
     sim_ok = None
     if sim_cmd:
-        files = pathlib.Path("formal", "formal_sim.f").read_text()
-        (run / "sim.f").write_text(files.replace(f"rtl/{rtl_file}", str(mutated)))
-        cmd = sim_cmd.format(files=run / "sim.f", top="formal_sim_tb", seed=1)
-        res = subprocess.run(shlex.split(cmd), capture_output=True, text=True, check=False)
-        (run / "sim.log").write_text(res.stdout + res.stderr)
-        sim_ok = res.returncode != 0 and f"assertion {sva} failed" in res.stdout + res.stderr
+        file_list, top = BENCHES[bench]
+        files = pathlib.Path(file_list).read_text()
+        if files.count(f"rtl/{rtl_file}\n") != 1:
+            sys.exit(f"{name}: rtl/{rtl_file} is not listed once in {file_list}")
+        (run / "sim.f").write_text(files.replace(f"rtl/{rtl_file}\n", f"{mutated}\n"))
+        cmd = sim_cmd.format(files=run / "sim.f", top=top, seed=1)
+        sim_ok = run_sim(cmd, run / "sim.log", f"assertion {sva} failed")
     return name, label, ",".join(failed) or "none", formal_ok, sva, sim_ok
 
 
