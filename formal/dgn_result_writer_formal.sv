@@ -90,9 +90,11 @@ module dgn_result_writer_formal
     if (job_valid_i && job_i.result == BF_CONVERGED) begin
       assume (job_i.synd_weight == '0);
     end
+    // Descriptors are checked before decoding: 12, 16 or 20 parity rows, at most 64 B of
+    // metadata
     if (job_valid_i) begin
       assume (job_i.mb == MB_W'(12) || job_i.mb == MB_W'(16) || job_i.mb == MB_W'(20));
-      assume (job_i.geom.size <= SIZE_W'(7) && job_i.geom.mq <= MQ_W'(8));
+      assume (job_i.geom.mq <= MQ_W'(MQ_MAX));
     end
   end
 
@@ -116,7 +118,6 @@ module dgn_result_writer_formal
   track_t  [JOBS-1:0] track;  // oldest first
   result_t [JOBS-1:0] result;
   logic    [JOBS-1:0] track_live;
-  logic    [JOBS-1:0] result_live;
   logic    [JOBS-1:0] track_watched;
   logic    [     1:0] converged_ahead;  // converged jobs ahead of the followed one
   logic    [     1:0] results;
@@ -140,7 +141,6 @@ module dgn_result_writer_formal
       track[k] = track_t'(u_dut.u_track.mem_q[1'(k) + u_dut.u_track.rd_ptr_q]);
       result[k] = result_t'(u_dut.u_results.mem_q[1'(k) + u_dut.u_results.rd_ptr_q]);
       track_live[k] = 2'(k) < u_dut.u_track.count_q;
-      result_live[k] = 2'(k) < u_dut.u_results.count_q;
       track_watched[k] = following && track_live[k] && track[k].tag == watch_tag;
     end
     results = u_dut.u_results.count_q;
