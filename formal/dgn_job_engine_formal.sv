@@ -153,7 +153,7 @@ module dgn_job_engine_formal
   // CORRECTED ONLY FROM A STAGE
   // A completion is OK only as the response of a unit that said OK, which for a decode is a
   // decoder stage and otherwise the encoder. The engine's OkFromStage_A states it in
-  // simulation, and the dispatch's queue room assertions state room_f.
+  // simulation.
   logic prop_ok;
   assign prop_ok = !(u_dut.push_valid && u_dut.push_rsp.status == ST_OK) ||
       (fp_rsp_valid_i ? fp_rsp_i.status == ST_OK && fp_rsp_i.tag == u_dut.push_rsp.tag :
@@ -169,7 +169,6 @@ module dgn_job_engine_formal
   logic [DEPTH-1:0][TAG_W-1:0] fp_entry;
   logic [DEPTH-1:0][TAG_W-1:0] enc_entry;
   logic [DEPTH-1:0][TAG_W-1:0] ms_entry;
-  logic [ TAGS-1:0][COPY_W-1:0] held;
   logic [ TAGS-1:0]            held_once;
   logic                        room;
 
@@ -190,20 +189,22 @@ module dgn_job_engine_formal
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       logic [COPY_W-1:0] copies;
-      copies = COPY_W'(u_dut.u_dispatch.read_valid_q && u_dut.u_dispatch.read_tag_q == TAG_W'(t)) +
+      copies =
+          COPY_W'(u_dut.u_dispatch.read_valid_q && u_dut.u_dispatch.read_tag_q == TAG_W'(t)) +
           COPY_W'(u_dut.u_dispatch.fp_valid_q && fp_cmd.tag == TAG_W'(t)) +
           COPY_W'(u_dut.u_dispatch.enc_valid_q && enc_cmd.tag == TAG_W'(t)) +
           COPY_W'(u_dut.u_dispatch.ms_valid_q && ms_cmd.tag == TAG_W'(t));
       for (int i = 0; i < DEPTH; i++) begin
         copies = copies + COPY_W'(fp_live[i] && fp_entry[i] == TAG_W'(t)) +
-            COPY_W'(enc_live[i] && enc_entry[i] == TAG_W'(t)) + COPY_W'(ms_live[i] && ms_entry[i] == TAG_W'(t));
+            COPY_W'(enc_live[i] && enc_entry[i] == TAG_W'(t)) +
+            COPY_W'(ms_live[i] && ms_entry[i] == TAG_W'(t));
       end
-      held[t] = copies;
       held_once[t] = copies == COPY_W'(queued_s[t]);
     end
   end
 
-  // Every job entering a queue finds room
+  // Every job entering a queue finds room, as the dispatch's queue room assertions state
+  // in simulation
   assign room = !(u_dut.u_dispatch.fp_push && !u_dut.u_dispatch.fp_push_ready) &&
       !(u_dut.u_dispatch.enc_push && !u_dut.u_dispatch.enc_push_ready) &&
       !(u_dut.u_dispatch.ms_push && !u_dut.u_dispatch.ms_push_ready);
@@ -250,7 +251,8 @@ module dgn_job_engine_formal
       committed_h : assert (u_dut.u_job_table.committed_q == done_s);
       aborted_h : assert (u_dut.u_job_table.aborted_q == aborted_s);
       free_h : assert (u_dut.u_job_table.free_valid_q == !(&busy_s));
-      free_tag_h : assert (!u_dut.u_job_table.free_valid_q || !busy_s[u_dut.u_job_table.free_tag_q]);
+      free_tag_h : assert (!u_dut.u_job_table.free_valid_q ||
+                           !busy_s[u_dut.u_job_table.free_tag_q]);
       ms_run_h : assert (ms_run == at_ms_s);
       cid_h : assert (&cid_kept);
       fp_ptr_h : assert (u_dut.u_dispatch.u_fp_queue.wr_ptr_q == PTR_W'(
