@@ -8,8 +8,21 @@ import shutil
 import subprocess
 import sys
 
+BMC_DEPTH = 12
+SIM_LOG_LINES = 2000
+RW_DEPTH = 40  # the result writer answers a converged job from step 37
+# Simulator test of each mutant: file list and top. The harnesses' own random test is the
+# default, and the job engine and result writer checkers are bound into their unit tests.
+BENCHES = {
+    "formal": ("formal/formal_sim.f", "formal_sim_tb"),
+    "job_engine": ("dv/unit/job_engine/tb_job_engine.f", "tb_job_engine"),
+    "result_writer": ("dv/unit/dpath/tb_result_writer.f", "tb_result_writer"),
+    "regs_ct": ("dv/unit/regs_ct/tb_regs_ct.f", "tb_regs_ct"),
+}
+
 # name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label (None
-# where the concurrent form runs outside formal_sim_tb and SIM_TESTS)
+# where no bench holds the concurrent form), and optionally the bench and the depth of the
+# bounded check
 MUTANTS = [
     ("bs_window", "burst_split", "safety", "dgn_burst_split.sv",
      "SPAN_W'(AXI_MAX_BURST) -\n", "SPAN_W'(AXI_MAX_BURST + 1) -\n", "window_f", "Window_A"),
@@ -52,42 +65,67 @@ MUTANTS = [
     ("jt_cid", "job_table", "cid", "dgn_job_table.sv",
      "assign commit_cid_o     = cid_q[commit_tag_i];",
      "assign commit_cid_o     = cid_q[retire_tag_i];", "cid_f", "Cid_A"),
-    # The concurrent form, CorrectedOnlyClean_A, runs in the min-sum engine's testbench and
-    # not in formal_sim_tb, so these two have no SVA label. An OK answer needs a full output
-    # pass of at least 16 columns, about 30 cycles after reset.
+    # The concurrent form, CorrectedOnlyClean_A, runs in the min-sum engine's testbench,
+    # which needs the C model, so these two have no SVA label. An OK answer needs a full
+    # output pass of at least 16 columns, about 30 cycles after reset.
     ("ms_clean", "ms_decoder", "prove", "dgn_ms_output.sv",
      "    end else if (!result_q.converged) begin\n",
      "    end else if (!result_q.converged && (result_q.iterations == '0)) begin\n", "clean_f",
-     None),
+     None, "formal", 36),
     ("ms_crc", "ms_decoder", "prove", "dgn_ms_output.sv",
      "rsp_d.status     = (crc == job_i.crc) ? ST_OK : ST_CRC_MISMATCH;",
      "rsp_d.status     = (crc[15:0] == job_i.crc[15:0]) ? ST_OK : ST_CRC_MISMATCH;", "crc_f",
-     None),
+     None, "formal", 36),
+    # The code table's checks need an enable walk, a use count or a port wait first.
     ("ct_window", "code_table", "slots", "dgn_code_table.sv",
      "      || (use_q[ct_req_i.slot] != '0);", "      || 1'b0;", "window_f",
-     "WindowWriteUnprotected_A"),
+     "WindowWriteUnprotected_A", "regs_ct", 20),
     ("ct_cfg", "code_table", "slots", "dgn_code_table.sv",
      "(ct_req_i.kind == CT_CFG)\n      && !slot_protected;", "(ct_req_i.kind == CT_CFG);",
-     "cfg_f", "ProtectedCfgStable_A"),
+     "cfg_f", "ProtectedCfgStable_A", "regs_ct", 20),
     ("ct_use", "code_table", "slots", "dgn_code_table.sv",
      "- SLOT_USE_W'(use_dec_valid_i && (use_dec_slot_i == SLOT_W'(s)));",
-     "- SLOT_USE_W'(use_dec_valid_i);", "use_f", "UseCountNoWrap_A"),
+     "- SLOT_USE_W'(use_dec_valid_i);", "use_f", "UseCountNoWrap_A", "regs_ct", 20),
     ("ct_response", "code_table", "port", "dgn_code_table.sv",
      "assign window_first = apb_pending_q && (!walk_req || window_turn_q);",
-     "assign window_first = apb_pending_q && !walk_req;", "response_f", "WindowWaitBound_A"),
+     "assign window_first = apb_pending_q && !walk_req;", "response_f", "WindowWaitBound_A",
+     "regs_ct", 48),
     ("ct_walk", "code_table", "port", "dgn_code_table.sv",
      "assign window_first = apb_pending_q && (!walk_req || window_turn_q);",
-     "assign window_first = apb_pending_q;", "walk_f", "WalkWaitBound_A"),
+     "assign window_first = apb_pending_q;", "walk_f", "WalkWaitBound_A", "regs_ct", 48),
     ("ct_force", "code_table", "port", "dgn_code_table.sv",
      "      side_hold_d = '0;", "      side_hold_d = PORT_HOLD_W'(CT_PORT_HOLD - 1);", "force_f",
-     "ForcedGrantSpaced_A"),
+     "ForcedGrantSpaced_A", "regs_ct", 48),
+    ("je_escalate", "job_engine", "prove", "dgn_job_engine.sv",
+     "rsp.status == ST_UNCORRECTABLE && rsp_more && !commit_aborted;",
+     "rsp.status == ST_UNCORRECTABLE && rsp_more;", "escalate_f", "EscalateOpen_A", "job_engine"),
+    ("je_status", "job_engine", "prove", "dgn_job_engine.sv",
+     "push_rsp.status = ST_ABORTED;", "push_rsp.status = rsp.status;", "status_f",
+     "CompletionStatus_A", "job_engine"),
+    ("je_twice", "job_engine", "prove", "dgn_job_engine.sv",
+     "assign commit_valid = rsp_valid && !escalate;", "assign commit_valid = rsp_valid;",
+     "push_f", "CompletionOpen_A", "job_engine"),
+    ("je_start", "job_engine", "prove", "dgn_job_dispatch.sv",
+     "read_tag_q  <= read_tag_d;", "read_tag_q  <= ms_head_tag;", "start_f", "StartQueued_A",
+     "job_engine"),
+    ("je_queued", "job_engine", "prove", "dgn_job_dispatch.sv",
+     "assign ms_push  = (push_valid_i && push_ms_i) || esc_valid_i;",
+     "assign ms_push  = push_valid_i && push_ms_i;", "queued_f", "QueuedHeld_A", "job_engine"),
+    ("je_ok", "job_engine", "prove", "dgn_job_engine.sv",
+     "entry_status = ST_BAD_SLOT;", "entry_status = ST_OK;", "ok_f", "OkFromStage_A",
+     "job_engine"),
+    ("rw_crc", "result_writer", "prove", "dgn_result_writer.sv",
+     "(result_out.crc == track.crc) ? ST_OK : ST_CRC_MISMATCH;", "ST_OK;", "ok_f",
+     "OkOnlyClean_A", "result_writer", RW_DEPTH),
+    ("rw_failed", "result_writer", "prove", "dgn_result_writer.sv",
+     "rsp_d.status      = ST_UNCORRECTABLE;", "rsp_d.status      = ST_OK;", "ok_f",
+     "OkOnlyClean_A", "result_writer"),
+    ("rw_inside", "result_writer", "prove", "dgn_result_writer.sv",
+     "end else if (rsp_ready_i) begin\n      rsp_valid_q <= 1'b0;",
+     "end else if (rsp_ready_i) begin\n      rsp_valid_q <= 1'b1;", "inside_f", "RspInside_A",
+     "result_writer"),
 ]
 
-BMC_DEPTH = 12
-# The code table's properties are concurrent assertions in the RTL, so its mutants run the
-# regs_ct unit test. Its bounded checks need an enable walk, a use count or a port wait first.
-SIM_TESTS = {"code_table": ("dv/unit/regs_ct/tb_regs_ct.f", "tb_regs_ct")}
-BMC_DEPTHS = {("code_table", "slots"): 20, ("code_table", "port"): 48, ("ms_decoder", "prove"): 36}
 
 
 def mutant_sby(text, task, rtl_file, mutated, depth):
@@ -119,9 +157,33 @@ def mutant_sby(text, task, rtl_file, mutated, depth):
     return "\n".join(out) + "\n"
 
 
+def run_sim(cmd, logfile, pattern):
+    """Run the simulator until it reports the pattern. A mutant can fail an assertion in
+    every cycle, so the output is read as it comes and only its start is kept."""
+    found = False
+    with open(logfile, "w") as log, subprocess.Popen(
+            shlex.split(cmd), stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+            text=True) as proc:
+        for count, line in enumerate(proc.stdout):
+            if count < SIM_LOG_LINES:
+                log.write(line)
+            if pattern in line:
+                # A failed assertion fails the run, so the rest need not be simulated
+                log.write(line)
+                found = True
+                proc.kill()
+                break
+        proc.wait()
+        if not found:
+            log.write(f"exit {proc.returncode}\n")
+    return found
+
+
 def run_mutant(mutant, out, sim_cmd):
     """One mutant: the bounded check, then the simulator if a command is given."""
-    name, sby, task, rtl_file, old, new, label, sva = mutant
+    name, sby, task, rtl_file, old, new, label, sva = mutant[:8]
+    bench = mutant[8] if len(mutant) > 8 else "formal"
+    depth = mutant[9] if len(mutant) > 9 else BMC_DEPTH
     run = out / name
     shutil.rmtree(run, ignore_errors=True)
     run.mkdir(parents=True)
@@ -131,7 +193,6 @@ def run_mutant(mutant, out, sim_cmd):
     mutated = run / rtl_file
     mutated.write_text(src.replace(old, new))
     sby_text = pathlib.Path("formal", f"{sby}.sby").read_text()
-    depth = BMC_DEPTHS.get((sby, task), BMC_DEPTH)
     (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth))
     subprocess.run(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
@@ -142,13 +203,13 @@ def run_mutant(mutant, out, sim_cmd):
 
     sim_ok = None
     if sim_cmd and sva:
-        sim_files, sim_top = SIM_TESTS.get(sby, ("formal/formal_sim.f", "formal_sim_tb"))
-        files = pathlib.Path(sim_files).read_text()
-        (run / "sim.f").write_text(files.replace(f"rtl/{rtl_file}", str(mutated)))
-        cmd = sim_cmd.format(files=run / "sim.f", top=sim_top, seed=1)
-        res = subprocess.run(shlex.split(cmd), capture_output=True, text=True, check=False)
-        (run / "sim.log").write_text(res.stdout + res.stderr)
-        sim_ok = res.returncode != 0 and f"assertion {sva} failed" in res.stdout + res.stderr
+        file_list, top = BENCHES[bench]
+        files = pathlib.Path(file_list).read_text()
+        if files.count(f"rtl/{rtl_file}\n") != 1:
+            sys.exit(f"{name}: rtl/{rtl_file} is not listed once in {file_list}")
+        (run / "sim.f").write_text(files.replace(f"rtl/{rtl_file}\n", f"{mutated}\n"))
+        cmd = sim_cmd.format(files=run / "sim.f", top=top, seed=1)
+        sim_ok = run_sim(cmd, run / "sim.log", f"assertion {sva} failed")
     return name, label, ",".join(failed) or "none", formal_ok, sva, sim_ok
 
 
