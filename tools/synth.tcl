@@ -40,6 +40,12 @@ lassign [read_file_list $file_list] sources includes
 foreach dir $includes {
   read_rtl -include $dir
 }
+# Units laid out apart keep their children as black boxes.
+if {[info exists ::env(SYN_BLACKBOX)]} {
+  foreach module $::env(SYN_BLACKBOX) {
+    read_rtl -blackbox $module
+  }
+}
 read_rtl -top $top {*}$sources
 
 # Each unit of the top stays a module, so the area report gives its logic too.
@@ -58,7 +64,12 @@ if {![catch {get_ports $::env(SYN_RESET)} reset_port] && [llength $reset_port]} 
 # Aim at nine tenths of the period, so that the estimate of the layout keeps a tenth of it
 # free on every path for what placement and routing add beyond the estimate.
 set_layout_estimate -figures {aim 0.9}
-synthesize
+# The stages folder is kept for the equivalence check of the routed netlist.
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 
 report_estimate -path_count 4
 report_worst_slack -max

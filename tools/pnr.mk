@@ -1,0 +1,72 @@
+LAYPNR ?= laypnr
+
+# LAYOUT
+# Each unit of syn/pnr/units.mk is synthesized alone with gatesyn, its black boxes turned into
+# ports, and placed and routed by OpenROAD-flow-scripts with laypnr as its OpenROAD.
+PNR_DIR = $(BUILD)/pnr
+PNR_CONFIG = syn/pnr/config.mk
+PNR_SDC = syn/pnr/unit.sdc
+PNR_CORES ?= 4
+PNR_SYN_THREADS ?= 4
+PNR_STATUS ?= $(PNR_DIR)/status.txt
+PNR_PORT_BUFFER = BUFx2_ASAP7_75t_R
+PNR_RTL := $(shell grep -v '^+incdir' $(DESIGN_F))
+
+pnr_syn = $(PNR_DIR)/$(1)/syn
+pnr_netlist = $(call pnr_syn,$(1))/$(PNR_TOP_$(1)).v
+pnr_unit_netlist = $(call pnr_syn,$(1))/$(PNR_TOP_$(1))_unit.v
+pnr_flow = $(PNR_DIR)/$(1)/flow
+pnr_results = $(call pnr_flow,$(1))/results/asap7/$(1)/base
+
+define pnr_unit_rules
+$(call pnr_netlist,$(1)): $(PNR_RTL) $(PNR_SDC) tools/synth.tcl
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(call pnr_syn,$(1))
+	mkdir -p $(call pnr_syn,$(1))
+	cp $(DESIGN_F) $(call pnr_syn,$(1))/files.f
+	start=$$$$(date +%s); \
+	SYN_TOP=$(PNR_TOP_$(1)) SYN_FILES=$(DESIGN_F) SYN_SDC=$(PNR_SDC) SYN_OUT=$(call pnr_syn,$(1)) \
+	  SYN_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" SYN_THREADS=$(PNR_SYN_THREADS) SYN_RESET=$(SYN_RESET) \
+	  SYN_BLACKBOX="$(PNR_BOXES_$(1))" SYN_STAGES=$(call pnr_syn,$(1))/stages \
+	  $(GATESYN) tools/synth.tcl > $(call pnr_syn,$(1))/synth.log 2>&1; rc=$$$$?; \
+	  echo "synthesis_s $$$$(( $$$$(date +%s) - start ))" > $(call pnr_syn,$(1))/time.txt; \
+	  grep -h "FLOW-040" $(call pnr_syn,$(1))/synth.log; \
+	  if [ $$$$rc -ne 0 ]; then tail -20 $(call pnr_syn,$(1))/synth.log; exit $$$$rc; fi
+	$(PYTHON) scripts/pnr_ports.py --netlist $$@ --top $(PNR_TOP_$(1)) --boxes "$(PNR_BOXES_$(1))" \
+	  --buffer $(PNR_PORT_BUFFER) --out $(call pnr_unit_netlist,$(1))
+
+pnr-syn-$(1): $(call pnr_netlist,$(1))
+
+pnr-$(1): $(call pnr_netlist,$(1))
+	rm -rf $(call pnr_flow,$(1))
+	mkdir -p $(call pnr_flow,$(1))
+	start=$$$$(date +%s); \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(call pnr_flow,$(1)) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(call pnr_flow,$(1))) \
+	  DESIGN_NAME=$(PNR_TOP_$(1)) DESIGN_NICKNAME=$(1) FLOW_VARIANT=base \
+	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_unit_netlist,$(1))) \
+	  OPENROAD_EXE=$$$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish \
+	  > $(call pnr_flow,$(1))/flow.log 2>&1; rc=$$$$?; \
+	  echo "layout_s $$$$(( $$$$(date +%s) - start ))" > $(call pnr_flow,$(1))/time.txt; \
+	  if [ $$$$rc -ne 0 ]; then tail -30 $(call pnr_flow,$(1))/flow.log; fi; \
+	  result=$$$$($(PYTHON) scripts/pnr_table.py --build $(PNR_DIR) --units $(1) --verdict 2>&1 | tail -1); \
+	  echo "$(1) top=$(PNR_TOP_$(1)) boxes=$(if $(PNR_BOXES_$(1)),$(subst $(space),$(comma),$(PNR_BOXES_$(1))),none)" \
+	    "netlist=$(abspath $(call pnr_netlist,$(1))) stages=$(abspath $(call pnr_syn,$(1)))/stages" \
+	    "files=$(abspath $(call pnr_syn,$(1)))/files.f" \
+	    "routed=$(abspath $(call pnr_results,$(1)))/6_final.v result=$$$$result" >> $(PNR_STATUS); \
+	  exit $$$$rc
+endef
+
+space := $(subst ,, )
+comma := ,
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(unit))))
+
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-syn-,$(PNR_UNITS))
+
+# Every unit runs even if one fails, and the table then judges them all.
+pnr:
+	@rc=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || rc=1; done; \
+	$(PYTHON) scripts/pnr_table.py --build $(PNR_DIR) --units "$(PNR_UNITS)" || rc=1; exit $$rc
+
+pnr-table:
+	$(PYTHON) scripts/pnr_table.py --build $(PNR_DIR) --units "$(PNR_UNITS)"
