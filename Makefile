@@ -15,7 +15,7 @@ PYTHON ?= python3
 export TMPDIR := /tmp
 SHELL := /bin/bash
 
-.PHONY: help ci coverage formal lint lint-verilator lint-slang lint-tables lint-exclusions test unit-tests top-tests elab synth clean
+.PHONY: help ci coverage formal lint lint-verilator lint-slang lint-tables lint-exclusions test unit-tests top-tests elab synth pnr clean
 
 help:
 	@echo "make ci         everything CI runs: lint, test, elab, coverage and formal, then the mutants"
@@ -26,6 +26,7 @@ help:
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
+	@echo "make pnr        layout of every unit of syn/pnr/units.mk at 2.5 ns, then the table (outside CI)"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top tests:  $(TOP_TESTS)"
@@ -323,6 +324,8 @@ vlbuild-$(call vl_key,$(1)): $$($(1)_DEPS)
 endef
 
 include tools/tools.mk
+include syn/pnr/units.mk
+include tools/pnr.mk
 
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call test_rules,$(t))))
 
