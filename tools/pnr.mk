@@ -7,9 +7,9 @@ PNR_DIR = $(BUILD)/pnr
 PNR_CONFIG = syn/pnr/config.mk
 PNR_SDC = syn/pnr/unit.sdc
 PNR_CORES ?= 4
+PNR_JOBS ?= 2
 PNR_SYN_THREADS ?= 4
 PNR_STATUS ?= $(PNR_DIR)/status.txt
-PNR_PORT_BUFFER = BUFx2_ASAP7_75t_R
 PNR_RTL := $(shell grep -v '^+incdir' $(DESIGN_F))
 
 pnr_syn = $(PNR_DIR)/$(1)/syn
@@ -19,7 +19,7 @@ pnr_flow = $(PNR_DIR)/$(1)/flow
 pnr_results = $(call pnr_flow,$(1))/results/asap7/$(1)/base
 
 define pnr_unit_rules
-$(call pnr_netlist,$(1)): $(PNR_RTL) $(PNR_SDC) tools/synth.tcl
+$(call pnr_netlist,$(1)): $(PNR_RTL) $(PNR_SDC) syn/pnr/units.mk tools/synth.tcl scripts/pnr_ports.py
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(call pnr_syn,$(1))
 	mkdir -p $(call pnr_syn,$(1))
@@ -33,7 +33,7 @@ $(call pnr_netlist,$(1)): $(PNR_RTL) $(PNR_SDC) tools/synth.tcl
 	  grep -h "FLOW-040" $(call pnr_syn,$(1))/synth.log; \
 	  if [ $$$$rc -ne 0 ]; then tail -20 $(call pnr_syn,$(1))/synth.log; exit $$$$rc; fi
 	$(PYTHON) scripts/pnr_ports.py --netlist $$@ --top $(PNR_TOP_$(1)) --boxes "$(PNR_BOXES_$(1))" \
-	  --buffer $(PNR_PORT_BUFFER) --out $(call pnr_unit_netlist,$(1))
+	  --out $(call pnr_unit_netlist,$(1))
 
 pnr-syn-$(1): $(call pnr_netlist,$(1))
 
@@ -63,10 +63,13 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(unit))))
 
 .PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-syn-,$(PNR_UNITS))
 
-# Every unit runs even if one fails, and the table then judges them all.
+# Every unit runs even if one fails, two at a time, and the table then judges them all.
 pnr:
-	@rc=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || rc=1; done; \
-	$(PYTHON) scripts/pnr_table.py --build $(PNR_DIR) --units "$(PNR_UNITS)" || rc=1; exit $$rc
+	@start=$$(date +%s); rc=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
+	echo "total_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/time.txt; \
+	$(PYTHON) scripts/pnr_table.py --build $(PNR_DIR) --units "$(PNR_UNITS)" | tee $(PNR_DIR)/table.md; \
+	exit $$(( rc | $${PIPESTATUS[0]} ))
 
 pnr-table:
 	$(PYTHON) scripts/pnr_table.py --build $(PNR_DIR) --units "$(PNR_UNITS)"
