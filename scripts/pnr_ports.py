@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 """Turn the black-box instances of a synthesized unit into ports of the unit.
 
-A box output becomes an input of the unit and a box input becomes an output, each named
-<instance>__<pin>__<bit>. Constants, the unit's own ports and nets that another box drives
-need no port, because the wire runs between the units. A box output that drives an output
-of the unit straight gets a buffer from the new input.
+A box output that the unit's cells read becomes an input of the unit, and a box input that
+the unit's cells drive becomes an output, each named <instance>__<pin>__<bit>. Constants,
+the unit's own ports and wires from box to box need no port, because those wires run
+between the units. Ports of the unit that only boxes use are left out.
 """
 
 import argparse
@@ -83,7 +83,6 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--boxes", default="")
-    parser.add_argument("--buffer", required=True, help="buffer cell with pins A and Y")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -120,36 +119,43 @@ def main():
     for match in reversed(found):
         body = body[:match.start()] + body[match.end():]
 
+    token_re = re.compile(r"\\\S+\s|[A-Za-z_][A-Za-z0-9_$]*(?:\[\d+\])?")
+    head_end = body.index(";") + 1
+    head, rest = body[:head_end], body[head_end:]
+
+    # Bits that the unit's own cells still connect, after the boxes are gone
+    used = set()
+    for line in rest.splitlines():
+        if DECL_RE.match(line) or line.strip() == "endmodule":
+            continue
+        for token in token_re.finditer(line):
+            name = token.group(0).strip()
+            if "[" in name:
+                used.add(name)
+            elif name in widths:
+                used.update(net_bits(name, None, None, widths))
+
+    box_driven = set()
+    for match in found:
+        for pin, expr in parse_connections(match.group(3)).items():
+            if pin_direction(match.group(1), pin) == "output":
+                box_driven.update(net for net in expression_bits(expr, widths) if net is not None)
+
     new_inputs = []
     new_outputs = []
     renames = {}
-    buffers = []
-    box_driven = set()
     for match in found:
-        box, instance, conn_text = match.group(1), match.group(2).strip(), match.group(3)
-        connections = parse_connections(conn_text)
-        for pin, expr in connections.items():
-            if pin_direction(box, pin) == "output":
-                box_driven.update(net for net in expression_bits(expr, widths) if net is not None)
-    for match in found:
-        box, instance, conn_text = match.group(1), match.group(2).strip(), match.group(3)
-        connections = parse_connections(conn_text)
-        for pin, expr in connections.items():
+        box, instance = match.group(1), match.group(2).strip()
+        for pin, expr in parse_connections(match.group(3)).items():
             direction = pin_direction(box, pin)
-            bits = expression_bits(expr, widths)
-            for index, net in enumerate(reversed(bits)):
-                if net is None:
+            for index, net in enumerate(reversed(expression_bits(expr, widths))):
+                if net is None or net in renames or net not in used:
                     continue
                 name = port_name(instance, pin, index)
                 if direction == "output":
-                    if net in renames or net in (pair[1] for pair in buffers):
-                        fail(f"{net} is driven by two box pins")
                     new_inputs.append(name)
-                    if net in ports:
-                        buffers.append((name, net))
-                    else:
-                        renames[net] = name
-                elif net not in ports and net not in box_driven and net not in renames:
+                    renames[net] = name
+                elif net not in ports and net not in box_driven:
                     new_outputs.append(name)
                     renames[net] = name
 
@@ -161,10 +167,35 @@ def main():
             return renames[key] + (" " if token.endswith(" ") else "")
         return token
 
-    token_re = re.compile(r"\\\S+\s|[A-Za-z_][A-Za-z0-9_$]*(?:\[\d+\])?")
-    head_end = body.index(";") + 1
-    head, rest = body[:head_end], body[head_end:]
     rest = token_re.sub(replace, rest)
+
+    # Ports of the unit that only a box used go, because the box reaches them itself. A
+    # vector goes only when none of its bits is left.
+    kept_bits = {net for net in used if net not in renames or net in box_driven}
+    dropped = set()
+    for line in rest.splitlines():
+        match = DECL_RE.match(line)
+        if not match or match.group(1) == "wire":
+            continue
+        for name in match.group(5).split(","):
+            name = name.strip()
+            bits = net_bits(name, None, None, widths)
+            if match.group(1) == "output":
+                bits = [bit for bit in bits if bit not in box_driven or bit in renames]
+                live = [bit for bit in bits if bit in kept_bits and bit not in box_driven]
+            else:
+                live = [bit for bit in bits if bit in kept_bits]
+            if not live and name not in ("clk_i", "rst_ni"):
+                dropped.add(name)
+    lines = []
+    for line in rest.splitlines(keepends=True):
+        match = DECL_RE.match(line)
+        if match and match.group(1) != "wire" and match.group(5).strip() in dropped:
+            continue
+        lines.append(line)
+    rest = "".join(lines)
+    header_names = [name.strip() for name in head[head.index("(") + 1:head.rindex(")")].split(",")]
+    head = head[:head.index("(") + 1] + ", ".join(name for name in header_names if name not in dropped) + ");"
 
     # A renamed bit of a vector must never be used through the whole vector.
     vectors = {net.split("[")[0] for net in renames if "[" in net}
@@ -175,15 +206,13 @@ def main():
             if token.group(0).strip() in vectors:
                 fail(f"the vector {token.group(0).strip()} is used whole: {line.strip()[:80]}")
     new_ports = new_inputs + new_outputs
-    head = head.rstrip(");") + ", " + ", ".join(new_ports) + ");"
+    if new_ports:
+        head = head[:-2] + (", " if not head.endswith("();") else "") + ", ".join(new_ports) + ");"
     declarations = "".join(f"  input {name};\n" for name in new_inputs)
     declarations += "".join(f"  output {name};\n" for name in new_outputs)
-    cells = "".join(f"  {args.buffer} {name}__buffer (\n    .A({name}),\n    .Y({net})\n  );\n"
-                    for name, net in buffers)
-    rest = rest.replace("endmodule", cells + "endmodule", 1)
     open(args.out, "w").write(head + "\n" + declarations + rest)
     print(f"pnr_ports: {args.top}: {len(found)} boxes, {len(new_inputs)} inputs and "
-          f"{len(new_outputs)} outputs added, {len(buffers)} buffers")
+          f"{len(new_outputs)} outputs added, {len(dropped)} ports left to the boxes")
 
 
 def pin_direction(box, pin):

@@ -21,4 +21,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+
+# PINS
+# The flipping core has about 15,000 ports, more than every second track of its edge holds.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/unit_report.tcl

@@ -1,7 +1,7 @@
 # UNITS OF THE LAYOUT
 # Each unit is a top module with the children that are laid out apart kept as black boxes.
 # Every other module below it is flattened into it.
-PNR_UNITS = bf_core bf_decoder ms_cnu ms_datapath ms_seq ms_decoder \
+PNR_UNITS = bf_core bf_flip_plane bf_decoder ms_cnu ms_datapath ms_seq ms_decoder \
   axi_mgr code_table encoder job_engine result_writer regs top
 
 PNR_TOP_top = dgn_top
@@ -17,8 +17,9 @@ PNR_TOP_encoder = dgn_encoder
 
 # Bit-flipping decoder
 PNR_TOP_bf_decoder = dgn_bf_decoder
-PNR_BOXES_bf_decoder = dgn_bf_core
+PNR_BOXES_bf_decoder = dgn_bf_core dgn_bf_flip_plane
 PNR_TOP_bf_core = dgn_bf_core
+PNR_TOP_bf_flip_plane = dgn_bf_flip_plane
 
 # Min-sum engine
 PNR_TOP_ms_decoder = dgn_ms_decoder
