@@ -18,9 +18,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 50
+# The glue of dgn_top is a single gate, too small for rows and a power grid by utilization.
+ifeq ($(DESIGN_NAME),dgn_top)
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+else
+export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 
 # PINS
 # The flipping core has about 15,000 ports, more than every second track of its edge holds.
