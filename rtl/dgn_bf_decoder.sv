@@ -129,7 +129,6 @@ module dgn_bf_decoder
 
   // CHANNEL PLANES
   logic                     rd_valid_q;
-  logic [ COL_W-1:0]        rd_col_q;
   logic [Planes-1:0][Z-1:0] ch_rdata;
 
   for (genvar p = 0; p < Planes; p++) begin : g_plane
@@ -266,12 +265,13 @@ module dgn_bf_decoder
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (fp_clear),
-      .rd_word_i  (fp_rd_word),
+      .rd_word_i  (ct_bf_word_o),
       .rd_data_o  (fp_rd_data),
       .wr_valid_i (fp_wr_valid),
       .wr_word_i  (fp_wr_word),
       .wr_flips_i (fp_wr_flips),
-      .col_i      (rd_col_q),
+      .col_valid_i(col_rd_valid_i),
+      .col_i      (col_rd_col_i),
       .col_flips_o(flip_col)
   );
 
@@ -375,12 +375,8 @@ module dgn_bf_decoder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
-      rd_col_q   <= '0;
     end else begin
       rd_valid_q <= col_rd_valid_i;
-      if (col_rd_valid_i) begin
-        rd_col_q <= col_rd_col_i;
-      end
     end
   end
 
@@ -415,6 +411,8 @@ module dgn_bf_decoder
   `DGN_ASSERT_KNOWN(CmdReadyKnown_A, cmd_ready_o)
   `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
   `DGN_ASSERT(WrJobKnown_A, wr_job_valid_o |-> !$isunknown(wr_job_o))
+  // The flip plane keeps its own copy of the core's decide word.
+  `DGN_ASSERT(WordCopy_A, !$isunknown($past(ct_bf_word_o)) |-> fp_rd_word == $past(ct_bf_word_o))
   `DGN_COVER(LoadWhileDecoding_C, ld_busy && core_busy)
   `DGN_COVER(LoadWhileHolding_C, ld_busy && flip_plane_held)
   `DGN_COVER(SkipReadError_C, dispatch_skip && plane_job_q[core_plane_q].read_err)

@@ -13,14 +13,15 @@ module dgn_bf_flip_plane
 
     input logic clear_i,
 
-    // Flipping core word access
+    // Flipping core word access, data the cycle after the word
     input  logic [BF_WORD_W-1:0]        rd_word_i,
     output logic [ BF_LANES-1:0][Z-1:0] rd_data_o,
     input  logic                        wr_valid_i,
     input  logic [BF_WORD_W-1:0]        wr_word_i,
     input  logic [ BF_LANES-1:0][Z-1:0] wr_flips_i,
 
-    // Result writer column access
+    // Result writer column access, flips the cycle after the request
+    input  logic             col_valid_i,
     input  logic [COL_W-1:0] col_i,
     output logic [    Z-1:0] col_flips_o
 );
@@ -53,17 +54,33 @@ module dgn_bf_flip_plane
   end
 
   // READ PORTS
+  // The word and column registers sit here rather than with the requesters, so the wide
+  // selects start from registers of this unit and not from its ports.
+  logic [BF_WORD_W-1:0] rd_word_q;
+  logic [    COL_W-1:0] col_q;
   logic [BF_WORD_W-1:0] col_word;
   logic [    LaneW-1:0] col_lane;
 
-  assign col_word = col_i[COL_W-1:LaneW];
-  assign col_lane = col_i[LaneW-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_q <= '0;
+    end else if (col_valid_i) begin
+      col_q <= col_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_word_q <= rd_word_i;
+  end
+
+  assign col_word = col_q[COL_W-1:LaneW];
+  assign col_lane = col_q[LaneW-1:0];
 
   always_comb begin
     rd_data_o   = '0;
     col_flips_o = '0;
     for (int w = 0; w < BF_WORDS; w++) begin
-      if (rd_word_i == BF_WORD_W'(w) && word_valid_q[w]) begin
+      if (rd_word_q == BF_WORD_W'(w) && word_valid_q[w]) begin
         rd_data_o = plane_q[w];
       end
       if (col_word == BF_WORD_W'(w) && word_valid_q[w]) begin
