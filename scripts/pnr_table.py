@@ -101,6 +101,9 @@ def unit_row(build, unit):
     flow = build / unit / "flow"
     reports = flow / "reports" / "asap7" / unit / "base"
     rpt = reports / "6_unit.rpt"
+    drc = reports / "5_route_drc.rpt"
+    if not rpt.is_file() and drc.is_file():
+        raise ReportError(f"missing report {rpt}; the route left {drc_count(drc)} DRC violations")
     sections = read_sections(rpt)
 
     types = key_values(section(sections, "cells by type", rpt), rpt, "cells by type")
@@ -132,7 +135,7 @@ def unit_row(build, unit):
         "wns": min(setup),
         "tns": sum(slack for slack in violators if slack < 0),
         "hold": min(hold),
-        "drc": drc_count(reports / "5_route_drc.rpt"),
+        "drc": drc_count(drc),
         "unrouted": int(wiring["unrouted_nets"]),
         "opens": int(wiring["wiring_faults"]),
         "seconds": seconds(build / unit / "syn" / "time.txt", "synthesis_s")
