@@ -150,6 +150,7 @@ module dgn_bf_decoder
   // SYNDROME SETS
   logic                     core_syn_active;
   logic                     core_syn_set;
+  logic                     core_set_q;
   logic                     core_syn_valid;
   logic [MB_MAX-1:0][Z-1:0] core_syn_update;
   logic [MB_MAX-1:0][Z-1:0] syndrome;
@@ -164,7 +165,7 @@ module dgn_bf_decoder
       .ld_circs_i   (syn_ld_circs),
       .ld_data_i    (syn_ld_data),
       .core_active_i(core_syn_active),
-      .core_set_i   (core_syn_set),
+      .core_set_i   (core_set_q),
       .core_valid_i (core_syn_valid),
       .core_update_i(core_syn_update),
       .syndrome_o   (syndrome),
@@ -215,6 +216,16 @@ module dgn_bf_decoder
       core_plane_q <= 1'b0;
     end else if (dispatch_skip || dispatch_decode) begin
       core_plane_q <= !core_plane_q;
+    end
+  end
+
+  // The syndrome takes its set from a copy of the core's set register, loaded as the core
+  // loads it, so the wide set select starts from a register of this unit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_set_q <= 1'b0;
+    end else if (dispatch_decode && !core_syn_active) begin
+      core_set_q <= core_plane_q;
     end
   end
 
@@ -411,6 +422,7 @@ module dgn_bf_decoder
   `DGN_ASSERT_KNOWN(CmdReadyKnown_A, cmd_ready_o)
   `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
   `DGN_ASSERT(WrJobKnown_A, wr_job_valid_o |-> !$isunknown(wr_job_o))
+  `DGN_ASSERT(SetCopy_A, core_set_q == core_syn_set)
   // The flip plane keeps its own copy of the core's decide word.
   `DGN_ASSERT(WordCopy_A, !$isunknown($past(ct_bf_word_o)) |-> fp_rd_word == $past(ct_bf_word_o))
   `DGN_COVER(LoadWhileDecoding_C, ld_busy && core_busy)
