@@ -97,6 +97,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +159.8 ps, total negative slack 0 | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,781 bits (235,285 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
 | Cell area of dgn_top | least | 210,676 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_decoder` and `ms_datapath` leave DRC violations at their 128 x 64 register files, and `bf_core` (38 ps) and `ms_cnu` (590 ps) missed setup when their runs were stopped (see *Layout*) | `make pnr` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count) and the min-sum response (OK only after a converged decode with a matching CRC) | proved | all proved without a depth bound | `make formal` |
@@ -263,6 +264,116 @@ differ and frame-error counts to differ by at most 2. The curve is coarse at 40 
 frames a point. The 3,000 frames a point of the soft-path target belong to the
 fixed-point comparison above.
 
+## Layout
+
+`make pnr` (outside CI) lays the block out unit by unit on the ASAP7 platform of
+OpenROAD-flow-scripts at the 2.5 ns clock. The block is 1.36 million cells by `make synth`,
+far past what one layout takes on an 8-core machine, so each unit that `dgn_top`
+instantiates is synthesized and laid out alone, and the two decoders are split further.
+A unit is synthesized with its separately laid-out children as black boxes, and every
+other module below it is flattened into it, so the logic of each module lies in exactly
+one unit. The pins of a black box become ports of the unit where the unit's own cells
+meet them (`scripts/pnr_ports.py`), and wires that run from one box to another or
+straight to a block port belong to no unit.
+
+The settings are in `syn/pnr/`: the unit list (`units.mk`), the flow configuration
+(`config.mk`), one constraints file for every unit (`unit.sdc`) and the report hook of the
+last step (`unit_report.tcl`). `scripts/pnr_table.py` reads each unit's reports and prints
+the table below. It fails on a missing report or section and on a line it cannot read,
+and `make pnr` exits non-zero when any unit misses a criterion: every net routed, no
+router DRC violation, no negative setup slack at the WC corner and no negative hold slack
+at the BC corner after the route. `tools/README.rst` names the tools behind each step.
+
+### Port budget
+
+Every port of a unit but the clock crosses to another unit or leaves the block, and each
+crossing gets one period. The driving unit must present its output by 60% of the period
+and hold it until 5% after the edge, and the receiving unit sees its inputs arrive at
+40% at the latest and 5% at the earliest. The two shares overlap by a fifth of the
+period, because unit outputs mostly leave from registers or through a short select, and
+a path that passes straight through a unit keeps a fifth. The reset is timed as data
+with the same budget.
+
+### Partition
+
+Cells and area are those of the unit's synthesis in `make pnr`, before placement, with its
+black boxes left out.
+
+| Unit | Top module | Black boxes | Cells | Area um2 | Why it stands alone |
+|---|---|---|---|---|---|
+| `bf_core` | `dgn_bf_core` | | 271,576 | 32,722 | The eight lanes of the flipping core are most of the decoder's logic |
+| `bf_flip_plane` | `dgn_bf_flip_plane` | | 196,010 | 30,124 | 38.9 kbit of flops with a word and a column select |
+| `bf_decoder` | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 125,456 | 19,784 | Loader, syndrome sets, channel planes (8 register files), plane control |
+| `ms_cnu` | `dgn_ms_cnu` | | 421,147 | 65,862 | Row state (76.8 kbit), both message units and the edge signs (16 register files) |
+| `ms_datapath` | `dgn_ms_datapath` | `dgn_ms_cnu` | 56,417 | 18,093 | APP memory (67 register files), rotator and pass pipeline |
+| `ms_seq` | `dgn_layer_seq` | | 50,266 | 7,352 | Sequencer with its code view |
+| `ms_decoder` | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 42,406 | 5,016 | Shell with its pass modules, soft combining and rate matchers |
+| `axi_mgr` | `dgn_axi_mgr` | | 89,326 | 13,292 | Unit of the top |
+| `code_table` | `dgn_code_table` | | 48,839 | 8,637 | Unit of the top (16 register files) |
+| `encoder` | `dgn_encoder` | | 45,731 | 6,770 | Unit of the top |
+| `job_engine` | `dgn_job_engine` | | 21,125 | 4,301 | Unit of the top (16 register files) |
+| `result_writer` | `dgn_result_writer` | | 11,650 | 1,727 | Unit of the top |
+| `regs` | `dgn_regs` | | 1,978 | 309 | Unit of the top |
+| `top` | `dgn_top` | all eight units | 9 | 0.1 | The glue of the top, a single gate |
+| Sum | | | 1,381,936 | 213,988 | `make synth`: 1,356,016 cells, 210,676 um2 |
+
+The units add up to 1.6% more area than the block built at once, because synthesis no
+longer optimizes across their ports and sizes each port path for its share of the period.
+
+We split the bit-flipping decoder three ways. Its flipping core and its flip plane are
+each close to 200,000 cells or more, and the rest of the decoder with the plane inside was
+328,260. The syndrome sets stay with the loader, because the core exchanges 10,240 bits
+with them every cycle and a unit of its own would need as many ports again. The min-sum
+engine splits at the datapath and the sequencer, as the engine's own structure does, and
+its check-node unit is a unit alone. `ms_cnu` stays above the 250,000 cells we aim at: its
+row state and message units work lane by lane, so it can only be split into lane slices,
+which takes a change of `dgn_ms_cnu` into slice modules. The pass modules of
+`dgn_ms_decoder` are flattened into its shell, so a new pass module changes no setting.
+
+### Results
+
+The table comes from `scripts/pnr_table.py` after the route. Cells and area are those of
+the routed unit, with its buffers, clock tree and tie cells and without taps and fillers.
+Time is synthesis and layout of the unit in seconds, on 4 of 8 cores that other jobs
+shared.
+
+| Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | DRC | Unrouted | Opens | Time s | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bf_flip_plane | 225,280 | 0 | 60,156 | 32,874 | 55 | 227.3 | 0.0 | 43.9 | 0 | 0 | 0 | 480 | met |
+| ms_seq | 53,454 | 0 | 14,657 | 7,723 | 53 | 990.0 | 0.0 | 33.6 | 0 | 0 | 0 | 140 | met |
+| ms_decoder | 49,716 | 0 | 9,996 | 5,559 | 56 | 50.6 | 0.0 | 11.3 | 0 | 0 | 0 | 177 | met |
+| axi_mgr | 105,052 | 0 | 26,534 | 14,740 | 56 | 676.5 | 0.0 | 34.8 | 0 | 0 | 0 | 230 | met |
+| code_table | 54,420 | 16 | 17,877 | 9,530 | 53 | 315.1 | 0.0 | 29.7 | 0 | 0 | 0 | 158 | met |
+| encoder | 50,500 | 0 | 13,498 | 7,238 | 54 | 196.1 | 0.0 | 30.0 | 0 | 0 | 0 | 197 | met |
+| job_engine | 26,539 | 16 | 9,203 | 5,129 | 56 | 302.8 | 0.0 | 18.3 | 0 | 0 | 0 | 109 | met |
+| result_writer | 13,618 | 0 | 3,439 | 1,907 | 55 | 337.8 | 0.0 | 7.0 | 0 | 0 | 0 | 73 | met |
+| regs | 3,573 | 0 | 609 | 441 | 72 | 540.0 | 0.0 | 10.6 | 0 | 0 | 0 | 184 | met |
+| top | 4 | 0 | 665 | 7 | 1 | 402.5 | 0.0 | 43.5 | 0 | 0 | 0 | 229 | met |
+
+
+Four units have no row, because their route left faults or did not finish in this run:
+
+- `bf_decoder` routes with 489 DRC violations (673 before its syndrome-set fix). All lie
+  at the pin edges of its 128 x 64 register files, where the router finds the pins hemmed
+  in by obstructions or supply wires. Timing met after global routing (WNS +12 ps at WC).
+- `ms_datapath` routes with 1,439 DRC violations at 30% core use and 4,389 at 50%, at the
+  same register files, and nets are left unrouted. The 32 x 46 register files of
+  `code_table` and `job_engine` route cleanly with the same 2 um halo.
+- `bf_core` missed by 38 ps (WNS at WC after the clock tree, at `syn_update_o`) when its
+  first run was stopped for time, and its second run had not finished. The path runs from
+  the lane registers through the rotate-back and the eight-lane XOR to the syndrome port,
+  and in the whole block it ends at the syndrome register in the same cycle.
+- `ms_cnu` missed by 590 ps after the clock tree of its first run (WNS at WC, at
+  `wr_mag_o`), which was stopped for time, and 206 ps after placement in its second, which
+  had not finished. Its 421,147 cells make a core of about 360 um, and the message outputs
+  leave from registers spread over all of it.
+
+The routed units add up to 85,148 um2 of cell area, macros included. Their synthesis
+gave 77,528 um2 (see *Partition*), and all fourteen units give 213,988 um2 by synthesis
+against 210,676 um2 for the whole block by `make synth`. The units ran as separate make targets, two at a time,
+while other jobs loaded the machine (load 10 to 30 on 8 cores). Their rows add up to
+1,977 s, and `make pnr` as one call has not been timed yet.
+
 ## Known issues
 
 No measured target is missed, and every test of `make test` passes.
@@ -309,9 +420,17 @@ Features not built yet, weaknesses and open checks:
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
-- The layout flow, equivalence of the netlist and gate-level simulation are not written
-  yet. The timing and storage figures come from synthesis before placement, with the
-  reset path set false until placement.
+- Equivalence of the routed netlists and gate-level simulation are not written yet. The
+  storage figures come from synthesis before placement.
+- `make pnr` misses its criteria in the units listed under *Layout*, *Results*. The 128 x 64
+  register files leave DRC violations at their pin edges in `bf_decoder` and
+  `ms_datapath`, and `ms_cnu` stays above the size we aim at for one layout.
+- The port budget of the layout overlaps by a fifth of the period, so the unit layouts do
+  not show that a path between units fits one period when both sides use their whole
+  share. Only `make synth` times the block as a whole.
+- In the routed netlist of a unit with black boxes, the box pins are ports named
+  `<instance>__<pin>__<bit>`, and a wire from a box straight to another box or to a block
+  port belongs to no unit.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
 - The encoder requests the next job's source only after the current job has read all of
   its columns, so back-to-back encodes at 80-cycle read latency take 215 cycles for 130
