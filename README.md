@@ -97,7 +97,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +159.8 ps, total negative slack 0 | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,781 bits (235,285 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
 | Cell area of dgn_top | least | 210,676 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
-| Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_decoder` and `ms_datapath` leave DRC violations at their 128 x 64 register files, and `bf_core` (38 ps) and `ms_cnu` (590 ps) missed setup when their runs were stopped (see *Layout*) | `make pnr` |
+| Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_core` misses setup by 115 ps at WC, and `bf_decoder`, `ms_datapath` and `ms_cnu` leave DRC violations at their 128 x 64 register files (see *Layout*) | `make pnr` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count) and the min-sum response (OK only after a converged decode with a matching CRC) | proved | all proved without a depth bound | `make formal` |
@@ -339,6 +339,7 @@ shared.
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bf_core | 347,256 | 0 | 65,322 | 39,766 | 61 | -114.6 | -234990.0 | 30.1 | 0 | 0 | 0 | 2043 | miss |
 | bf_flip_plane | 225,280 | 0 | 60,156 | 32,874 | 55 | 227.3 | 0.0 | 43.9 | 0 | 0 | 0 | 480 | met |
 | ms_seq | 53,454 | 0 | 14,657 | 7,723 | 53 | 990.0 | 0.0 | 33.6 | 0 | 0 | 0 | 140 | met |
 | ms_decoder | 49,716 | 0 | 9,996 | 5,559 | 56 | 50.6 | 0.0 | 11.3 | 0 | 0 | 0 | 177 | met |
@@ -350,8 +351,15 @@ shared.
 | regs | 3,573 | 0 | 609 | 441 | 72 | 540.0 | 0.0 | 10.6 | 0 | 0 | 0 | 184 | met |
 | top | 4 | 0 | 665 | 7 | 1 | 402.5 | 0.0 | 43.5 | 0 | 0 | 0 | 229 | met |
 
+`bf_core` misses setup by 114.6 ps at WC. The failing endpoints are its syndrome update
+ports (`syn_update_o`), reached from the lane registers through the rotate-back and the
+eight-lane XOR. In the whole block that path ends at the syndrome register in the same
+cycle, so the core's 60% of the period is not enough for it, and a register stage there
+would add a word to the lag of the decision rule. Its first run was stopped after the
+clock tree at 38 ps short, and the second gave the row above.
 
-Four units have no row, because their route left faults or did not finish in this run:
+Three units have no row, because their route left DRC violations and the final report
+stopped at extraction:
 
 - `bf_decoder` routes with 489 DRC violations (673 before its syndrome-set fix). All lie
   at the pin edges of its 128 x 64 register files, where the router finds the pins hemmed
@@ -359,20 +367,18 @@ Four units have no row, because their route left faults or did not finish in thi
 - `ms_datapath` routes with 1,439 DRC violations at 30% core use and 4,389 at 50%, at the
   same register files, and nets are left unrouted. The 32 x 46 register files of
   `code_table` and `job_engine` route cleanly with the same 2 um halo.
-- `bf_core` missed by 38 ps (WNS at WC after the clock tree, at `syn_update_o`) when its
-  first run was stopped for time, and its second run had not finished. The path runs from
-  the lane registers through the rotate-back and the eight-lane XOR to the syndrome port,
-  and in the whole block it ends at the syndrome register in the same cycle.
-- `ms_cnu` missed by 590 ps after the clock tree of its first run (WNS at WC, at
-  `wr_mag_o`), which was stopped for time, and 206 ps after placement in its second, which
-  had not finished. Its 421,147 cells make a core of about 360 um, and the message outputs
-  leave from registers spread over all of it.
+- `ms_cnu` routes with 2,205 DRC violations, again at the pin edges of its 128 x 64
+  register files (the edge signs). Setup missed by 41 ps at WC after global routing
+  (`old_mag_o`), and by 590 ps after the clock tree of its first run, which was stopped for
+  time. Its 421,147 cells make a core of about 360 um, and the message outputs leave from
+  registers spread over all of it.
 
-The routed units add up to 85,148 um2 of cell area, macros included. Their synthesis
-gave 77,528 um2 (see *Partition*), and all fourteen units give 213,988 um2 by synthesis
-against 210,676 um2 for the whole block by `make synth`. The units ran as separate make targets, two at a time,
-while other jobs loaded the machine (load 10 to 30 on 8 cores). Their rows add up to
-1,977 s, and `make pnr` as one call has not been timed yet.
+The routed units add up to 124,914 um2 of cell area, macros included. Their synthesis
+gave 110,249 um2 (see *Partition*), and all fourteen units give 213,988 um2 by
+synthesis against 210,676 um2 for the whole block by `make synth`. The units ran as
+separate make targets, two at a time, while other jobs loaded the machine (load 10 to 30
+on 8 cores). Their rows add up to 4,020 s, and `make pnr` as one call has not been
+timed yet.
 
 ## Known issues
 
@@ -422,9 +428,10 @@ Features not built yet, weaknesses and open checks:
   with the lanes ran 19 minutes without an answer.
 - Equivalence of the routed netlists and gate-level simulation are not written yet. The
   storage figures come from synthesis before placement.
-- `make pnr` misses its criteria in the units listed under *Layout*, *Results*. The 128 x 64
-  register files leave DRC violations at their pin edges in `bf_decoder` and
-  `ms_datapath`, and `ms_cnu` stays above the size we aim at for one layout.
+- `make pnr` misses its criteria in four units (*Layout*, *Results*). The 128 x 64
+  register files leave DRC violations at their pin edges in `bf_decoder`, `ms_datapath`
+  and `ms_cnu`, `bf_core` misses setup by 115 ps at its syndrome update ports, and
+  `ms_cnu` stays above the size we aim at for one layout.
 - The port budget of the layout overlaps by a fifth of the period, so the unit layouts do
   not show that a path between units fits one period when both sides use their whole
   share. Only `make synth` times the block as a whole.
