@@ -8,7 +8,8 @@ import shutil
 import subprocess
 import sys
 
-# name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label
+# name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label. A change
+# in two places gives both texts as tuples.
 MUTANTS = [
     ("bs_window", "burst_split", "safety", "dgn_burst_split.sv",
      "SPAN_W'(AXI_MAX_BURST) -\n", "SPAN_W'(AXI_MAX_BURST + 1) -\n", "window_f", "Window_A"),
@@ -51,12 +52,36 @@ MUTANTS = [
     ("jt_cid", "job_table", "cid", "dgn_job_table.sv",
      "assign commit_cid_o     = cid_q[commit_tag_i];",
      "assign commit_cid_o     = cid_q[retire_tag_i];", "cid_f", "Cid_A"),
+    ("ls_col", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "load_busy        = load_hit || col_bit(", "load_busy        = col_bit(", "col_f",
+     "IssueColNotPending_A"),
+    ("ls_writer", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "entry_upd[i].writer = issue_writer;", "entry_upd[i].writer = entry_q[i].writer;", "writer_f",
+     "IssueWriterNotPending_A"),
+    ("ls_row_start", "layer_seq", "safety", "dgn_layer_seq.sv",
+     ("row_pending_now, head_row", "(rows_out_q == '0) && !(|col_pending_q)"),
+     ("MB_MAX'(0), head_row", "!(|col_pending_q)"), "row_start_f",
+     "RowStartNotPending_A"),
+    ("ls_row_same", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "assign in_row = (32'(fill_q) > i) && (entry_q[i].row == head_row);",
+     "assign in_row = (32'(fill_q) > i);", "row_same_f", "RowOpsContiguous_A"),
+    ("ls_row_last", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "(row_left_q == RowCountW'(1))", "(row_left_q == RowCountW'(2))", "row_last_f",
+     "RowOpsComplete_A"),
+    ("ls_progress", "layer_seq", "progress", "dgn_layer_seq.sv",
+     "assign wb_mask = wb_valid_q ?", "assign wb_mask = (wb_valid_q && !row_done_valid_q) ?",
+     "progress_f", "ReleaseBound_A"),
 ]
 
 BMC_DEPTH = 12
 
+# Units whose planted changes show only in longer traces, with the BMC depth of each task and the
+# solver. Their simulator test is the unit test that carries the concurrent forms in the RTL.
+DEEP_UNITS = {"layer_seq": ({"safety": 24, "progress": 40}, "bitwuzla")}
+SIM_BENCHES = {"layer_seq": ("dv/unit/layer_seq/tb_layer_seq.f", "tb_layer_seq")}
 
-def mutant_sby(text, task, rtl_file, mutated):
+
+def mutant_sby(text, task, rtl_file, mutated, depth=BMC_DEPTH, solver="yices"):
     """The unit's .sby turned into a bounded run of one task on the mutated file."""
     out = []
     section = None
@@ -67,13 +92,13 @@ def mutant_sby(text, task, rtl_file, mutated):
             if section != "tasks":
                 out.append(line)
             if section == "options":
-                out += ["mode bmc", f"depth {BMC_DEPTH}"]
+                out += ["mode bmc", f"depth {depth}"]
             if section == "engines":
-                out.append("smtbmc --keep-going yices")
+                out.append(f"smtbmc --keep-going {solver}")
             continue
         if section in ("tasks", "options", "engines"):
             continue
-        if section == "script":
+        if section in ("script", "files"):
             label = re.match(r"^(\w+): (.*)$", line)
             if label:
                 if label.group(1) != task:
@@ -92,12 +117,19 @@ def run_mutant(mutant, out, sim_cmd):
     shutil.rmtree(run, ignore_errors=True)
     run.mkdir(parents=True)
     src = pathlib.Path("rtl", rtl_file).read_text()
-    if src.count(old) != 1:
-        sys.exit(f"{name}: the text to replace is not found once in rtl/{rtl_file}")
+    olds, news = (old, new) if isinstance(old, tuple) else ((old,), (new,))
+    for old_text, new_text in zip(olds, news):
+        if src.count(old_text) != 1:
+            sys.exit(f"{name}: the text to replace is not found once in rtl/{rtl_file}")
+        src = src.replace(old_text, new_text)
     mutated = run / rtl_file
-    mutated.write_text(src.replace(old, new))
+    mutated.write_text(src)
     sby_text = pathlib.Path("formal", f"{sby}.sby").read_text()
-    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated))
+    depth, solver = BMC_DEPTH, "yices"
+    if sby in DEEP_UNITS:
+        depths, solver = DEEP_UNITS[sby]
+        depth = depths[task]
+    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth, solver))
     subprocess.run(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     logfile = run / "bmc" / "logfile.txt"
@@ -107,9 +139,10 @@ def run_mutant(mutant, out, sim_cmd):
 
     sim_ok = None
     if sim_cmd:
-        files = pathlib.Path("formal", "formal_sim.f").read_text()
+        bench, top = SIM_BENCHES.get(sby, ("formal/formal_sim.f", "formal_sim_tb"))
+        files = pathlib.Path(bench).read_text()
         (run / "sim.f").write_text(files.replace(f"rtl/{rtl_file}", str(mutated)))
-        cmd = sim_cmd.format(files=run / "sim.f", top="formal_sim_tb", seed=1)
+        cmd = sim_cmd.format(files=run / "sim.f", top=top, seed=1)
         res = subprocess.run(shlex.split(cmd), capture_output=True, text=True, check=False)
         (run / "sim.log").write_text(res.stdout + res.stderr)
         sim_ok = res.returncode != 0 and f"assertion {sva} failed" in res.stdout + res.stderr
@@ -124,11 +157,13 @@ def main():
     parser.add_argument("--sim-cmd", help="simulator command, with {files}, {top} and {seed} in it;"
                         " without it only the formal runs are made")
     parser.add_argument("--only", help="run one mutant")
+    parser.add_argument("--units", nargs="+", help="run the mutants of these .sby files only")
     parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
     args = parser.parse_args()
 
     out = pathlib.Path(args.out).resolve()
-    chosen = [m for m in MUTANTS if not args.only or m[0] == args.only]
+    chosen = [m for m in MUTANTS if (not args.only or m[0] == args.only)
+              and (not args.units or m[1] in args.units)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         rows = list(pool.map(lambda m: run_mutant(m, out, args.sim_cmd), chosen))
     bad = 0
