@@ -21,7 +21,7 @@ help:
 	@echo "make ci         everything CI runs: lint, test, elab, coverage and formal, then the mutants"
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
-	@echo "make formal     unbounded proofs of the burst splitter, FIFO and job table"
+	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table and layer sequencer"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -399,7 +399,7 @@ $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
 # FORMAL
 # One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
 SBY ?= sby
-FORMAL_UNITS := burst_split fifo job_table
+FORMAL_UNITS := burst_split fifo job_table layer_seq
 
 .PHONY: formal formal-mutants
 
@@ -414,6 +414,23 @@ formal-%:
 	if [ $$rc -ne 0 ]; then \
 	  grep -E 'failed assertion|ERROR' $$log | head -20; echo "FAIL formal $* (exit $$rc)"; exit 1; \
 	fi
+
+# The layer sequencer is proved with a copy of the package at 8 information columns and 8 block
+# rows, and each of its planted changes must fail the proof.
+LAYER_SEQ_PKG_DIR := $(BUILD)/formal/layer_seq_pkg
+export LAYER_SEQ_PKG := $(abspath $(LAYER_SEQ_PKG_DIR))
+
+formal-layer_seq: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
+
+$(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv: rtl/dgn_pkg.sv formal/small_pkg.py
+	$(PYTHON) formal/small_pkg.py --kb 8 --mb-max 8 --out $@
+
+formal: formal-layer_seq-mutants
+
+.PHONY: formal-layer_seq-mutants
+formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
 # that the harness must catch. It runs for about 35 minutes, so CI leaves it out.
@@ -435,7 +452,7 @@ formal-m30:
 	@echo "formal-m30: control proved, planted change caught"
 
 # Deliberate bugs in copies, one a property, each caught by the proof and by the simulation
-formal-mutants:
+formal-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/mutants --jobs $(JOBS) --sim-cmd "$(FORMAL_SIM_CMD)"
 
