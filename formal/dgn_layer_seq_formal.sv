@@ -11,7 +11,7 @@ module dgn_layer_seq_formal
     parameter int unsigned CAP = 0,  // iteration cap of every stage, 0 for any cap
     localparam int unsigned RowCountW = POS_W + 1,
     localparam int unsigned CapMax = (CAP != 0) ? CAP : (1 << ITER_W) - 1,
-    // Cycle count up to the largest bound of this size, 111,262 at full size
+    // Cycle counts up to the largest release bound of this size
     localparam int unsigned MbMax = (MB_SIZE != 0) ? MB_SIZE : MB_MAX,
     localparam int unsigned BoundMax = CapMax * 2 * (MbMax * ROW_EDGES + MS_ROW_BOUND * MbMax) + 256,
     localparam int unsigned CyclesW = $clog2(BoundMax + 2)

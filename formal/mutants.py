@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 # name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label. A change
 # in two places gives both texts as tuples.
@@ -69,15 +72,15 @@ MUTANTS = [
      "(row_left_q == RowCountW'(1))", "(row_left_q == RowCountW'(2))", "row_last_f",
      "RowOpsComplete_A"),
     ("ls_progress", "layer_seq", "progress", "dgn_layer_seq.sv",
-     "assign wb_mask = wb_valid_q ?", "assign wb_mask = (wb_valid_q && !row_done_valid_q) ?",
-     "progress_f", "ReleaseBound_A"),
+     "row_pending_now, entry_q[i].writer.row", "row_pending_now, entry_q[i].row", "stall_f",
+     "ReleaseBound_A"),
 ]
 
 BMC_DEPTH = 12
 
 # Units whose planted changes show only in longer traces, with the BMC depth of each task and the
 # solver. Their simulator test is the unit test that carries the concurrent forms in the RTL.
-DEEP_UNITS = {"layer_seq": ({"safety": 24, "progress": 40}, "bitwuzla")}
+DEEP_UNITS = {"layer_seq": ({"safety": 24, "progress": 30}, "bitwuzla")}
 SIM_BENCHES = {"layer_seq": ("dv/unit/layer_seq/tb_layer_seq.f", "tb_layer_seq")}
 
 
@@ -130,12 +133,24 @@ def run_mutant(mutant, out, sim_cmd):
         depths, solver = DEEP_UNITS[sby]
         depth = depths[task]
     (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth, solver))
-    subprocess.run(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
-                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     logfile = run / "bmc" / "logfile.txt"
-    log = logfile.read_text() if logfile.exists() else ""
-    failed = sorted(set(re.findall(r"failed assertion \S+\.(\w+) ", log)))
-    formal_ok = "DONE (FAIL" in log and label in failed
+    proc = subprocess.Popen(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                            start_new_session=True)
+    # A deep run stops once its target has failed, because the steps after it cost the most.
+    stopped = False
+    while proc.poll() is None:
+        time.sleep(2)
+        log = logfile.read_text(errors="replace") if logfile.exists() else ""
+        if sby in DEEP_UNITS and re.search(rf"Assert failed in \S+: {label}$", log, re.M):
+            os.killpg(proc.pid, signal.SIGTERM)
+            proc.wait()
+            stopped = True
+    log = logfile.read_text(errors="replace") if logfile.exists() else ""
+    failed = set(re.findall(r"failed assertion \S+\.(\w+) ", log))
+    failed |= set(re.findall(r"Assert failed in \S+: (\w+)$", log, re.M))
+    failed = sorted(failed)
+    formal_ok = ("DONE (FAIL" in log or stopped) and label in failed
 
     sim_ok = None
     if sim_cmd:
