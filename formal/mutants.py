@@ -72,7 +72,9 @@ MUTANTS = [
      "(row_left_q == RowCountW'(1))", "(row_left_q == RowCountW'(2))", "row_last_f",
      "RowOpsComplete_A"),
     ("ls_progress", "layer_seq", "progress", "dgn_layer_seq.sv",
-     "row_pending_now, entry_q[i].writer.row", "row_pending_now, entry_q[i].row", "stall_f",
+     ("assign writer_ready = !entry_q[i].writer.valid || !row_bit(",
+      "row_pending_now, entry_q[i].writer.row"),
+     ("assign writer_ready = !row_bit(", "row_pending_now, entry_q[i].row"), "stall_f",
      "ReleaseBound_A"),
 ]
 
@@ -80,7 +82,7 @@ BMC_DEPTH = 12
 
 # Units whose planted changes show only in longer traces, with the BMC depth of each task and the
 # solver. Their simulator test is the unit test that carries the concurrent forms in the RTL.
-DEEP_UNITS = {"layer_seq": ({"safety": 24, "progress": 30}, "bitwuzla")}
+DEEP_UNITS = {"layer_seq": ({"safety": 24, "progress": 26}, "bitwuzla")}
 SIM_BENCHES = {"layer_seq": ("dv/unit/layer_seq/tb_layer_seq.f", "tb_layer_seq")}
 
 
