@@ -13,7 +13,7 @@ module dgn_layer_seq_formal
     localparam int unsigned CapMax = (CAP != 0) ? CAP : (1 << ITER_W) - 1,
     // Cycle counts up to the largest release bound of this size
     localparam int unsigned MbMax = (MB_SIZE != 0) ? MB_SIZE : MB_MAX,
-    localparam int unsigned BoundMax = CapMax * 2 * (MbMax * ROW_EDGES + MS_ROW_BOUND * MbMax) + 256,
+    localparam int unsigned BoundMax = CapMax * 2 * MbMax * (ROW_EDGES + MS_ROW_BOUND) + 256,
     localparam int unsigned CyclesW = $clog2(BoundMax + 2)
 ) (
     input logic                              clk_i,
@@ -400,7 +400,8 @@ module dgn_layer_seq_formal
   assign prop_writer = !op_valid || !writer_valid || !row_bit(row_wait_q, writer_row);
   assign prop_row_start = !(data_op && op.row_first) || !row_bit(row_wait_q, op.row);
   assign prop_row_first = !data_op || (op.row_first == !open_q);
-  assign prop_row_same = !(data_op && open_q) || ((op.row == open_row_q) && (op.kind == open_kind_q));
+  assign prop_row_same = !(data_op && open_q)
+      || ((op.row == open_row_q) && (op.kind == open_kind_q));
   assign prop_row_last = !data_op || (op.row_last == (ops_after == op_count));
   assign prop_progress = !decoding_q || (32'(cycles_q) <= release_bound);
 
@@ -657,7 +658,8 @@ module dgn_layer_seq_formal
   assign first_mask = (iter_op && op.row_first) ? op_row_mask : '0;
 
   always_comb begin
-    commits_out = $bits(commits_out)'(data_op && op.row_last) + $bits(commits_out)'(u_dut.row_done_valid_q);
+    commits_out = $bits(commits_out)'(data_op && op.row_last)
+        + $bits(commits_out)'(u_dut.row_done_valid_q);
     for (int r = 0; r < MB_MAX; r++) begin
       commits_out = commits_out + $bits(commits_out)'(commit_wait_q[r]);
     end
@@ -733,7 +735,8 @@ module dgn_layer_seq_formal
               && !u_dut.row_open_q));
   assign help_stage = ((CAP == 0) || !started_q || (32'(cap_q) == CAP))
       && ((u_dut.pass_kind_q == MS_OP_ITER) || (u_dut.pass_kind_q == MS_OP_CHECK))
-      && (!op_valid || (op.kind == MS_OP_ITER) || (op.kind == MS_OP_CHECK) || (op.kind == MS_OP_OUT))
+      && (!op_valid || (op.kind == MS_OP_ITER) || (op.kind == MS_OP_CHECK)
+          || (op.kind == MS_OP_OUT))
       && (!started_q || (mb_allowed(mb_q) && (cap_q != '0) && (u_dut.mb_q == mb_q)
                                        && (u_dut.cap_q == cap_q)))
       && ((u_dut.state_q == StateIdle)
@@ -758,7 +761,8 @@ module dgn_layer_seq_formal
       end
     end
     assign help_entry[i] = (32'(u_dut.fill_q) <= i)
-        || ((int'(u_dut.entry_q[i].col) < NB_MAX) && (u_dut.busy_q[i] == col_bit(u_dut.col_pending_q, u_dut.entry_q[i].col))
+        || ((int'(u_dut.entry_q[i].col) < NB_MAX)
+            && (u_dut.busy_q[i] == col_bit(u_dut.col_pending_q, u_dut.entry_q[i].col))
             && (u_dut.entry_q[i].writer.valid == valid_writer)
             && (!valid_writer || (u_dut.entry_q[i].writer.row == seq_writer_row))
             && (u_dut.entry_count_q[i] == count_of(row_count, u_dut.entry_q[i].row)));
