@@ -22,7 +22,7 @@ help:
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
 	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table, job engine, result writer,"
-	@echo "               code table and min-sum response"
+	@echo "               code table, layer sequencer and min-sum response"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -403,7 +403,7 @@ $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
 # FORMAL
 # One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
 SBY ?= sby
-FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table ms_decoder
+FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table layer_seq ms_decoder
 
 # The job engine is proved at 4 tags, on a copy of the package with the tag count reduced
 FORMAL_PKG4 := $(BUILD)/formal/pkg4/dgn_pkg.sv
@@ -428,6 +428,23 @@ formal-%:
 	  grep -E 'failed assertion|ERROR' $$log | head -20; echo "FAIL formal $* (exit $$rc)"; exit 1; \
 	fi
 
+# The layer sequencer is proved with a copy of the package at 8 information columns and 8 block
+# rows, and each of its planted changes must fail the proof.
+LAYER_SEQ_PKG_DIR := $(BUILD)/formal/layer_seq_pkg
+export LAYER_SEQ_PKG := $(abspath $(LAYER_SEQ_PKG_DIR))
+
+formal-layer_seq: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
+
+$(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv: rtl/dgn_pkg.sv formal/small_pkg.py
+	$(PYTHON) formal/small_pkg.py --kb 8 --mb-max 8 --out $@
+
+formal: formal-layer_seq-mutants
+
+.PHONY: formal-layer_seq-mutants
+formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
+
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
 # that the harness must catch. It runs for about 35 minutes, so CI leaves it out.
 M30_OUT := $(BUILD)/formal/m30
@@ -448,7 +465,7 @@ formal-m30:
 	@echo "formal-m30: control proved, planted change caught"
 
 # Deliberate bugs in copies, one a property, each caught by the proof and by the simulation
-formal-mutants:
+formal-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/mutants --jobs $(JOBS) --sim-cmd "$(FORMAL_SIM_CMD)"
 

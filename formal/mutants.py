@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 BMC_DEPTH = 12
 SIM_LOG_LINES = 2000
@@ -18,11 +21,15 @@ BENCHES = {
     "job_engine": ("dv/unit/job_engine/tb_job_engine.f", "tb_job_engine"),
     "result_writer": ("dv/unit/dpath/tb_result_writer.f", "tb_result_writer"),
     "regs_ct": ("dv/unit/regs_ct/tb_regs_ct.f", "tb_regs_ct"),
+    "layer_seq": ("dv/unit/layer_seq/tb_layer_seq.f", "tb_layer_seq"),
 }
+# Units whose planted changes show only in longer traces, with the BMC depth of each task and the
+# solver. Their runs stop once the target has failed.
+DEEP_UNITS = {"layer_seq": ({"safety": 24, "progress": 26}, "bitwuzla")}
 
 # name, sby file, task, RTL file, text to replace, replacement, formal label, SVA label (None
 # where no bench holds the concurrent form), and optionally the bench and the depth of the
-# bounded check
+# bounded check. A change in two places gives both texts as tuples.
 MUTANTS = [
     ("bs_window", "burst_split", "safety", "dgn_burst_split.sv",
      "SPAN_W'(AXI_MAX_BURST) -\n", "SPAN_W'(AXI_MAX_BURST + 1) -\n", "window_f", "Window_A"),
@@ -96,6 +103,27 @@ MUTANTS = [
     ("ct_force", "code_table", "port", "dgn_code_table.sv",
      "      side_hold_d = '0;", "      side_hold_d = PORT_HOLD_W'(CT_PORT_HOLD - 1);", "force_f",
      "ForcedGrantSpaced_A", "regs_ct", 48),
+    ("ls_col", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "load_busy        = load_hit || col_bit(", "load_busy        = col_bit(", "col_f",
+     "IssueColNotPending_A", "layer_seq"),
+    ("ls_writer", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "entry_upd[i].writer = issue_writer;", "entry_upd[i].writer = entry_q[i].writer;", "writer_f",
+     "IssueWriterNotPending_A", "layer_seq"),
+    ("ls_row_start", "layer_seq", "safety", "dgn_layer_seq.sv",
+     ("row_pending_now, head_row", "(rows_out_q == '0) && !(|col_pending_q)"),
+     ("MB_MAX'(0), head_row", "!(|col_pending_q)"), "row_start_f",
+     "RowStartNotPending_A", "layer_seq"),
+    ("ls_row_same", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "assign in_row = (32'(fill_q) > i) && (entry_q[i].row == head_row);",
+     "assign in_row = (32'(fill_q) > i);", "row_same_f", "RowOpsContiguous_A", "layer_seq"),
+    ("ls_row_last", "layer_seq", "safety", "dgn_layer_seq.sv",
+     "(row_left_q == RowCountW'(1))", "(row_left_q == RowCountW'(2))", "row_last_f",
+     "RowOpsComplete_A", "layer_seq"),
+    ("ls_progress", "layer_seq", "progress", "dgn_layer_seq.sv",
+     ("assign writer_ready = !entry_q[i].writer.valid || !row_bit(",
+      "row_pending_now, entry_q[i].writer.row"),
+     ("assign writer_ready = !row_bit(", "row_pending_now, entry_q[i].row"), "stall_f",
+     "ReleaseBound_A", "layer_seq"),
     ("je_escalate", "job_engine", "prove", "dgn_job_engine.sv",
      "rsp.status == ST_UNCORRECTABLE && rsp_more && !commit_aborted;",
      "rsp.status == ST_UNCORRECTABLE && rsp_more;", "escalate_f", "EscalateOpen_A", "job_engine"),
@@ -128,7 +156,7 @@ MUTANTS = [
 
 
 
-def mutant_sby(text, task, rtl_file, mutated, depth):
+def mutant_sby(text, task, rtl_file, mutated, depth=BMC_DEPTH, solver="yices"):
     """The unit's .sby turned into a bounded run of one task on the mutated file."""
     out = []
     section = None
@@ -141,11 +169,11 @@ def mutant_sby(text, task, rtl_file, mutated, depth):
             if section == "options":
                 out += ["mode bmc", f"depth {depth}"]
             if section == "engines":
-                out.append("smtbmc --keep-going yices")
+                out.append(f"smtbmc --keep-going {solver}")
             continue
         if section in ("tasks", "options", "engines"):
             continue
-        if section == "script":
+        if section in ("script", "files"):
             label = re.match(r"^(\w+): (.*)$", line)
             if label:
                 if label.group(1) != task:
@@ -184,22 +212,41 @@ def run_mutant(mutant, out, sim_cmd):
     name, sby, task, rtl_file, old, new, label, sva = mutant[:8]
     bench = mutant[8] if len(mutant) > 8 else "formal"
     depth = mutant[9] if len(mutant) > 9 else BMC_DEPTH
+    solver = "yices"
+    if sby in DEEP_UNITS:
+        depths, solver = DEEP_UNITS[sby]
+        depth = depths[task]
     run = out / name
     shutil.rmtree(run, ignore_errors=True)
     run.mkdir(parents=True)
     src = pathlib.Path("rtl", rtl_file).read_text()
-    if src.count(old) != 1:
-        sys.exit(f"{name}: the text to replace is not found once in rtl/{rtl_file}")
+    olds, news = (old, new) if isinstance(old, tuple) else ((old,), (new,))
+    for old_text, new_text in zip(olds, news):
+        if src.count(old_text) != 1:
+            sys.exit(f"{name}: the text to replace is not found once in rtl/{rtl_file}")
+        src = src.replace(old_text, new_text)
     mutated = run / rtl_file
-    mutated.write_text(src.replace(old, new))
+    mutated.write_text(src)
     sby_text = pathlib.Path("formal", f"{sby}.sby").read_text()
-    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth))
-    subprocess.run(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
-                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+    (run / "check.sby").write_text(mutant_sby(sby_text, task, rtl_file, mutated, depth, solver))
     logfile = run / "bmc" / "logfile.txt"
-    log = logfile.read_text() if logfile.exists() else ""
-    failed = sorted(set(re.findall(r"failed assertion \S+\.(\w+) ", log)))
-    formal_ok = "DONE (FAIL" in log and label in failed
+    proc = subprocess.Popen(["sby", "-f", "-d", str(run / "bmc"), str(run / "check.sby")],
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                            start_new_session=True)
+    # A deep run stops once its target has failed, because the steps after it cost the most.
+    stopped = False
+    while proc.poll() is None:
+        time.sleep(2)
+        log = logfile.read_text(errors="replace") if logfile.exists() else ""
+        if sby in DEEP_UNITS and re.search(rf"Assert failed in \S+: {label}$", log, re.M):
+            os.killpg(proc.pid, signal.SIGTERM)
+            proc.wait()
+            stopped = True
+    log = logfile.read_text(errors="replace") if logfile.exists() else ""
+    failed = set(re.findall(r"failed assertion \S+\.(\w+) ", log))
+    failed |= set(re.findall(r"Assert failed in \S+: (\w+)$", log, re.M))
+    failed = sorted(failed)
+    formal_ok = ("DONE (FAIL" in log or stopped) and label in failed
 
     sim_ok = None
     if sim_cmd and sva:
@@ -221,11 +268,13 @@ def main():
     parser.add_argument("--sim-cmd", help="simulator command, with {files}, {top} and {seed} in it;"
                         " without it only the formal runs are made")
     parser.add_argument("--only", help="run one mutant")
+    parser.add_argument("--units", nargs="+", help="run the mutants of these .sby files only")
     parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
     args = parser.parse_args()
 
     out = pathlib.Path(args.out).resolve()
-    chosen = [m for m in MUTANTS if not args.only or m[0] == args.only]
+    chosen = [m for m in MUTANTS if (not args.only or m[0] == args.only)
+              and (not args.units or m[1] in args.units)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         rows = list(pool.map(lambda m: run_mutant(m, out, args.sim_cmd), chosen))
     bad = 0
