@@ -380,8 +380,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 765,781 bits (235,285 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 2,219 under the limit. The stores as built:
+``make synth`` counts 765,787 bits (235,291 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 2,213 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +415,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
    * - Code table
      - 4 slots in 16 register files of 32 x 46 and an 8-row tail, written bits, two
        flipping-core copies
-     - 37,067
+     - 37,073
    * - Job engine
      - descriptor and completion stores in 16 register files of 32 x 46, job table
      - 28,407
@@ -427,7 +427,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 15,085
    * - Total
      - 
-     - 765,781
+     - 765,787
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -435,7 +435,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 2,219 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 2,213 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -461,43 +461,43 @@ units of the top kept as modules):
      - 34,544
      - 83
      - 15,322
-     - 45,749
+     - 45,661
    * - ``dgn_bf_decoder``
      - 65,804
      - 19,246
      - 8
      - 2,202
-     - 59,512
+     - 59,394
    * - ``dgn_axi_mgr``
      - 23,372
      - 6,886
      - 0
      - 0
-     - 5,550
+     - 5,563
    * - ``dgn_code_table``
-     - 13,515
-     - 4,015
+     - 13,521
+     - 4,017
      - 16
      - 1,319
-     - 3,366
+     - 3,323
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,472
+     - 4,482
    * - ``dgn_job_engine``
      - 4,855
      - 1,469
      - 16
      - 1,319
-     - 1,477
+     - 1,481
    * - ``dgn_result_writer``
      - 2,248
      - 700
      - 0
      - 0
-     - 1,039
+     - 1,037
    * - ``dgn_regs``
      - 424
      - 161
@@ -505,7 +505,7 @@ units of the top kept as modules):
      - 0
      - 143
 
-The block's cell area is 210,676 um2. Moving the code table from 22,880 reset flops with
+The block's cell area is 210,456 um2. Moving the code table from 22,880 reset flops with
 four read ports into register files, before the min-sum engine was added, changed the
 block from 121,406 to 110,239 um2 and from 204,283 to 218,121 counted bits: the 16 new
 macros count at full capacity and the flipping core keeps two copies in flops, while the
@@ -527,8 +527,8 @@ stages:
 
 ``make synth`` (the units of the top kept as modules) aims at nine tenths of the period,
 so that a tenth stays free for what the layout adds beyond the estimate. It meets the
-2.5 ns clock by the synthesis estimate of the layout with 260 ps to spare, and the worst
-slack before placement is +160 ps. The estimate's latest path runs from the flipping
+2.5 ns clock by the synthesis estimate of the layout with 286 ps to spare, and the worst
+slack before placement is +121 ps. The estimate's latest path runs from the flipping
 core's copy of the circulants in ``dgn_code_table`` through a lane of ``dgn_bf_core``
 (select, rotate, count, compare) to its flip register. The lane rotates its row left by
 shifting the doubled row, so no subtraction of the shift sits ahead of the rotator. With

@@ -93,14 +93,14 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 260 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +159.8 ps, total negative slack 0 | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,781 bits (235,285 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 210,676 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 286 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +121.3 ps, total negative slack 0 | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,787 bits (235,291 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 210,456 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_core` misses setup by 115 ps at WC, and `bf_decoder`, `ms_datapath` and `ms_cnu` leave DRC violations at their 128 x 64 register files (see *Layout*) | `make pnr` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
-| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count) and the min-sum response (OK only after a converged decode with a matching CRC) | proved | all proved without a depth bound | `make formal` |
+| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof (`make formal-mutants`) | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.6% of branches after 6 listed exclusions (98.3% and 99.2% before), 128 of 128 cover points | `make coverage` |
 
 ### Min-sum defaults
@@ -393,7 +393,7 @@ Features not built yet, weaknesses and open checks:
   a min-sum write burst is on W, or a memory that returns bursts out of order. Only the
   in-order case at a fixed latency is measured. The min-sum engine waits without bound
   while the fast path leaves no gaps on a channel.
-- The storage count is 765,781 bits, 2,219 under the limit, so no store can move from
+- The storage count is 765,787 bits, 2,213 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
