@@ -980,13 +980,20 @@ bit ms_drive = 1'b0;
 int ms_reads = 0;
 int port_waits = 0;
 
+// The port reader forces nets inside the top and watches the table's request ports. A netlist
+// keeps neither under these names, so GATE_LEVEL leaves them out and the test fails there.
+`ifndef GATE_LEVEL
 always @(posedge clk_i) begin
   if (ms_drive && ((u_dut.u_code_table.ld_req_valid_i && !u_dut.u_code_table.ld_req_ready_o) ||
                    (u_dut.u_code_table.enc_req_valid_i && !u_dut.u_code_table.enc_req_ready_o)))
     port_waits++;
 end
+`endif
 
 task automatic ms_port_reader(int slot);
+`ifdef GATE_LEVEL
+  fail("the min-sum port reader needs the RTL hierarchy");
+`else
   int col = -1;
   // The forced nets are the idle engine's own request outputs, so its assertions on them
   // are off while the testbench drives the port.
@@ -1022,6 +1029,7 @@ task automatic ms_port_reader(int slot);
   release u_dut.ct_ms_col;
   @(posedge clk_i);
   $asserton(0, u_dut.u_ms_decoder);
+`endif
 endtask
 
 // A failing sector on slot 2, then back-to-back sectors on slot 0; returns their cycles.

@@ -865,6 +865,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_spec.svh"
   `include "tb_tests_ms.svh"
+  `include "tb_tests_gate.svh"
 
   // TEST SELECTION
   // Each test runs in an initial block of its own. Verilator inlines every task, and one block
@@ -903,7 +904,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -948,6 +949,7 @@ module tb_top;
 
   // Static processes of the window test, placed last for the same reason
   `include "tb_tests_ct.svh"
+  `TB_TEST(test_gate_mix, "test_gate_mix")
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/dgn_pkg.sv
+-f rtl/sim_macros.f
