@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+"""Prepare a routed netlist of one layout unit for a comparison with its RTL.
+
+The layout flow places a unit with its laid-out children turned into ports, one port a bit
+named <instance>__<pin>__<bit>. This script puts the children back as black-box instances,
+wired as in the unit's synthesized netlist, so that both sides hold the same boxes. Cells
+without pins (taps, fillers, decaps) carry no logic and are dropped. Every added port must
+find its box pin, or the script stops.
+"""
+
+import argparse
+import fnmatch
+import re
+import sys
+
+IDENT = r"(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
+DECL_RE = re.compile(r"^\s*(input|output|inout|wire)\s+(?:\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\]\s*)?(.*)$", re.S)
+ITEM_RE = re.compile(r"^(" + IDENT + r")\s*(?:\[\s*(-?\d+)\s*(?::\s*(-?\d+)\s*)?\])?$")
+CONST_RE = re.compile(r"^(\d*)'([bBhHdDoO])([0-9a-fA-FxXzZ_]+)$")
+INSTANCE_RE = re.compile(r"^\s*(" + IDENT + r")\s+(?:#\s*\(.*?\)\s*)?(" + IDENT + r")\s*\((.*)\)\s*$", re.S)
+
+
+def fail(message):
+    sys.exit(f"netlist_rebox: {message}")
+
+
+def statements(text, top):
+    """Statements of one module, split at semicolons, with their offsets in the text."""
+    match = re.search(r"^\s*module\s+" + re.escape(top) + r"\b", text, re.M)
+    if not match:
+        fail(f"no module {top}")
+    end = re.compile(r"^\s*endmodule\b", re.M).search(text, match.end())
+    if not end:
+        fail(f"module {top} has no end")
+    result = []
+    position = match.start()
+    for part in re.finditer(r"[^;]*;", text[match.start():end.start()], re.S):
+        result.append((match.start() + part.start(), match.start() + part.end(), part.group(0)))
+    return result, end.start()
+
+
+def declarations(parts):
+    widths = {}
+    ports = {}
+    wires = set()
+    for _, _, statement in parts:
+        match = DECL_RE.match(statement.rstrip(";"))
+        if not match:
+            continue
+        kind = match.group(1)
+        rng = (int(match.group(2)), int(match.group(3))) if match.group(2) is not None else None
+        for name in re.split(r"\s*,\s*", match.group(4).strip()):
+            if not name:
+                continue
+            widths[name] = rng
+            if kind == "wire":
+                wires.add(name)
+            else:
+                ports[name] = kind
+    return widths, ports, wires
+
+
+def bit_names(name, rng):
+    if rng is None:
+        return [name]
+    high, low = rng
+    step = 1 if high >= low else -1
+    return [f"{name}[{i}]" for i in range(high, low - step, -step)]
+
+
+def constant_bits(size, base, digits):
+    digits = digits.replace("_", "").lower()
+    width = int(size) if size else 32
+    if base in "bB":
+        bits = digits
+    elif base in "hH":
+        bits = "".join(c * 4 if c in "xz" else format(int(c, 16), "04b") for c in digits)
+    elif base in "oO":
+        bits = "".join(c * 3 if c in "xz" else format(int(c, 8), "03b") for c in digits)
+    else:
+        bits = format(int(digits), "b")
+    bits = bits[-width:].rjust(width, bits[0] if bits[0] in "xz" else "0")
+    return [f"1'b{b}" for b in bits]
+
+
+def expression_bits(expr, widths):
+    """Bits of a connection, most significant first."""
+    expr = expr.strip()
+    if not expr:
+        return []
+    if expr.startswith("{"):
+        if not expr.endswith("}"):
+            fail(f"cannot read the connection {expr[:60]}")
+        bits = []
+        for item in split_top(expr[1:-1]):
+            bits.extend(expression_bits(item, widths))
+        return bits
+    match = CONST_RE.match(expr)
+    if match:
+        return constant_bits(*match.groups())
+    match = ITEM_RE.match(expr)
+    if not match:
+        fail(f"cannot read the connection {expr[:60]}")
+    name = match.group(1)
+    if match.group(2) is None:
+        if name not in widths:
+            fail(f"undeclared net {name}")
+        return bit_names(name, widths[name])
+    if match.group(3) is None:
+        return [f"{name}[{match.group(2)}]"]
+    return bit_names(name, (int(match.group(2)), int(match.group(3))))
+
+
+def split_top(text):
+    items, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        if char == "{":
+            depth += 1
+        elif char == "}":
+            depth -= 1
+        elif char == "," and depth == 0:
+            items.append(text[start:index])
+            start = index + 1
+    items.append(text[start:])
+    return [item for item in items if item.strip()]
+
+
+def pins_of(body):
+    pins = []
+    for match in re.finditer(r"\.(\w+)\s*\(", body):
+        start = position = match.end()
+        depth = 1
+        while depth:
+            depth += {"(": 1, ")": -1}.get(body[position], 0)
+            position += 1
+        pins.append((match.group(1), body[start:position - 1]))
+    return pins
+
+
+def pin_direction(pin):
+    """Directions follow the port suffixes of the RTL."""
+    if pin.endswith("_o"):
+        return "output"
+    if pin.endswith("_i") or pin.endswith("_ni"):
+        return "input"
+    fail(f"pin {pin} follows no port naming rule")
+
+
+def port_name(instance, pin, bit):
+    name = f"{instance.lstrip(chr(92))}__{pin}__{bit}"
+    return name.replace(".", "_").replace("[", "_").replace("]", "")
+
+
+def written(name):
+    """An escaped name ends at white space."""
+    return name + " " if name.startswith("\\") else name
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--routed", required=True, help="routed netlist of the unit")
+    parser.add_argument("--synthesized", required=True, help="synthesized netlist, boxes in place")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--boxes", default="", help="modules laid out apart")
+    parser.add_argument("--drop", action="append", default=[],
+                        help="pattern of cells without pins that are dropped")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    boxes = args.boxes.replace(",", " ").split()
+
+    routed = open(args.routed).read()
+    routed_parts, routed_end = statements(routed, args.top)
+    routed_widths, routed_ports, routed_wires = declarations(routed_parts)
+
+    # BOX INSTANCES OF THE SYNTHESIZED NETLIST
+    instances = []
+    if boxes:
+        synthesized = open(args.synthesized).read()
+        synth_parts, _ = statements(synthesized, args.top)
+        synth_widths, synth_ports, _ = declarations(synth_parts)
+        box_re = re.compile(r"^(" + "|".join(re.escape(b) for b in boxes) + r")(?:__\w+)?$")
+        for _, _, statement in synth_parts:
+            match = INSTANCE_RE.match(statement.rstrip(";"))
+            if match and box_re.match(match.group(1)):
+                pins = [(pin, expression_bits(expr, synth_widths)) for pin, expr in pins_of(match.group(3))]
+                instances.append((match.group(1), match.group(2).strip(), pins))
+        found = {box_re.match(cell).group(1) for cell, _, _ in instances}
+        if found != set(boxes):
+            fail(f"boxes without an instance in the synthesized netlist: {sorted(set(boxes) - found)}")
+        if set(synth_ports) - set(routed_ports):
+            fail(f"ports of the synthesized unit missing after layout: {sorted(set(synth_ports) - set(routed_ports))[:8]}")
+        added = set(routed_ports) - set(synth_ports)
+    else:
+        added = set()
+
+    # BOX PINS TO ROUTED NETS
+    box_output_port = {}
+    for _, instance, pins in instances:
+        for pin, bits in pins:
+            if pin_direction(pin) == "output":
+                for index, net in enumerate(reversed(bits)):
+                    box_output_port[net] = port_name(instance, pin, index)
+    used = set()
+    open_wires = []
+    new_instances = []
+    for cell, instance, pins in instances:
+        connections = []
+        for pin, bits in pins:
+            routed_bits = []
+            for index, net in enumerate(reversed(bits)):
+                name = port_name(instance, pin, index)
+                if name in added:
+                    routed_bits.append(name)
+                    used.add(name)
+                elif net.startswith("1'b"):
+                    routed_bits.append(net)
+                elif pin_direction(pin) == "input" and (net in synth_ports or net.split("[")[0] in synth_ports):
+                    routed_bits.append(net)
+                elif pin_direction(pin) == "input" and box_output_port.get(net) in added:
+                    routed_bits.append(box_output_port[net])
+                    used.add(box_output_port[net])
+                elif pin_direction(pin) == "output":
+                    # a bit that the unit does not read gets a wire of its own
+                    open_wires.append(f"{name}__open")
+                    routed_bits.append(open_wires[-1])
+                else:
+                    fail(f"{instance}.{pin}[{index}] ({net}) has no net in the routed netlist")
+            connections.append((pin, list(reversed(routed_bits))))
+        new_instances.append((cell, instance, connections))
+    if added - used:
+        fail(f"ports of the routed netlist that no box pin takes: {sorted(added - used)[:8]}")
+
+    # EDITS OF THE ROUTED NETLIST
+    dropped = 0
+    edits = []
+    for start, end, statement in routed_parts:
+        text = statement.rstrip(";")
+        head = re.match(r"^\s*module\s+" + re.escape(args.top) + r"\s*\((.*)\)\s*$", text, re.S)
+        if head:
+            names = [n.strip() for n in head.group(1).split(",") if n.strip()]
+            kept = [written(n) for n in names if n not in added]
+            edits.append((start, end, f"\nmodule {args.top} (" + ",\n    ".join(kept) + ");"))
+            continue
+        match = DECL_RE.match(text)
+        if match and match.group(1) in ("input", "output"):
+            names = [n.strip() for n in re.split(r"\s*,\s*", match.group(4).strip()) if n.strip()]
+            if any(n in added for n in names):
+                if not all(n in added for n in names) or match.group(2) is not None:
+                    fail(f"an added port is declared beside others: {text.strip()[:80]}")
+                # a port that also has a net declaration keeps only that one
+                names = [n for n in names if n not in routed_wires]
+                edits.append((start, end, "\n wire " + ", ".join(names) + ";" if names else ""))
+            continue
+        match = INSTANCE_RE.match(text)
+        if match and any(fnmatch.fnmatchcase(match.group(1), p) for p in args.drop):
+            if match.group(3).strip():
+                fail(f"{match.group(1)} {match.group(2)} has pins and cannot be dropped")
+            edits.append((start, end, ""))
+            dropped += 1
+
+    known = set(routed_widths) | set(open_wires)
+
+    def reference(bit):
+        if bit.startswith("1'b"):
+            return bit
+        if bit not in known and bit.split("[")[0] not in known:
+            fail(f"unknown net {bit}")
+        return written(bit)
+
+    lines = [f" wire {name};\n" for name in open_wires]
+    for cell, instance, connections in new_instances:
+        pin_text = [f"    .{pin}({{" + ", ".join(reference(b) for b in bits) + "})"
+                    for pin, bits in connections]
+        lines.append(f" {cell} {written(instance)} (\n" + ",\n".join(pin_text) + ");\n")
+
+    out = []
+    position = 0
+    for start, end, replacement in edits:
+        out.append(routed[position:start])
+        out.append(replacement)
+        position = end
+    out.append(routed[position:routed_end])
+    out.append("".join(lines))
+    out.append(routed[routed_end:])
+    open(args.out, "w").write("".join(out))
+    print(f"netlist_rebox: {args.top}: {len(new_instances)} boxes put back on {len(used)} ports, "
+          f"{dropped} cells without pins dropped")
+
+
+if __name__ == "__main__":
+    main()
