@@ -27,6 +27,8 @@ help:
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
 	@echo "make pnr        layout of every unit of syn/pnr/units.mk at 2.5 ns, then the table (outside CI)"
+	@echo "make gate-sim   reset from X and the job mix on the netlist of make synth (outside CI)"
+	@echo "make pnr-equiv  every routed unit of the layout status file against its RTL (outside CI)"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top tests:  $(TOP_TESTS)"
@@ -326,6 +328,7 @@ endef
 include tools/tools.mk
 include syn/pnr/units.mk
 include tools/pnr.mk
+include tools/gate.mk
 
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call test_rules,$(t))))
 
