@@ -31,7 +31,10 @@ def read_status(path):
         if not words or words[0].startswith("#"):
             continue
         fields = {"unit": words[0]}
-        for word in words[1:]:
+        # the layout's own verdict comes last and may hold spaces
+        line, _, result = line.partition(" result=")
+        fields["result"] = result.strip()
+        for word in line.split()[1:]:
             if "=" not in word:
                 sys.exit(f"pnr_equiv: {path}:{number}: cannot read '{word}'")
             key, value = word.split("=", 1)
@@ -136,7 +139,10 @@ def main():
         missing = [key for key in ("netlist", "routed") if not os.path.isfile(unit[key])]
         missing += [] if os.path.isdir(unit["stages"]) else ["stages"]
         if missing:
-            results.append((name, unit["top"], -1, 0.0, "missing " + ", ".join(missing), False))
+            note = "missing " + ", ".join(missing)
+            if unit["result"]:
+                note += f" (layout: {unit['result'][:120]})"
+            results.append((name, unit["top"], -1, 0.0, note, False))
             continue
         start = time.time()
 
