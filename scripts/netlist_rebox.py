@@ -2,8 +2,10 @@
 """Prepare a routed netlist of one layout unit for a comparison with its RTL.
 
 The layout flow places a unit with its laid-out children turned into ports, one port a bit
-named <instance>__<pin>__<bit>. This script puts the children back as black-box instances,
-wired as in the unit's synthesized netlist, so that both sides hold the same boxes. Cells
+named <instance>__<pin>__<bit> where the unit's cells meet a child, and leaves out ports of
+the unit that only children use. This script puts the children back as black-box instances,
+wired as in the unit's synthesized netlist, and restores the ports of the unit, so that both
+sides hold the same boxes and ports. Cells
 without pins (taps, fillers, decaps) carry no logic and are dropped. Every added port must
 find its box pin, or the script stops.
 """
@@ -174,6 +176,7 @@ def main():
 
     # BOX INSTANCES OF THE SYNTHESIZED NETLIST
     instances = []
+    synth_widths, synth_ports = {}, {}
     if boxes:
         synthesized = open(args.synthesized).read()
         synth_parts, _ = statements(synthesized, args.top)
@@ -187,21 +190,31 @@ def main():
         found = {box_re.match(cell).group(1) for cell, _, _ in instances}
         if found != set(boxes):
             fail(f"boxes without an instance in the synthesized netlist: {sorted(set(boxes) - found)}")
-        if set(synth_ports) - set(routed_ports):
-            fail(f"ports of the synthesized unit missing after layout: {sorted(set(synth_ports) - set(routed_ports))[:8]}")
-        added = set(routed_ports) - set(synth_ports)
-    else:
-        added = set()
+    added = set(routed_ports) - set(synth_ports) if boxes else set()
+    # Ports that only boxes used are left out of the unit, and come back here.
+    restored = [name for name in synth_ports if name not in routed_ports]
+    port_bits = {bit for name in synth_ports for bit in bit_names(name, synth_widths[name])}
 
     # BOX PINS TO ROUTED NETS
-    box_output_port = {}
+    # A net of the synthesized netlist keeps the port name that the layout gave it at one of
+    # its box pins, a port of the unit keeps its own name, and a wire from box to box gets a
+    # new name.
+    routed_name = {}
+    box_driven = set()
     for _, instance, pins in instances:
         for pin, bits in pins:
-            if pin_direction(pin) == "output":
-                for index, net in enumerate(reversed(bits)):
-                    box_output_port[net] = port_name(instance, pin, index)
+            for index, net in enumerate(reversed(bits)):
+                name = port_name(instance, pin, index)
+                if pin_direction(pin) == "output":
+                    box_driven.add(net)
+                if name in added:
+                    if net in routed_name and routed_name[net] != name:
+                        fail(f"{net} has two ports, {routed_name[net]} and {name}")
+                    routed_name[net] = name
+
     used = set()
-    open_wires = []
+    new_wires = []
+    assigns = []
     new_instances = []
     for cell, instance, pins in instances:
         connections = []
@@ -209,22 +222,29 @@ def main():
             routed_bits = []
             for index, net in enumerate(reversed(bits)):
                 name = port_name(instance, pin, index)
-                if name in added:
-                    routed_bits.append(name)
-                    used.add(name)
-                elif net.startswith("1'b"):
+                output = pin_direction(pin) == "output"
+                if net.startswith("1'b"):
+                    if output:
+                        fail(f"{instance}.{pin}[{index}] drives a constant")
                     routed_bits.append(net)
-                elif pin_direction(pin) == "input" and (net in synth_ports or net.split("[")[0] in synth_ports):
+                elif net in port_bits:
                     routed_bits.append(net)
-                elif pin_direction(pin) == "input" and box_output_port.get(net) in added:
-                    routed_bits.append(box_output_port[net])
-                    used.add(box_output_port[net])
-                elif pin_direction(pin) == "output":
-                    # a bit that the unit does not read gets a wire of its own
-                    open_wires.append(f"{name}__open")
-                    routed_bits.append(open_wires[-1])
+                    if name in added:
+                        # the unit's cells read the port through a port of their own
+                        if not output:
+                            fail(f"{instance}.{pin}[{index}] reads port {net} beside port {name}")
+                        assigns.append((name, net))
+                elif net in routed_name:
+                    routed_bits.append(routed_name[net])
+                elif net in box_driven:
+                    wire = "rebox__" + re.sub(r"[^A-Za-z0-9_]", "_", net.lstrip("\\"))
+                    if wire not in new_wires:
+                        new_wires.append(wire)
+                    routed_bits.append(wire)
                 else:
                     fail(f"{instance}.{pin}[{index}] ({net}) has no net in the routed netlist")
+                if name in added:
+                    used.add(name)
             connections.append((pin, list(reversed(routed_bits))))
         new_instances.append((cell, instance, connections))
     if added - used:
@@ -238,7 +258,7 @@ def main():
         head = re.match(r"^\s*module\s+" + re.escape(args.top) + r"\s*\((.*)\)\s*$", text, re.S)
         if head:
             names = [n.strip() for n in head.group(1).split(",") if n.strip()]
-            kept = [written(n) for n in names if n not in added]
+            kept = [written(n) for n in names if n not in added] + [written(n) for n in restored]
             edits.append((start, end, f"\nmodule {args.top} (" + ",\n    ".join(kept) + ");"))
             continue
         match = DECL_RE.match(text)
@@ -258,7 +278,10 @@ def main():
             edits.append((start, end, ""))
             dropped += 1
 
-    known = set(routed_widths) | set(open_wires)
+    known = set(routed_widths) | set(new_wires) | set(restored)
+    for name in restored:
+        for bit in bit_names(name, synth_widths[name]):
+            known.add(bit)
 
     def reference(bit):
         if bit.startswith("1'b"):
@@ -267,7 +290,13 @@ def main():
             fail(f"unknown net {bit}")
         return written(bit)
 
-    lines = [f" wire {name};\n" for name in open_wires]
+    lines = []
+    for name in restored:
+        rng = synth_widths[name]
+        width = f"[{rng[0]}:{rng[1]}] " if rng else ""
+        lines.append(f" {synth_ports[name]} {width}{written(name)};\n")
+    lines += [f" wire {name};\n" for name in new_wires]
+    lines += [f" assign {name} = {written(net)};\n" for name, net in assigns]
     for cell, instance, connections in new_instances:
         pin_text = [f"    .{pin}({{" + ", ".join(reference(b) for b in bits) + "})"
                     for pin, bits in connections]
@@ -284,7 +313,7 @@ def main():
     out.append(routed[routed_end:])
     open(args.out, "w").write("".join(out))
     print(f"netlist_rebox: {args.top}: {len(new_instances)} boxes put back on {len(used)} ports, "
-          f"{dropped} cells without pins dropped")
+          f"{len(restored)} ports of the unit restored, {dropped} cells without pins dropped")
 
 
 if __name__ == "__main__":
