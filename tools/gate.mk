@@ -72,11 +72,14 @@ PNR_EQUIV_DIR = $(BUILD)/pnr-equiv
 PNR_EQUIV_BUDGET ?= 3600
 PNR_EQUIV_THREADS ?= 2
 PNR_EQUIV_UNITS ?=
+# Folder of the RTL that the layout was built from, the repository itself by default
+PNR_EQUIV_RTL ?= .
 
 pnr-equiv:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_EQUIV_DIR)
 	$(PYTHON) tools/pnr_equiv.py --status $(PNR_STATUS) --work $(PNR_EQUIV_DIR) --files $(DESIGN_F) \
+	  --rtl-root $(PNR_EQUIV_RTL) \
 	  --libs $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) --macros $(MACROS) --clock clk_i \
 	  --budget $(PNR_EQUIV_BUDGET) --threads $(PNR_EQUIV_THREADS) --gatesyn $(GATESYN) --eqcheck $(EQCHECK) \
 	  $(if $(PNR_EQUIV_UNITS),--units $(PNR_EQUIV_UNITS))

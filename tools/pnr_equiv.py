@@ -107,6 +107,8 @@ def main():
     parser.add_argument("--status", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--files", required=True, help="RTL file list")
+    parser.add_argument("--rtl-root", default=".",
+                        help="folder from which the file list's paths count, the repository by default")
     parser.add_argument("--libs", required=True, nargs="+", help="cell and macro Liberty files")
     parser.add_argument("--macros", nargs="*", default=[], help="macro modules of the RTL")
     parser.add_argument("--clock", nargs="+", default=["clk_i"])
@@ -131,6 +133,8 @@ def main():
 
     work = os.path.realpath(args.work)
     repo = os.getcwd()
+    rtl_root = os.path.realpath(args.rtl_root)
+    print(f"pnr_equiv: references from {args.files} in {rtl_root}", flush=True)
     results = []
     for name, unit in units.items():
         folder = os.path.join(work, name)
@@ -154,7 +158,7 @@ def main():
         for box in args.macros + unit["boxes"]:
             command += ["--blackbox", box]
         command += ["-f", args.files]
-        if run(command, os.path.join(folder, "ref.log"), repo) != 0:
+        if run(command, os.path.join(folder, "ref.log"), rtl_root) != 0:
             results.append((name, unit["top"], -1, time.time() - start, "reference not written", False))
             continue
         kinds = {line.split()[0] for line in open(os.path.join(folder, "findings.txt")) if line.strip()}
