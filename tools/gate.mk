@@ -25,7 +25,7 @@ GATE_PLANT_PORT ?= irq_o
 gate-netlist-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth first"; exit 1; }
-	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -3); \
+	@newer=$$(find rtl -name '*.sv*' -newer $(GATE_NETLIST) | head -3); \
 	  test -z "$$newer" || { echo "the RTL is newer than $(GATE_NETLIST) ($$newer): run make synth"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 
