@@ -20,8 +20,9 @@ import time
 PHYSICAL_CELLS = ["TAPCELL*", "FILLER*", "DECAP*"]
 VERDICTS = {0: "proved", 1: "not equivalent", 2: "undecided", 3: "netlist refused",
             4: "job refused", 5: "checker failed"}
-# Findings of gatesyn ref after which an x of the reference may take any value
-DONT_CARE_FINDINGS = ("x", "undriven", "full_case", "parallel_case")
+# Findings of gatesyn ref that name an x of the reference. The job keeps golden_x: free, so
+# the netlist must agree whatever such an x holds, and the finding is only listed.
+X_FINDINGS = ("x", "undriven", "full_case", "parallel_case")
 
 
 def read_status(path):
@@ -59,7 +60,7 @@ def yaml_list(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
-def write_job(folder, top, libs, golden_x, args):
+def write_job(folder, top, libs, args):
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
@@ -68,7 +69,7 @@ def write_job(folder, top, libs, golden_x, args):
         f"verilog_design2_top: '{top}'",
         f"liberty_files: {yaml_list(libs)}",
         "mode: replace",
-        f"golden_x: {golden_x}",
+        "golden_x: free",
         "coarse_cells: true",
         f"clock: {yaml_list(args.clock)}",
         "hints: ['in/stages']",
@@ -162,7 +163,7 @@ def main():
             results.append((name, unit["top"], -1, time.time() - start, "reference not written", False))
             continue
         kinds = {line.split()[0] for line in open(os.path.join(folder, "findings.txt")) if line.strip()}
-        dont_care = sorted(kinds & set(DONT_CARE_FINDINGS))
+        x_kinds = sorted(kinds & set(X_FINDINGS))
         if "stop" in kinds:
             results.append((name, unit["top"], -1, time.time() - start, "reference stopped", False))
             continue
@@ -181,11 +182,11 @@ def main():
         shutil.copytree(unit["stages"], os.path.join(folder, "in/stages"), symlinks=False)
 
         # PROOF
-        write_job(folder, unit["top"], args.libs, "dont_care" if dont_care else "free", args)
+        write_job(folder, unit["top"], args.libs, args)
         code, seconds, verdict = check(folder, args.eqcheck)
         note = VERDICTS.get(code, f"exit {code}")
-        if dont_care:
-            note += f" (x of the RTL taken as free: {', '.join(dont_care)})"
+        if x_kinds:
+            note += f" (reference findings: {', '.join(x_kinds)})"
         results.append((name, unit["top"], code, time.time() - start, note, code == 0))
         print(f"pnr_equiv: {name} ({unit['top']}): {note}, exit {code}, {seconds:.0f} s: {verdict}",
               flush=True)
