@@ -380,6 +380,60 @@ separate make targets, two at a time, while other jobs loaded the machine (load 
 on 8 cores). Their rows add up to 4,020 s, and `make pnr` as one call has not been
 timed yet.
 
+## Gate-level runs and equivalence
+
+Two targets outside CI check the netlists against the RTL. Each exits non-zero on any
+failure. The tools behind them are listed in `tools/README.rst`.
+
+`make gate-sim` takes the netlist of `make synth` (it refuses one older than the RTL) and
+runs it in the simulator in four states, every flop starting at X, with the ASAP7 cell
+models of the kit in `$(FLOW_HOME)` and the register file models of `rtl/macros/sim`:
+
+- Reset from X (`dv/gate/tb_reset_x.sv`). With the APB and AXI ports idle, the reset is
+  asserted for 8 cycles and released between clock edges. The test fails if `pready_o`,
+  `pslverr_o`, `irq_o` or an AXI valid or ready is unknown or high in reset, or unknown at
+  a clock edge or a change in the 64 cycles after. The target then runs the same test on a
+  copy of the netlist in which the flop behind `irq_o` has no reset
+  (`scripts/netlist_drop_reset.py`), and fails unless the test fails there on `irq_o`.
+- The top-level test `test_gate_mix` on seeds 1 and 2, with `GATE_LEVEL` defined, which
+  leaves out the code table port reader of `test_ct_ram` because it forces nets inside the
+  RTL hierarchy. The test loads slot 1 and runs an encode, a bit-flipping decode and a
+  min-sum decode of a 512 B sector (hard min-sum) and of a 4 KiB + 64 B sector (soft
+  min-sum from five reads), each checked against the C model as in RTL simulation. The
+  same test runs at RTL in `make test`.
+
+`make pnr-equiv` reads the layout status file (`PNR_STATUS`), which names for each routed
+unit its top module, the children laid out apart, its synthesized netlist, the stages
+folder of that synthesis and the routed netlist. The equivalence checker proves each routed
+netlist equal to the RTL of its top, with the register file macros and the children laid
+out apart compared at their pins as black boxes. Only a proof counts as a pass. A
+difference, an undecided proof, a spent time budget (one hour a unit by default,
+`PNR_EQUIV_BUDGET`) or a missing file fails the unit. The target then checks a copy of the
+smallest proved unit with one AND2 cell turned into an OR2 and fails unless the checker
+finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
+
+| Check | Target | Result | Run time |
+|---|---|---|---|
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 21 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 20 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 201 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 166 s |
+
+The run times were taken on a shared 8-core machine under a load of about 25. The whole of
+`make gate-sim` took about 7 minutes.
+
+Equivalence of the routed units (`make pnr-equiv`):
+
+| Unit | Top | Children laid out apart | Result | Run time |
+|---|---|---|---|---|
+| top | `dgn_top` | the eight units of the top | proved | 10 s |
+| bf_core | `dgn_bf_core` | none | fails, no routed netlist (the layout stopped before its report) | |
+| planted change in a copy of top | `dgn_top` | | caught, exit 1 | 9 s |
+
+The other units of the layout had no routed netlist when this was run. As a test of the
+job on a large unit, the synthesized netlist of `dgn_bf_core` (271,576 cells) was proved
+equal to its RTL in 10 min 30 s on two threads.
+
 ## Known issues
 
 No measured target is missed, and every test of `make test` passes.
