@@ -1,15 +1,10 @@
 #!/usr/bin/env python3
-"""Write a copy of a gate netlist in which the flop behind one output has no reset.
-
-The output is traced back through buffers and inverters (cells with pins A and Y) to the flop
-that drives it, and that flop's RESETN or SETN pin on the reset net is tied inactive. The copy serves as a
-planted fault that the reset test of the netlist must catch.
-"""
 
 import argparse
 import re
 import sys
 
+# Instances as synthesis writes them, one pin a line
 INSTANCE_RE = re.compile(r"^  (\S+) (\\\S+ |\S+) \(\n(.*?)\n  \);\n", re.M | re.S)
 PIN_RE = re.compile(r"\.(\w+)\((.*?)\)(?:,|$)", re.M)
 RESET_PINS = ("RESETN", "SETN")
@@ -30,7 +25,8 @@ def module_span(text, module):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Copy of a netlist whose flop behind one output has no reset")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--module", required=True, help="module that drives the output")
     parser.add_argument("--port", required=True, help="output port of that module")

@@ -1,14 +1,4 @@
 #!/usr/bin/env python3
-"""Prepare a routed netlist of one layout unit for a comparison with its RTL.
-
-The layout flow places a unit with its laid-out children turned into ports, one port a bit
-named <instance>__<pin>__<bit> where the unit's cells meet a child, and leaves out ports of
-the unit that only children use. This script puts the children back as black-box instances,
-wired as in the unit's synthesized netlist, and restores the ports of the unit, so that both
-sides hold the same boxes and ports. Cells
-without pins (taps, fillers, decaps) carry no logic and are dropped. Every added port must
-find its box pin, or the script stops.
-"""
 
 import argparse
 import fnmatch
@@ -35,7 +25,6 @@ def statements(text, top):
     if not end:
         fail(f"module {top} has no end")
     result = []
-    position = match.start()
     for part in re.finditer(r"[^;]*;", text[match.start():end.start()], re.S):
         result.append((match.start() + part.start(), match.start() + part.end(), part.group(0)))
     return result, end.start()
@@ -149,6 +138,7 @@ def pin_direction(pin):
 
 
 def port_name(instance, pin, bit):
+    """Name that the layout gives the port of one bit of a child's pin."""
     name = f"{instance.lstrip(chr(92))}__{pin}__{bit}"
     return name.replace(".", "_").replace("[", "_").replace("]", "")
 
@@ -159,7 +149,8 @@ def written(name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Routed netlist of a layout unit with its children put back as black boxes")
     parser.add_argument("--routed", required=True, help="routed netlist of the unit")
     parser.add_argument("--synthesized", required=True, help="synthesized netlist, boxes in place")
     parser.add_argument("--top", required=True)
