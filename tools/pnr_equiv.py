@@ -1,13 +1,4 @@
 #!/usr/bin/env python3
-"""Prove the routed netlist of every laid-out unit equal to its RTL with eqcheck.
-
-Each line of the layout status file names a unit, its top module, the children laid out
-apart (black boxes), its synthesized netlist, the stages folder of that synthesis and the
-routed netlist. For each unit this script writes the reference with `gatesyn ref`, puts the
-children back into a copy of the routed netlist (scripts/netlist_rebox.py), writes the job
-file and runs `eqcheck --config`. Only exit 0 passes. One unit is also checked against a
-copy of its netlist with one cell changed, which must end in exit 1.
-"""
 
 import argparse
 import os
@@ -104,7 +95,7 @@ def plant_change(source, target):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Equivalence of every routed unit of the layout status file")
     parser.add_argument("--status", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--files", required=True, help="RTL file list")
