@@ -132,10 +132,11 @@ def main():
         folder = os.path.join(work, name)
         shutil.rmtree(folder, ignore_errors=True)
         os.makedirs(os.path.join(folder, "in"))
-        missing = [key for key in ("netlist", "routed") if not os.path.isfile(unit[key])]
-        missing += [] if os.path.isdir(unit["stages"]) else ["stages"]
+        missing = [what for key, what in (("routed", "routed netlist"), ("netlist", "synthesized netlist"))
+                   if not os.path.isfile(unit[key])]
+        missing += [] if os.path.isdir(unit["stages"]) else ["stages folder"]
         if missing:
-            note = "missing " + ", ".join(missing)
+            note = "no " + ", no ".join(missing)
             if unit["result"]:
                 note += f" (layout: {unit['result'][:120]})"
             results.append((name, unit["top"], -1, 0.0, note, False))
