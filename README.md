@@ -422,17 +422,33 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 The run times were taken on a shared 8-core machine under a load of about 25. The whole of
 `make gate-sim` took about 7 minutes.
 
-Equivalence of the routed units (`make pnr-equiv`):
+Equivalence of the routed units (`make pnr-equiv`, one run over the layout status file with
+14 units, 4 min 33 s on two threads):
 
-| Unit | Top | Children laid out apart | Result | Run time |
-|---|---|---|---|---|
-| top | `dgn_top` | the eight units of the top | proved | 10 s |
-| bf_core | `dgn_bf_core` | none | fails, no routed netlist (the layout stopped before its report) | |
-| planted change in a copy of top | `dgn_top` | | caught, exit 1 | 9 s |
+| Unit | Top | Children laid out apart | Routed cells (macros) | Result | Proof time |
+|---|---|---|---|---|---|
+| top | `dgn_top` | the eight units of the top | 4 | proved | 2 s |
+| regs | `dgn_regs` | none | 3,573 | proved | 2 s |
+| code_table | `dgn_code_table` | none | 54,420 (16) | proved | 29 s |
+| job_engine | `dgn_job_engine` | none | 26,539 (16) | proved | 12 s |
+| axi_mgr | `dgn_axi_mgr` | none | 105,052 | proved | 37 s |
+| encoder | `dgn_encoder` | none | 50,500 | proved | 48 s |
+| result_writer | `dgn_result_writer` | none | 13,618 | proved | 11 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | none | 225,280 | proved | 66 s |
+| ms_seq | `dgn_layer_seq` | none | 53,454 | proved | 32 s |
+| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,716 | proved | 32 s |
+| bf_core | `dgn_bf_core` | none | | fails, no routed netlist | |
+| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | fails, no routed netlist (673 DRC violations left by the router) | |
+| ms_cnu | `dgn_ms_cnu` | none | | fails, no routed netlist | |
+| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | | fails, no routed netlist (1,439 DRC violations left by the router) | |
+| planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 1 s |
 
-The other units of the layout had no routed netlist when this was run. As a test of the
-job on a large unit, the synthesized netlist of `dgn_bf_core` (271,576 cells) was proved
-equal to its RTL in 10 min 30 s on two threads.
+The four units without a routed netlist had not finished their layout when this was run,
+and the target fails on them until they do. The references of `dgn_layer_seq`,
+`dgn_ms_decoder`, `dgn_encoder` and `dgn_result_writer` hold an x constant by the findings
+of the reference writer. Their proofs keep such an x free, so the netlist had to agree
+whatever value it takes. As a test of the job on a large unit, the synthesized netlist of
+`dgn_bf_core` (271,576 cells) was proved equal to its RTL in 10 min 30 s on two threads.
 
 ## Known issues
 
