@@ -42,13 +42,15 @@ gate-reset-x: gate-netlist-check
 	echo "pass gate-reset-x, $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) scripts/netlist_drop_reset.py --netlist $(GATE_NETLIST) --module $(GATE_PLANT_MODULE) \
 	  --port $(GATE_PLANT_PORT) --out $(GATE_DIR)/planted_reset.v
-	@$(GATE_SIM) $(GATE_DIR)/planted_reset.v dv/gate/tb_reset_x.sv --top tb_reset_x --seed 1 \
+	@start=$$(date +%s); \
+	$(GATE_SIM) $(GATE_DIR)/planted_reset.v dv/gate/tb_reset_x.sv --top tb_reset_x --seed 1 \
 	  > $(GATE_DIR)/reset_x_planted.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ] || ! grep -q "tb: $(GATE_PLANT_PORT) is x" $(GATE_DIR)/reset_x_planted.log; then \
 	  tail -20 $(GATE_DIR)/reset_x_planted.log; \
 	  echo "FAIL gate-reset-x: the copy without the reset of $(GATE_PLANT_PORT) passed (exit $$rc)"; exit 1; \
 	fi; \
-	echo "pass gate-reset-x planted copy: $$(grep -c 'ERROR: .*$(GATE_PLANT_PORT) is x' $(GATE_DIR)/reset_x_planted.log) checks saw $(GATE_PLANT_PORT) unknown"
+	echo "pass gate-reset-x planted copy: $$(grep -c 'ERROR: .*$(GATE_PLANT_PORT) is x' $(GATE_DIR)/reset_x_planted.log)" \
+	  "checks saw $(GATE_PLANT_PORT) unknown, $$(( $$(date +%s) - start )) s"
 
 gate-mix: gate-netlist-check
 	@for seed in $(GATE_SEEDS); do \
