@@ -414,13 +414,13 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 21 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 20 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 201 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 166 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 5 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 9 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 79 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 70 s |
 
-The run times were taken on a shared 8-core machine under a load of about 25. The whole of
-`make gate-sim` took about 7 minutes.
+The whole of `make gate-sim` took 2 min 39 s on a shared 8-core machine under a load of
+about 11, and 7 minutes under a load of about 25.
 
 Equivalence of the routed units (`make pnr-equiv`, one run over the layout status file with
 14 units, 4 min 33 s on two threads):
