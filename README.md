@@ -496,8 +496,6 @@ Features not built yet, weaknesses and open checks:
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
-- Equivalence of the routed netlists and gate-level simulation are not written yet. The
-  storage figures come from synthesis before placement.
 - `make pnr` misses its criteria in four units (*Layout*, *Results*). The 128 x 64
   register files leave DRC violations at their pin edges in `bf_decoder`, `ms_datapath`
   and `ms_cnu`, `bf_core` misses setup by 115 ps at its syndrome update ports, and
@@ -508,6 +506,9 @@ Features not built yet, weaknesses and open checks:
 - In the routed netlist of a unit with black boxes, the box pins are ports named
   `<instance>__<pin>__<bit>`, and a wire from a box straight to another box or to a block
   port belongs to no unit.
+- `make pnr-equiv` fails on `bf_core`, `bf_decoder`, `ms_cnu` and `ms_datapath`, which had
+  no routed netlist when it was run. The gate-level runs simulate the netlist before
+  placement, without delays.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
 - The encoder requests the next job's source only after the current job has read all of
   its columns, so back-to-back encodes at 80-cycle read latency take 215 cycles for 130
