@@ -182,6 +182,11 @@ def main():
         if found != set(boxes):
             fail(f"boxes without an instance in the synthesized netlist: {sorted(set(boxes) - found)}")
     added = set(routed_ports) - set(synth_ports) if boxes else set()
+    turned = sorted(name for name in synth_ports
+                    if name in routed_ports and routed_ports[name] != synth_ports[name])
+    if turned:
+        fail("ports whose direction differs after layout: " + ", ".join(
+            f"{name} ({synth_ports[name]}, now {routed_ports[name]})" for name in turned[:8]))
     # Ports that only boxes used are left out of the unit, and come back here.
     restored = [name for name in synth_ports if name not in routed_ports]
     port_bits = {bit for name in synth_ports for bit in bit_names(name, synth_widths[name])}
