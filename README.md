@@ -423,32 +423,35 @@ The whole of `make gate-sim` took 2 min 39 s on a shared 8-core machine under a 
 about 11, and 7 minutes under a load of about 25.
 
 Equivalence of the routed units (`make pnr-equiv`, one run over the layout status file with
-14 units, 4 min 33 s on two threads):
+14 units, 3 min 56 s on two threads):
 
 | Unit | Top | Children laid out apart | Routed cells (macros) | Result | Proof time |
 |---|---|---|---|---|---|
-| top | `dgn_top` | the eight units of the top | 4 | proved | 2 s |
+| top | `dgn_top` | the eight units of the top | 4 | proved | 1 s |
 | regs | `dgn_regs` | none | 3,573 | proved | 2 s |
-| code_table | `dgn_code_table` | none | 54,420 (16) | proved | 29 s |
-| job_engine | `dgn_job_engine` | none | 26,539 (16) | proved | 12 s |
-| axi_mgr | `dgn_axi_mgr` | none | 105,052 | proved | 37 s |
-| encoder | `dgn_encoder` | none | 50,500 | proved | 48 s |
-| result_writer | `dgn_result_writer` | none | 13,618 | proved | 11 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | none | 225,280 | proved | 66 s |
-| ms_seq | `dgn_layer_seq` | none | 53,454 | proved | 32 s |
-| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,716 | proved | 32 s |
+| code_table | `dgn_code_table` | none | 54,420 (16) | proved | 19 s |
+| job_engine | `dgn_job_engine` | none | 26,539 (16) | proved | 8 s |
+| axi_mgr | `dgn_axi_mgr` | none | 105,052 | proved | 24 s |
+| encoder | `dgn_encoder` | none | 50,500 | proved | 31 s |
+| result_writer | `dgn_result_writer` | none | 13,618 | proved | 9 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | none | 225,280 | proved | 87 s |
+| ms_seq | `dgn_layer_seq` | none | 53,454 | proved | 25 s |
+| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,716 | proved | 24 s |
+| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | fails, `ct_bf_plane_o` is an input of the routed netlist and an output of the RTL | |
 | bf_core | `dgn_bf_core` | none | | fails, no routed netlist | |
-| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | fails, no routed netlist (673 DRC violations left by the router) | |
 | ms_cnu | `dgn_ms_cnu` | none | | fails, no routed netlist | |
-| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | | fails, no routed netlist (1,439 DRC violations left by the router) | |
+| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | | fails, no routed netlist | |
 | planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 1 s |
 
-The four units without a routed netlist had not finished their layout when this was run,
-and the target fails on them until they do. The references of `dgn_layer_seq`,
-`dgn_ms_decoder`, `dgn_encoder` and `dgn_result_writer` hold an x constant by the findings
-of the reference writer. Their proofs keep such an x free, so the netlist had to agree
-whatever value it takes. As a test of the job on a large unit, the synthesized netlist of
-`dgn_bf_core` (271,576 cells) was proved equal to its RTL in 10 min 30 s on two threads.
+The routed netlist of `bf_decoder` names `ct_bf_plane_o` in its port list without
+declaring it, so it reads as an input. In the RTL that output is driven by the flipping
+core (`syn_set_o`), which the unit reads through a port of its own, and the proof is not
+started. Three units had not finished their layout when this was run, and the target fails
+on them until they do. The references of `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder`
+and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such an x free, so
+the netlist had to agree whatever value it takes. As a test of the job on a large unit, the
+synthesized netlist of `dgn_bf_core` (271,576 cells) was proved equal to its RTL in
+10 min 30 s on two threads.
 
 ## Known issues
 
@@ -506,9 +509,10 @@ Features not built yet, weaknesses and open checks:
 - In the routed netlist of a unit with black boxes, the box pins are ports named
   `<instance>__<pin>__<bit>`, and a wire from a box straight to another box or to a block
   port belongs to no unit.
-- `make pnr-equiv` fails on `bf_core`, `bf_decoder`, `ms_cnu` and `ms_datapath`, which had
-  no routed netlist when it was run. The gate-level runs simulate the netlist before
-  placement, without delays.
+- `make pnr-equiv` fails on `bf_core`, `ms_cnu` and `ms_datapath`, which had no routed
+  netlist when it was run, and on `bf_decoder`, whose routed netlist turns the output
+  `ct_bf_plane_o` into an input. The gate-level runs simulate the netlist before placement,
+  without delays.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
 - The encoder requests the next job's source only after the current job has read all of
   its columns, so back-to-back encodes at 80-cycle read latency take 215 cycles for 130
