@@ -439,15 +439,16 @@ Equivalence of the routed units (`make pnr-equiv`, one run over the layout statu
 | ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,716 | proved | 24 s |
 | bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | fails, `ct_bf_plane_o` is an input of the routed netlist and an output of the RTL | |
 | bf_core | `dgn_bf_core` | none | | fails, no routed netlist | |
-| ms_cnu | `dgn_ms_cnu` | none | | fails, no routed netlist | |
+| ms_cnu | `dgn_ms_cnu` | none | 590,018 (16) | proved (run alone after its layout finished) | 216 s |
 | ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | | fails, no routed netlist | |
 | planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 1 s |
 
 The routed netlist of `bf_decoder` names `ct_bf_plane_o` in its port list without
 declaring it, so it reads as an input. In the RTL that output is driven by the flipping
 core (`syn_set_o`), which the unit reads through a port of its own, and the proof is not
-started. Three units had not finished their layout when this was run, and the target fails
-on them until they do. The references of `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder`
+started. Two units (`bf_core`, `ms_datapath`) had no routed netlist when this was written,
+and the target fails on them until they do. The router left DRC violations in `ms_cnu`,
+which do not change its netlist. The references of `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder`
 and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such an x free, so
 the netlist had to agree whatever value it takes. As a test of the job on a large unit, the
 synthesized netlist of `dgn_bf_core` (271,576 cells) was proved equal to its RTL in
@@ -509,8 +510,8 @@ Features not built yet, weaknesses and open checks:
 - In the routed netlist of a unit with black boxes, the box pins are ports named
   `<instance>__<pin>__<bit>`, and a wire from a box straight to another box or to a block
   port belongs to no unit.
-- `make pnr-equiv` fails on `bf_core`, `ms_cnu` and `ms_datapath`, which had no routed
-  netlist when it was run, and on `bf_decoder`, whose routed netlist turns the output
+- `make pnr-equiv` fails on `bf_core` and `ms_datapath`, which had no routed netlist when
+  it was run, and on `bf_decoder`, whose routed netlist turns the output
   `ct_bf_plane_o` into an input. The gate-level runs simulate the netlist before placement,
   without delays.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
