@@ -448,7 +448,7 @@ declaring it, so it reads as an input. In the RTL that output is driven by the f
 core (`syn_set_o`), which the unit reads through a port of its own, and the proof is not
 started. Two units (`bf_core`, `ms_datapath`) had no routed netlist when this was written,
 and the target fails on them until they do. The router left DRC violations in `ms_cnu`,
-which do not change its netlist. The references of `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder`
+and the proof covers its netlist only. The references of `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder`
 and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such an x free, so
 the netlist had to agree whatever value it takes. As a test of the job on a large unit, the
 synthesized netlist of `dgn_bf_core` (271,576 cells) was proved equal to its RTL in
