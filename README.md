@@ -439,9 +439,10 @@ Equivalence of the routed units (`make pnr-equiv`, one run over the layout statu
 | ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,716 | proved | 24 s |
 | bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | fails, `ct_bf_plane_o` is an input of the routed netlist and an output of the RTL | |
 | bf_core | `dgn_bf_core` | none | | fails, no routed netlist | |
-| ms_cnu | `dgn_ms_cnu` | none | 590,018 (16) | proved (run alone after its layout finished) | 216 s |
+| ms_cnu | `dgn_ms_cnu` | none | 590,018 (16) | proved (run alone after its layout finished) | 232 s |
 | ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | | fails, no routed netlist | |
 | planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 1 s |
+| planted change in a copy of ms_cnu (run alone) | `dgn_ms_cnu` | | | caught, exit 1 | 379 s |
 
 The routed netlist of `bf_decoder` names `ct_bf_plane_o` in its port list without
 declaring it, so it reads as an input. In the RTL that output is driven by the flipping
