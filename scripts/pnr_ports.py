@@ -167,7 +167,10 @@ def main():
             return renames[key] + (" " if token.endswith(" ") else "")
         return token
 
-    rest = token_re.sub(replace, rest)
+    # Declarations keep their names, so a unit output that a box drives is dropped below
+    # rather than turned into a second declaration of the new input.
+    rest = "".join(line if DECL_RE.match(line) else token_re.sub(replace, line)
+                   for line in rest.splitlines(keepends=True))
 
     # Ports of the unit that only a box used go, because the box reaches them itself. A
     # vector goes only when none of its bits is left.
