@@ -83,7 +83,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.36 GB/s (seed 1, simulator), 5.39 GB/s (seed 2) | `make test-top_throughput` |
-| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.00 GB/s against 5.37 GB/s alone (128 sectors, random backpressure); 56 sectors beside 8 soft jobs took 13,768 cycles from the first load to the last result write, as many as alone (seed 1; 14,027 both on seed 2, in-order memory at a fixed 80-cycle latency) | `make test-top_throughput_soft` |
+| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.00 and 5.02 GB/s against 5.36 and 5.39 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,757 cycles from the first load to the last result write, as many as alone (seed 1; 13,732 both on seed 2, in-order memory at a fixed 80-cycle latency) | `make test-top_throughput_soft` |
 | Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.11 and 5.15 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
 | Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
