@@ -1,4 +1,5 @@
-// Layer sequencer against a fixed-latency datapath model, a code-table port and scripted weights.
+// Layer sequencer against a datapath model of fixed latencies and held orders, a code-table
+// port and scripted weights.
 module tb_layer_seq;
   import dgn_pkg::*;
 
@@ -210,6 +211,27 @@ module tb_layer_seq;
   int in_flight_wb = 0;
   int in_flight_rd = 0;
 
+  // Held orders, drawn per pass. Some write-backs are held until their row has committed and a
+  // later row that takes the column has started. The commits of the last row of each group and
+  // of one more row are held, each until the sequencer idles with every other write-back in,
+  // and the later commits wait behind them.
+  int mix_pct = 0;
+  bit hold_wb = 1'b0;
+  bit hold_rd = 1'b0;
+  int held_col[$];
+  int held_row[$];
+  bit held_done[$];  // the row committed
+  bit held_want[$];  // a later row with the column started
+  int held_due[$];  // -1 while held
+  dgn_ms_row_done_t rd_q[$];
+  int rd_due[$];  // -1 while held
+  int hold_idle = 20;
+  int hold_pos;  // pass order of the held commit
+  int hold_lat;  // added commit latency of a pass with held commits
+  int last_op_cycle = 0;
+  int late_wb = 0;  // write-backs after their row's commit
+  int held_rd = 0;  // commits held until idle
+
   // Model state
   bit col_pending[NB_MAX];
   bit row_pending[MB_MAX];
@@ -260,6 +282,7 @@ module tb_layer_seq;
   int out_abort_cycle;
 
   task automatic pass_begin(dgn_ms_op_e kind, int iter);
+    int pick;
     exp_kind = kind;
     exp_iter = iter;
     seq_idx = 0;
@@ -268,6 +291,12 @@ module tb_layer_seq;
     pass_issued = 1'b0;
     iter_nonzero = 1'b0;
     check_sum = 0;
+    // of the held passes, 2 in 5 hold write-backs, 1 in 5 commits and 2 in 5 both
+    pick = $urandom_range(1, 100);
+    hold_wb = (pick <= mix_pct) && (pick % 5 != 2);
+    hold_rd = (pick <= mix_pct) && (pick % 5 >= 2);
+    hold_pos = $urandom_range(0, mb - 1);
+    hold_lat = $urandom_range(0, 20);
   endtask
 
   // Every row_done of the finished pass is in, so the next step is known.
@@ -296,6 +325,10 @@ module tb_layer_seq;
     end
   endtask
 
+  function automatic bit rd_held(int idx);
+    return idx == hold_pos || (idx + 1) % (mb / GROUPS) == 0;
+  endfunction
+
   function automatic int row_weight(dgn_ms_op_e kind, int iter);
     if (kind == MS_OP_ITER) begin
       return ($urandom_range(1, 100) <= p_iter_zero) ? 0 : $urandom_range(0, 3);
@@ -312,6 +345,7 @@ module tb_layer_seq;
 
     // Op of this cycle against the model as it stood before this cycle's events
     if (rst_n && op_valid) begin
+      last_op_cycle = cycle;
       if (op.kind == MS_OP_OUT) begin
         if (!out_running) fail("output op outside an output pass");
         if (int'(op.col) != out_exp_col)
@@ -346,6 +380,11 @@ module tb_layer_seq;
             end
             pass_first_cycle = cycle;
             pass_first_kind  = exp_kind;
+          end
+          for (int i = 0; i < held_col.size(); i++) begin
+            if (held_row[i] == int'(op.row)) continue;
+            for (int p = 0; p < row_n[op.row]; p++)
+            if (row_col[op.row][p] == held_col[i]) held_want[i] = 1'b1;
           end
           row_open   = 1'b1;
           open_row   = int'(op.row);
@@ -402,6 +441,8 @@ module tb_layer_seq;
       if (row_done.kind == MS_OP_ITER) begin
         row_pending[row_done.row] = 1'b0;
         fresh[row_done.row] = 1'b0;
+        for (int i = 0; i < held_row.size(); i++)
+        if (held_row[i] == int'(row_done.row)) held_done[i] = 1'b1;
         iter_nonzero |= (row_done.synd_weight != '0);
       end else begin
         check_sum += int'(row_done.synd_weight);
@@ -416,10 +457,19 @@ module tb_layer_seq;
         col_pending[op.col] = 1'b1;
         writer[op.col] = '{valid: 1'b1, row: op.row, shift: op.shift, pos: op.pos};
         if (op.row_first) row_pending[op.row] = 1'b1;
-        slot_next = (cycle + wb_lat) % Ring;
-        if (ring_wb_valid[slot_next]) fail("testbench write-back ring collision");
-        ring_wb_valid[slot_next] = 1'b1;
-        ring_wb_col[slot_next]   = int'(op.col);
+        // a row with a held commit returns its write-backs on time
+        if (hold_wb && !(hold_rd && rd_held(seq_idx)) && $urandom_range(1, 100) <= 50) begin
+          held_col.push_back(int'(op.col));
+          held_row.push_back(int'(op.row));
+          held_done.push_back(1'b0);
+          held_want.push_back(1'b0);
+          held_due.push_back(-1);
+        end else begin
+          slot_next = (cycle + wb_lat) % Ring;
+          if (ring_wb_valid[slot_next]) fail("testbench write-back ring collision");
+          ring_wb_valid[slot_next] = 1'b1;
+          ring_wb_col[slot_next]   = int'(op.col);
+        end
         in_flight_wb++;
       end
       if (op.row_last) begin
@@ -433,10 +483,16 @@ module tb_layer_seq;
         rd.synd_weight = pass_zero ? '0 : ROW_SYND_W'(row_weight(op.kind, exp_iter));
         // one row of a nonzero pass is nonzero for sure
         if (!pass_zero && seq_idx == 0 && rd.synd_weight == '0) rd.synd_weight = ROW_SYND_W'(1);
-        slot_next = (cycle + row_lat) % Ring;
-        if (ring_rd_valid[slot_next]) fail("testbench row_done ring collision");
-        ring_rd_valid[slot_next] = 1'b1;
-        ring_rd[slot_next] = rd;
+        if (hold_rd || rd_q.size() != 0) begin
+          // commits stay in row order behind the held one
+          rd_q.push_back(rd);
+          rd_due.push_back((hold_rd && rd_held(seq_idx)) ? -1 : cycle + row_lat + hold_lat);
+        end else begin
+          slot_next = (cycle + row_lat) % Ring;
+          if (ring_rd_valid[slot_next]) fail("testbench row_done ring collision");
+          ring_rd_valid[slot_next] = 1'b1;
+          ring_rd[slot_next] = rd;
+        end
         in_flight_rd++;
         seq_idx++;
         if (seq_idx == mb) pass_issued = 1'b1;
@@ -449,6 +505,40 @@ module tb_layer_seq;
     wb_col <= COL_W'(ring_wb_col[slot_next]);
     row_done_valid <= ring_rd_valid[slot_next];
     row_done <= ring_rd[slot_next];
+    // a held write-back goes a few cycles after both, or once the sequencer idles after the commit
+    for (int i = 0; i < held_col.size(); i++) begin
+      if (held_due[i] < 0 && held_done[i] && held_want[i])
+        held_due[i] = cycle + $urandom_range(0, 6);
+      if (held_due[i] < 0 && held_done[i] && cycle - last_op_cycle >= 8) held_due[i] = cycle + 1;
+    end
+    if (!ring_wb_valid[slot_next]) begin
+      for (int i = 0; i < held_col.size(); i++) begin
+        if (held_due[i] >= 0 && held_due[i] <= cycle + 1) begin
+          wb_valid <= 1'b1;
+          wb_col   <= COL_W'(held_col[i]);
+          late_wb++;
+          held_col.delete(i);
+          held_row.delete(i);
+          held_done.delete(i);
+          held_want.delete(i);
+          held_due.delete(i);
+          break;
+        end
+      end
+    end
+    // a held commit goes once the sequencer idles with every write-back in
+    if (rd_q.size() != 0 && rd_due[0] < 0 && in_flight_wb == held_col.size()
+        && cycle - last_op_cycle >= hold_idle) begin
+      rd_due[0] = cycle + 1;
+      held_rd++;
+      hold_idle = $urandom_range(4, 40);
+    end
+    if (!ring_rd_valid[slot_next] && rd_q.size() != 0 && rd_due[0] >= 0 && rd_due[0] <= cycle + 1)
+    begin
+      row_done_valid <= 1'b1;
+      row_done <= rd_q.pop_front();
+      void'(rd_due.pop_front());
+    end
     ring_wb_valid[slot_next] = 1'b0;
     ring_rd_valid[slot_next] = 1'b0;
 
@@ -640,6 +730,7 @@ module tb_layer_seq;
       pop_pct = $urandom_range(10, 90);
       p_iter_zero = (s % 4 == 0) ? 0 : $urandom_range(10, 80);
       p_check_zero = (s % 4 == 0) ? 0 : $urandom_range(20, 80);
+      mix_pct = (s % 3 == 0) ? 0 : 80;
       new_stage($urandom_range(0, SLOTS - 1), sizes[short_code?$urandom_range(0, 1
                 ) : $urandom_range(0, 2)], size, mq, short_code && (s % 4 == 3));
       if (errors != 0) break;
@@ -657,7 +748,11 @@ module tb_layer_seq;
 
     $display("window %0d: %0d stages, %0d out-of-order issues, mean ITER pass %0d cycles", Window,
              stages, out_of_order, (iter_cycles_n != 0) ? iter_cycles_sum / iter_cycles_n : 0);
+    $display("%0d write-backs after their row's commit, %0d commits held until idle", late_wb,
+             held_rd);
     if (out_of_order == 0) fail("no edge ever issued ahead of a blocked one");
+    if (stages > 2 && late_wb == 0) fail("no write-back after its row's commit");
+    if (stages > 2 && held_rd == 0) fail("no commit held until idle");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
