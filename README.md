@@ -335,16 +335,17 @@ which takes a change of `dgn_ms_cnu` into slice modules. The pass modules of
 The table comes from `scripts/pnr_table.py` after the route. Cells and area are those of
 the routed unit, with its buffers, clock tree and tie cells and without taps and fillers.
 Time is synthesis and layout of the unit in seconds, on 4 of 8 cores that other jobs
-shared.
+shared. `code_table` and `ms_decoder` were laid out again on the current RTL, after the
+bounded read port of the code table and the split of the min-sum shell into its passes.
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bf_core | 347,256 | 0 | 65,322 | 39,766 | 61 | -114.6 | -234990.0 | 30.1 | 0 | 0 | 0 | 2043 | miss |
 | bf_flip_plane | 225,280 | 0 | 60,156 | 32,874 | 55 | 227.3 | 0.0 | 43.9 | 0 | 0 | 0 | 480 | met |
 | ms_seq | 53,454 | 0 | 14,657 | 7,723 | 53 | 990.0 | 0.0 | 33.6 | 0 | 0 | 0 | 140 | met |
-| ms_decoder | 49,716 | 0 | 9,996 | 5,559 | 56 | 50.6 | 0.0 | 11.3 | 0 | 0 | 0 | 177 | met |
+| ms_decoder | 49,514 | 0 | 9,996 | 5,550 | 56 | 56.6 | 0.0 | 11.6 | 0 | 0 | 0 | 102 | met |
 | axi_mgr | 105,052 | 0 | 26,534 | 14,740 | 56 | 676.5 | 0.0 | 34.8 | 0 | 0 | 0 | 230 | met |
-| code_table | 54,420 | 16 | 17,877 | 9,530 | 53 | 315.1 | 0.0 | 29.7 | 0 | 0 | 0 | 158 | met |
+| code_table | 54,160 | 16 | 17,833 | 9,507 | 53 | 297.0 | 0.0 | 34.2 | 0 | 0 | 0 | 126 | met |
 | encoder | 50,500 | 0 | 13,498 | 7,238 | 54 | 196.1 | 0.0 | 30.0 | 0 | 0 | 0 | 197 | met |
 | job_engine | 26,539 | 16 | 9,203 | 5,129 | 56 | 302.8 | 0.0 | 18.3 | 0 | 0 | 0 | 109 | met |
 | result_writer | 13,618 | 0 | 3,439 | 1,907 | 55 | 337.8 | 0.0 | 7.0 | 0 | 0 | 0 | 73 | met |
