@@ -60,6 +60,34 @@ The interface is specified in `doc/interface.rst`, the implementation is describ
 `doc/architecture.rst`, and `doc/design_review.rst` lists the review findings and the
 tests that cover them. Software uses `sw/dgn_regs.h` and `sw/dgn_default_codes.h`.
 
+## Release 1.0
+
+Release 1.0 contains every unit of the requirements: the APB registers and interrupt,
+the code table with four protected slots, the job engine with 64 tags, abort and
+escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the soft combiner,
+the bit-flipping decoder, and the layered min-sum decoder with its check-node unit, APP
+memory, circulant network and layer sequencer, with the statistics of every stage. No
+feature is left unbuilt, and no data corruption or hang is known. The layout misses its
+criteria in four of its fourteen units after two attempts each, and the equivalence of
+the routed netlists lacks one unit that has no routed netlist. Both are listed under
+*Known issues*, with the best figures reached.
+
+| Target of the requirements | Figure | Measured by |
+|---|---|---|
+| Fast path at least 3.0 GB/s per instance | 5.36 and 5.39 GB/s (seeds 1 and 2) | `make test-top_throughput` |
+| Min-sum path adds no cycles to the fast path | 13,757 and 13,732 cycles with and without soft jobs | `make test-top_throughput_soft` |
+| Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 765,787 bits, 19.9 per bit | `make synth` |
+| Encoder parity within 40 cycles of the last beat | at most 26 cycles | `make test-encoder` |
+| Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
+| Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test | `make formal`, `make test` |
+| Exactly one completion a job, under abort | proved at 4 tags, and checked in every top-level test | `make formal`, `make test` |
+| Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by synthesis with 286 ps to spare; after the route, met in 10 of 14 units, `bf_core` 115 ps short | `make synth`, `make pnr` |
+| Every routed unit equal to its RTL | 13 of 14 units proved, `ms_datapath` has no routed netlist | `make pnr-equiv` |
+| The synthesized netlist passes a top-level test, and leaves reset from X with every control output known | passes (job mix of encode, bit flipping and min-sum, seeds 1 and 2), every control output known | `make gate-sim` |
+| Line and branch coverage of 90% and every cover point | see *Measured results* | `make coverage` |
+
 ## Running
 
 ```
@@ -458,7 +486,8 @@ synthesized netlist of `dgn_bf_core` (271,576 cells) was proved equal to its RTL
 
 ## Known issues
 
-No measured target is missed, and every test of `make test` passes.
+Every test of `make test` passes. The layout misses its criteria in four units, as listed
+below, and every other target is met.
 
 Features not built yet, weaknesses and open checks:
 
@@ -483,9 +512,10 @@ Features not built yet, weaknesses and open checks:
 - While sectors stream in at full rate or a min-sum view builds, a code-table window
   access can hold PREADY low for up to 37 cycles and an enable walk read can wait up to 33,
   and the data path gives up at most one table port cycle in 17 (`make formal-code_table`).
-  The unit test saw at most 32 wait states (`make test-regs_ct`), and no test has shown 37.
-  The table itself reaches its part of the bound only when the next request follows a
-  response at once, which the APB side cannot do (`formal/README.rst`).
+  The unit test saw at most 32 wait states (`make test-regs_ct`) and the top-level test at
+  most 20 (`make test-top_ct_window_wait`), so no test has shown 37. The table itself
+  reaches its part of the bound only when the next request follows a response at once,
+  which the APB side cannot do (`formal/README.rst`).
 - The test of the table under min-sum port reads checks directly that the loader and
   encoder never wait for the port. Its whole-run cycle comparison allows 8 cycles,
   because two runs without the reads already differ by a few cycles.
@@ -516,6 +546,25 @@ Features not built yet, weaknesses and open checks:
   it was run, and on `bf_decoder`, whose routed netlist turns the output
   `ct_bf_plane_o` into an input. The gate-level runs simulate the netlist before placement,
   without delays.
+- The job engine's proof covers safety only: nothing is lost, doubled or answered without
+  a job, but that every job completes is not proved. The completion writer's rule (retire
+  only after the completion is queued) is assumed there and checked in simulation, and its
+  ring writes and its replay after a write error are not proved.
+- A job aborted while it waits in a dispatch queue, or in the cycle it escalates, is still
+  handed to its unit, which is told of the abort at hand-over and answers `ABORTED`. So no
+  stage is queued after an abort, which is proved, but a stage can start for an aborted
+  tag.
+- The layer sequencer's release bound is proved only at cap 1, MB = 4, rows of up to 3
+  edges and 8 information columns, with one decode per build (`formal/README.rst`). Its
+  order properties are proved at full size with rows of up to 6 edges.
+- `make formal-mutants` (outside CI) runs the unit test of each planted bug with seed 1.
+  With that seed the sequencer's test does not fail the named assertion of three of its
+  planted bugs: `ls_col` fails `IssueColNotPending_A` only with seeds 2 to 6, `ls_writer`
+  fails `IssueWriterCurrent_A` with every seed but `IssueWriterNotPending_A` only with
+  seeds 2 to 4, and `ls_row_start` fails the testbench's own checks but never
+  `RowStartNotPending_A`, because the first row of a pass waits on the last row as the
+  writer of its first parity column. The target therefore exits non-zero. The proofs
+  catch all three in `make formal`.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
 - The encoder requests the next job's source only after the current job has read all of
   its columns, so back-to-back encodes at 80-cycle read latency take 215 cycles for 130
