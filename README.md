@@ -390,9 +390,11 @@ clock tree at 38 ps short, and the second gave the row above.
 Three units have no row, because their route left DRC violations and the final report
 stopped at extraction:
 
-- `bf_decoder` routes with 489 DRC violations (673 before its syndrome-set fix). All lie
-  at the pin edges of its 128 x 64 register files, where the router finds the pins hemmed
-  in by obstructions or supply wires. Timing met after global routing (WNS +12 ps at WC).
+- `bf_decoder` routes with 468 DRC violations (673 before its syndrome-set fix and 489
+  before the port script stopped turning its output `ct_bf_plane_o` into an input). All
+  lie at the pin edges of its 128 x 64 register files, where the router finds the pins
+  hemmed in by obstructions or supply wires. Timing met after global routing (WNS +12 ps
+  at WC in the second run).
 - `ms_datapath` routes with 1,439 DRC violations at 30% core use and 4,389 at 50%, at the
   same register files, and nets are left unrouted. The 32 x 46 register files of
   `code_table` and `job_engine` route cleanly with the same 2 um halo.
@@ -402,12 +404,12 @@ stopped at extraction:
   time. Its 421,147 cells make a core of about 360 um, and the message outputs leave from
   registers spread over all of it.
 
-The routed units add up to 124,914 um2 of cell area, macros included. Their synthesis
-gave 110,249 um2 (see *Partition*), and all fourteen units give 213,988 um2 by
-synthesis against 210,676 um2 for the whole block by `make synth`. The units ran as
-separate make targets, two at a time, while other jobs loaded the machine (load 10 to 30
-on 8 cores). Their rows add up to 4,020 s, and `make pnr` as one call has not been
-timed yet.
+The eleven units in the table add up to 124,882 um2 of routed cell area, macros included.
+By synthesis in `make pnr`, all fourteen units gave 213,988 um2 against 210,676 um2 for
+the whole block by `make synth` on the same RTL (the current RTL gives 210,456 um2). The
+units ran as separate make targets, two at a time, while other jobs loaded the machine
+(load 10 to 30 on 8 cores). Their rows add up to 3,913 s, and `make pnr` as one call has
+not been timed.
 
 ## Gate-level runs and equivalence
 
