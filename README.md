@@ -445,46 +445,43 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 5 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 9 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 79 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 70 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 3 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 2 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 50 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 59 s |
 
-The whole of `make gate-sim` took 2 min 39 s on a shared 8-core machine under a load of
-about 11, and 7 minutes under a load of about 25.
+These figures come from a run on the netlist of the current RTL, on a shared 8-core machine.
+The whole of `make gate-sim` took under 2 minutes there, and 7 minutes in an earlier run
+under a load of about 25.
 
-Equivalence of the routed units (`make pnr-equiv`, one run over the layout status file with
-14 units, 3 min 56 s on two threads):
+Equivalence of the routed units (`make pnr-equiv`, over the layout status file of the
+latest layout of every unit, 12 minutes on two threads with other jobs beside it; the proof
+of `bf_decoder` ran alone after its third layout):
 
 | Unit | Top | Children laid out apart | Routed cells (macros) | Result | Proof time |
 |---|---|---|---|---|---|
 | top | `dgn_top` | the eight units of the top | 4 | proved | 1 s |
 | regs | `dgn_regs` | none | 3,573 | proved | 2 s |
-| code_table | `dgn_code_table` | none | 54,420 (16) | proved | 19 s |
-| job_engine | `dgn_job_engine` | none | 26,539 (16) | proved | 8 s |
-| axi_mgr | `dgn_axi_mgr` | none | 105,052 | proved | 24 s |
-| encoder | `dgn_encoder` | none | 50,500 | proved | 31 s |
-| result_writer | `dgn_result_writer` | none | 13,618 | proved | 9 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | none | 225,280 | proved | 87 s |
-| ms_seq | `dgn_layer_seq` | none | 53,454 | proved | 25 s |
-| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,716 | proved | 24 s |
-| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | fails, `ct_bf_plane_o` is an input of the routed netlist and an output of the RTL | |
-| bf_core | `dgn_bf_core` | none | | fails, no routed netlist | |
-| ms_cnu | `dgn_ms_cnu` | none | 590,018 (16) | proved (run alone after its layout finished) | 232 s |
+| code_table | `dgn_code_table` | none | 54,160 (16) | proved | 20 s |
+| job_engine | `dgn_job_engine` | none | 26,539 (16) | proved | 13 s |
+| axi_mgr | `dgn_axi_mgr` | none | 105,052 | proved | 53 s |
+| encoder | `dgn_encoder` | none | 50,500 | proved | 64 s |
+| result_writer | `dgn_result_writer` | none | 13,618 | proved | 14 s |
+| bf_core | `dgn_bf_core` | none | 347,256 | proved | 310 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | none | 225,280 | proved | 57 s |
+| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | proved (its route left DRC violations) | 53 s |
+| ms_seq | `dgn_layer_seq` | none | 53,454 | proved | 29 s |
+| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,514 | proved | 21 s |
+| ms_cnu | `dgn_ms_cnu` | none | 590,018 (16) | proved (its route left DRC violations) | 144 s |
 | ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | | fails, no routed netlist | |
 | planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 1 s |
 | planted change in a copy of ms_cnu (run alone) | `dgn_ms_cnu` | | | caught, exit 1 | 379 s |
 
-The routed netlist of `bf_decoder` names `ct_bf_plane_o` in its port list without
-declaring it, so it reads as an input. In the RTL that output is driven by the flipping
-core (`syn_set_o`), which the unit reads through a port of its own, and the proof is not
-started. Two units (`bf_core`, `ms_datapath`) had no routed netlist when this was written,
-and the target fails on them until they do. The router left DRC violations in `ms_cnu`,
-and the proof covers its netlist only. The references of `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder`
-and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such an x free, so
-the netlist had to agree whatever value it takes. As a test of the job on a large unit, the
-synthesized netlist of `dgn_bf_core` (271,576 cells) was proved equal to its RTL in
-10 min 30 s on two threads.
+The route of `ms_datapath` left nets unrouted, so the flow wrote no final netlist and the
+target fails on it. The router left DRC violations in `bf_decoder` and `ms_cnu`, and their
+proofs cover their netlists only. The references of `dgn_bf_core`, `dgn_layer_seq`,
+`dgn_ms_decoder`, `dgn_encoder` and `dgn_result_writer` hold an unknown constant (x). Their
+proofs keep such an x free, so the netlist had to agree whatever value it takes.
 
 ## Known issues
 
@@ -544,10 +541,8 @@ Features not built yet, weaknesses and open checks:
 - In the routed netlist of a unit with black boxes, the box pins are ports named
   `<instance>__<pin>__<bit>`, and a wire from a box straight to another box or to a block
   port belongs to no unit.
-- `make pnr-equiv` fails on `bf_core` and `ms_datapath`, which had no routed netlist when
-  it was run, and on `bf_decoder`, whose routed netlist turns the output
-  `ct_bf_plane_o` into an input. The gate-level runs simulate the netlist before placement,
-  without delays.
+- `make pnr-equiv` fails on `ms_datapath`, whose route left nets unrouted and wrote no
+  final netlist. The gate-level runs simulate the netlist before placement, without delays.
 - The job engine's proof covers safety only: nothing is lost, doubled or answered without
   a job, but that every job completes is not proved. The completion writer's rule (retire
   only after the completion is queued) is assumed there and checked in simulation, and its
