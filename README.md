@@ -126,6 +126,8 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,787 bits (235,291 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
 | Cell area of dgn_top | least | 210,456 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_core` misses setup by 115 ps at WC, and `bf_decoder`, `ms_datapath` and `ms_cnu` leave DRC violations at their 128 x 64 register files (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | 13 of 14 proved; `ms_datapath` has no routed netlist (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on | `make gate-sim` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof (`make formal-mutants`) | `make formal` |
