@@ -541,7 +541,7 @@ module dgn_code_table
     ct_rsp_d = '0;
     if (apb_rsp_q) begin
       if (!apb_req_q.write) begin
-        ct_rsp_d.rdata = REG_DATA_W'(port_entries[apb_req_q.group]);
+        ct_rsp_d.rdata = APB_DATA_W'(port_entries[apb_req_q.group]);
       end
     end else begin
       unique case (ct_req_i.kind)

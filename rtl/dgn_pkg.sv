@@ -125,7 +125,7 @@ package dgn_pkg;
 
   // REGISTER MAP
   localparam int unsigned APB_ADDR_W = 16;
-  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned APB_DATA_W = 32;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   localparam logic [15:0] REG_VERSION = 16'h0000;
@@ -354,12 +354,12 @@ package dgn_pkg;
     logic [SLOT_W-1:0] slot;
     logic [COL_W-1:0] col;
     logic [GROUP_W-1:0] group;
-    logic [REG_DATA_W-1:0] wdata;
+    logic [APB_DATA_W-1:0] wdata;
   } dgn_ct_req_t;
 
   typedef struct packed {
     logic err;
-    logic [REG_DATA_W-1:0] rdata;
+    logic [APB_DATA_W-1:0] rdata;
   } dgn_ct_rsp_t;
 
   // JOB COMMANDS AND RESPONSES

@@ -46,9 +46,13 @@ def evaluate(expr, env):
             return -walk(node.operand)
         if isinstance(node, ast.BinOp) and type(node.op) in BINARY:
             return BINARY[type(node.op)](walk(node.left), walk(node.right))
+        if (isinstance(node, ast.Call) and isinstance(node.func, ast.Name)
+                and node.func.id == "clog2" and len(node.args) == 1):
+            return max(walk(node.args[0]) - 1, 0).bit_length()
         raise ValueError(ast.dump(node))
 
-    return walk(ast.parse(SIZED.sub(lambda m: str(literal(m)[1]), expr), mode="eval").body)
+    expr = SIZED.sub(lambda m: str(literal(m)[1]), expr).replace("$clog2(", "clog2(")
+    return walk(ast.parse(expr, mode="eval").body)
 
 
 def parse_package():
@@ -65,8 +69,14 @@ def parse_package():
     for high, body, name in re.findall(
             r"typedef\s+enum\s+logic\s*\[([^\]:]+):\s*0\s*\]\s*\{(.*?)\}\s*(\w+)\s*;", text, re.S):
         widths[name] = evaluate(high, params) + 1
-        enums[name] = {item.split("=")[0].strip(): evaluate(item.split("=")[1], params)
-                       for item in body.split(",")}
+        # An item without a value follows the one before it, as in SystemVerilog
+        members = {}
+        value = -1
+        for item in body.split(","):
+            member, _, expr = item.partition("=")
+            value = evaluate(expr, params) if expr.strip() else value + 1
+            members[member.strip()] = value
+        enums[name] = members
 
     # Packed structs, fields from the LSB up
     structs = {}
