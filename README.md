@@ -86,7 +86,7 @@ the routed netlists lacks one unit that has no routed netlist. Both are listed u
 | One clock near 400 MHz at ASAP7 | 2.5 ns met by synthesis with 286 ps to spare; after the route, met in 10 of 14 units, `bf_core` 115 ps short | `make synth`, `make pnr` |
 | Every routed unit equal to its RTL | 13 of 14 units proved, `ms_datapath` has no routed netlist | `make pnr-equiv` |
 | The synthesized netlist passes a top-level test, and leaves reset from X with every control output known | passes (job mix of encode, bit flipping and min-sum, seeds 1 and 2), every control output known | `make gate-sim` |
-| Line and branch coverage of 90% and every cover point | see *Measured results* | `make coverage` |
+| Line and branch coverage of 90% and every cover point | 99.9% of lines, 99.7% of branches, 132 of 132 cover points | `make coverage` |
 
 ## Running
 
@@ -99,8 +99,9 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder it took 26 min 6 s on 8 cores,
-most of it in the Verilator coverage runs of the top-level min-sum tests. The tools behind each step, with their versions, are listed in
+CI runs `.ci/run`. On a clean clone with an empty home folder it took 27 min on 8 cores,
+most of it in the Verilator coverage runs of the top-level min-sum tests and the layer
+sequencer's proofs, which run beside them. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
 
@@ -131,7 +132,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof (`make formal-mutants`) | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.6% of branches after 6 listed exclusions (98.3% and 99.2% before), 128 of 128 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after 6 listed exclusions (98.3% and 99.3% before), 132 of 132 cover points | `make coverage` |
 
 ### Min-sum defaults
 
