@@ -303,6 +303,10 @@ module dgn_bf_decoder
     report.result      = core_converged ? BF_CONVERGED : BF_FAILED;
     report.iterations  = core_iterations;
     report.synd_weight = core_synd_weight;
+    report.estimate    = 1'b0;
+    report.img_idx     = '0;
+    report.img_last    = 1'b1;
+    report.ones        = '0;
     if (dispatch_skip) begin
       report.result      = plane_job_q[report_plane].aborted ? BF_ABORTED : BF_READ_ERR;
       report.iterations  = '0;

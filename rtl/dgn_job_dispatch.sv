@@ -341,7 +341,10 @@ module dgn_job_dispatch
           dst: {read_desc.dst, LINE_LSB'(0)},
           crc: read_desc.crc,
           thresholds: read_desc.thresholds,
-          cap: read_desc.bf_cap
+          cap: read_desc.bf_cap,
+          estimate: 1'b0,
+          img_idx: '0,
+          img_last: 1'b1
       };
     end
     if (read_enc) begin
@@ -392,7 +395,7 @@ module dgn_job_dispatch
   // Fields that the store does not keep: the tag is its address, the code comes from the
   // slot, FIRST travels in the queue, and checked addresses are aligned.
   logic unused_push;
-  assign unused_push = ^{push_cmd_i.code, push_cmd_i.img0[LINE_LSB-1:0],
+  assign unused_push = ^{push_cmd_i.code, push_cmd_i.estimate, push_cmd_i.img_idx, push_cmd_i.img_last, push_cmd_i.img0[LINE_LSB-1:0],
                          push_cmd_i.dst[LINE_LSB-1:0], push_ms_cmd_i.tag, push_ms_cmd_i.slot,
                          push_ms_cmd_i.code, push_ms_cmd_i.geom, push_ms_cmd_i.img0,
                          push_ms_cmd_i.imglist[LINE_LSB-1:0], push_ms_cmd_i.dst,

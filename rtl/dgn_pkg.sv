@@ -64,6 +64,10 @@ package dgn_pkg;
   localparam int unsigned EDGE_W = 10;
   localparam int unsigned IMAGES_MAX = 5;
   localparam int unsigned NIMG_W = 3;
+  localparam int unsigned EST_ONES_W = 16;  // ones of a stored image, up to 38,400
+  localparam int unsigned EST_OFFSET_W = 8;  // refined offset, signed eighths of a step
+  localparam int unsigned EST_WEIGHT_PER_ROW = 112;  // weight limit per block row, 7/16 of Z
+  localparam logic [SYND_WEIGHT_W-1:0] EST_NO_WEIGHT = SYND_WEIGHT_W'(2 ** SYND_WEIGHT_W - 1);  // least weight with no image taking part
   localparam int unsigned REGION_W = 3;  // reads that returned 1, 0..5
   localparam int unsigned ROW_SYND_W = 9;  // unsatisfied checks of one row, 0..256
   localparam int unsigned MS_ROW_BOUND = 16;  // cycles a row may add to a pass in the release bound
@@ -231,8 +235,9 @@ package dgn_pkg;
 
   // ENUMS
   typedef enum logic [7:0] {
-    OP_ENCODE = 8'h01,
-    OP_DECODE = 8'h02
+    OP_ENCODE   = 8'h01,
+    OP_DECODE   = 8'h02,
+    OP_ESTIMATE = 8'h03
   } dgn_opcode_e;
 
   typedef enum logic [1:0] {
@@ -249,7 +254,8 @@ package dgn_pkg;
     ST_READ_ERROR    = 4'd4,
     ST_WRITE_ERROR   = 4'd5,
     ST_BAD_DESC      = 4'd6,
-    ST_BAD_SLOT      = 4'd7
+    ST_BAD_SLOT      = 4'd7,
+    ST_ESTIMATED     = 4'd8
   } dgn_status_e;
 
   typedef enum logic [2:0] {
@@ -379,6 +385,9 @@ package dgn_pkg;
     logic [31:0] crc;
     logic [BF_SCHED_W-1:0] thresholds;
     logic [ITER_W-1:0] cap;
+    logic estimate;  // img0 is image img_idx of an estimate, dst its record
+    logic [NIMG_W-1:0] img_idx;
+    logic img_last;
   } dgn_fp_cmd_t;
 
   typedef struct packed {
@@ -497,7 +506,39 @@ package dgn_pkg;
     dgn_bf_result_e result;
     logic [ITER_COUNT_W-1:0] iterations;
     logic [SYND_WEIGHT_W-1:0] synd_weight;
+    logic estimate;  // one image of an estimate, nothing to write but the record
+    logic [NIMG_W-1:0] img_idx;
+    logic img_last;
+    logic [EST_ONES_W-1:0] ones;
   } dgn_wr_job_t;
+
+  // Estimate record, one 32-byte beat, dword 0 in the low bits
+  typedef struct packed {
+    logic [EST_ONES_W-1:0] ones;
+    logic [2:0] rsvd;
+    logic [SYND_WEIGHT_W-1:0] weight;
+  } dgn_est_image_t;  // 32 bits
+
+  typedef struct packed {
+    logic [31:0] dw7;
+    logic [2:0] rsvd6;
+    logic [SYND_WEIGHT_W-1:0] least;
+    logic [EST_ONES_W-1:0] stored;
+    logic [EST_OFFSET_W-1:0] offset;
+    logic [2:0] rsvd5c;
+    logic [IMAGES_MAX-1:0] part;
+    logic rsvd5b;
+    logic [NIMG_W-1:0] count;
+    logic rsvd5a;
+    logic few;
+    logic edge_hi;
+    logic edge_lo;
+    logic rsvd5l;
+    logic [NIMG_W-1:0] last;
+    logic rsvd5f;
+    logic [NIMG_W-1:0] first;
+    dgn_est_image_t [IMAGES_MAX-1:0] image;
+  } dgn_est_record_t;  // 256 bits
 
   // AXI CLIENT SIDE
   typedef struct packed {

@@ -200,6 +200,7 @@
 /* OPCODES, STAGES, STATUSES */
 #define DGN_OP_ENCODE 0x01u
 #define DGN_OP_DECODE 0x02u
+#define DGN_OP_ESTIMATE 0x03u
 
 #define DGN_STAGE_BF 0u
 #define DGN_STAGE_HARD 1u
@@ -213,6 +214,7 @@
 #define DGN_ST_WRITE_ERROR 5u
 #define DGN_ST_BAD_DESC 6u
 #define DGN_ST_BAD_SLOT 7u
+#define DGN_ST_ESTIMATED 8u
 
 /* SUBMISSION ENTRY */
 typedef struct {
