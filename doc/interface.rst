@@ -236,7 +236,8 @@ Submission entry
 ----------------
 
 The entry is 16 little-endian dwords. Reserved bits are ignored, and so are fields the
-opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST and LLR).
+opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST and LLR, and an
+estimate ignores FIRST, LAST, SCHED, CRC and LLR).
 
 .. list-table::
    :header-rows: 1
@@ -249,7 +250,7 @@ opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST an
    * - 0
      - 7:0
      - OPCODE
-     - ``0x01`` encode, ``0x02`` decode
+     - ``0x01`` encode, ``0x02`` decode, ``0x03`` estimate
    * - 0
      - 31:16
      - CID
@@ -293,7 +294,8 @@ opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST an
    * - 4, 5
      - 63:0
      - IMG0
-     - Image 0 of a decode, or source of an encode (40-bit address in a 64-bit field)
+     - Image 0 of a decode or an estimate, or source of an encode (40-bit address in a
+       64-bit field)
    * - 6, 7
      - 63:0
      - IMGLIST
@@ -301,7 +303,7 @@ opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST an
    * - 8, 9
      - 63:0
      - DST
-     - Destination address
+     - Destination address (the 32-byte record of an estimate)
    * - 10
      - 31:0
      - LLR
@@ -317,13 +319,22 @@ Descriptor checks
 A fetched entry is checked before any data access. An entry that fails completes
 at once as ``BAD_DESC``, with no data access and no use count. The checks are:
 
-* OPCODE is neither 1 nor 2,
+* OPCODE is not 1, 2 or 3,
 * MQ > 8 or PQ > 32,
 * IMG0 or DST is not 32-byte aligned, or has a bit set in 63:40,
 * the destination range overlaps the source range (for a decode
   ``[DST, DST + S + M)`` against ``[IMG0, IMG0 + L)``, for an encode
   ``[DST, DST + L)`` against ``[IMG0, IMG0 + S + M)``). L is computed with the MB in
   the named slot's ``SLOT_CFG`` at fetch, whether or not the slot is enabled.
+
+An estimate is also a bad descriptor when:
+
+* NIMG is 0 or above 5,
+* NIMG > 1 and IMGLIST is not 32-byte aligned or has a bit set in 63:40,
+* NIMG > 1 and the record ``[DST, DST + 32)`` overlaps the list ``[IMGLIST, IMGLIST + 32)``.
+
+For an estimate the overlap check above compares the record ``[DST, DST + 32)`` with
+image 0.
 
 A decode is also a bad descriptor when:
 
@@ -407,13 +418,14 @@ Completion entry
      - 
      - Written as 0
 
-STAGE is 0 for encodes and for jobs that complete at fetch.
+STAGE is 0 for encodes, estimates and jobs that complete at fetch.
 
 Job statuses
 ------------
 
-A job completes as ``OK`` only when its syndrome is zero and its CRC matches. Counts
-and CRC not named in the table are 0.
+A decode completes as ``OK`` only when its syndrome is zero and its CRC matches. An
+estimate never completes as ``OK``, and a decode never as ``ESTIMATED``. Counts and CRC
+not named in the table are 0.
 
 .. list-table::
    :header-rows: 1
@@ -447,7 +459,7 @@ and CRC not named in the table are 0.
      - ``READ_ERROR``
      - Decode: untouched, except after a converged min-sum stage whose re-read of image 0
        for CORRECTED failed, which leaves the decoded bytes. Encode: undefined within its
-       range
+       range. Estimate: untouched
      - None
    * - 5
      - ``WRITE_ERROR``
@@ -456,16 +468,20 @@ and CRC not named in the table are 0.
    * - 6
      - ``BAD_DESC``
      - Untouched. Nothing read, except by the stages before a soft stage whose image
-       list failed its checks
+       list failed its checks, or the list of an estimate whose entries failed
      - STAGE of that soft stage
    * - 7
      - ``BAD_SLOT``
      - Untouched, nothing read
      - None
+   * - 8
+     - ``ESTIMATED``
+     - Holds the estimate record
+     - SYNDROME = LEAST of the record
 
 When a stage meets several of these outcomes, the first in this order is reported:
 ``BAD_DESC``, ``ABORTED``, ``READ_ERROR``, ``UNCORRECTABLE``, ``WRITE_ERROR``, then
-``OK`` or ``CRC_MISMATCH``.
+``OK`` or ``CRC_MISMATCH``. An estimate follows the same order with ``ESTIMATED`` last.
 
 Decoding stages
 ===============
@@ -663,6 +679,159 @@ input passes to its response. Input passes and the output and count passes are p
 memory. The code view is built while image 0 is read, and any part of that build that
 is not hidden there adds at most 2 x (n_info + MB) + 16 cycles.
 
+Estimate jobs
+=============
+
+An estimate weighs up to five reads of one sector, taken at read thresholds one step
+apart in increasing order, without decoding them. Software uses the record to move its
+read threshold towards the valley between the two levels of the cells. The job runs on
+the fast path, holds one tag and one slot use count until its completion, and never
+escalates.
+
+Images and weights
+------------------
+
+Image 0 is at IMG0, and images 1 to NIMG - 1 are the first entries of the list at
+IMGLIST, as for the soft stage. Every image has the stored image layout of
+`Codeword layout`_. For each image k the block computes:
+
+* ``ONES_k``, the number of 1 bits among the stored bits of the image (data, metadata
+  and stored parity, never shortened or punctured positions),
+* ``WEIGHT_k``, the syndrome weight after the punctured start, which is the weight a
+  bit-flipping stage starts from (steps 1 and 2 of `Bit-flipping decoder`_). No
+  iteration runs.
+
+The stored bits of one image number B = 8 (S + M) + 256 MB - P. A read far from the
+valley is nearly all zeros or all ones, and its syndrome weight can be small because an
+all-zero word is a codeword. An image therefore takes part in the search only when
+both hold:
+
+* 3 B <= 8 ``ONES_k`` <= 5 B (ones between 3/8 and 5/8 of the stored bits, as for
+  scrambled data),
+* ``WEIGHT_k`` < 112 MB (7/16 of the checks, below the half that random data gives).
+
+The limits are fixed. The record carries every image's weight and ones count, so
+software can apply limits of its own.
+
+Search
+------
+
+Let COUNT be the number of images that take part. When COUNT is 0, FIRST, LAST,
+EDGE_LO, EDGE_HI and OFFSET are 0 and LEAST is ``0x1FFF``. Otherwise:
+
+* LEAST is the least weight among the images that take part,
+* FIRST is the lowest index of an image that takes part with weight LEAST,
+* LAST is the highest index j >= FIRST such that every image from FIRST to j takes part
+  with weight LEAST (the run of least weights),
+* EDGE_LO is set when FIRST is 0 or image FIRST - 1 does not take part, and EDGE_HI
+  when LAST is NIMG - 1 or image LAST + 1 does not take part,
+* FEW is set when COUNT < 3.
+
+A run of one image with neither edge flag set is refined by the parabola through its
+weight b and the weights a and c of images FIRST - 1 and FIRST + 1. With D = a - 2b + c
+and N = 4 (a - c), OFFSET = sign(N) floor((2 abs(N) + D) / (2 D)), which is N / D rounded
+half away from zero. It lies in -4 to +4 eighths of a step, and a positive value puts
+the valley above image FIRST. In every other case OFFSET is 0. The estimated threshold
+is FIRST + OFFSET / 8 steps from image 0 for a refined run, and the run's centre
+(FIRST + LAST) / 2 otherwise.
+
+Two cases show the tie rule. Weights 0, 0, 0, 0, 0 give FIRST 0, LAST 4 and both edge
+flags. Weights 9, 3, 0, 0, 0 give FIRST 2, LAST 4 and EDGE_HI. Neither is refined.
+
+Record
+------
+
+The record is one 32-byte beat at DST, written with every strobe set, as eight
+little-endian dwords. Bits not named are 0, and images k >= NIMG have weight and ones
+count 0 and never take part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 14 66
+
+   * - DW
+     - Bits
+     - Field
+     - Meaning
+   * - k (0 to 4)
+     - 12:0
+     - WEIGHT
+     - ``WEIGHT_k`` of image k
+   * - k (0 to 4)
+     - 31:16
+     - ONES
+     - ``ONES_k`` of image k
+   * - 5
+     - 2:0
+     - FIRST
+     - First image of the run of least weights
+   * - 5
+     - 6:4
+     - LAST
+     - Last image of the run
+   * - 5
+     - 8
+     - EDGE_LO
+     - The run touches the low end of the images that take part
+   * - 5
+     - 9
+     - EDGE_HI
+     - The run touches the high end of the images that take part
+   * - 5
+     - 10
+     - FEW
+     - Fewer than three images took part
+   * - 5
+     - 14:12
+     - COUNT
+     - Images that took part
+   * - 5
+     - 20:16
+     - PART
+     - Bit k set when image k took part
+   * - 5
+     - 31:24
+     - OFFSET
+     - Refined offset in eighths of a step, two's complement
+   * - 6
+     - 15:0
+     - STORED
+     - B, the stored bits of one image
+   * - 6
+     - 28:16
+     - LEAST
+     - Least weight among the images that took part
+
+Outcomes
+--------
+
+An estimate that completes as ``ESTIMATED`` has written its record and received the
+write response, and its completion carries LEAST in SYNDROME. The other outcomes are
+those of a decode, with these rules:
+
+* A read error on any image or on the list ends the job as ``READ_ERROR`` and no record
+  is written.
+* When the list is read, entries 1 to NIMG - 1 are checked like IMG0 (32-byte aligned,
+  bits 63:40 clear) and each image range ``[IMGk, IMGk + L)`` must not overlap the
+  record. A failure completes the job as ``BAD_DESC``. Only the list has been read, and
+  no record is written.
+* An abort follows `Abort`_. A record write that the engine has not yet committed leaves
+  the record undefined.
+* An error response on the record write gives ``WRITE_ERROR``.
+* Estimates are not counted in the ``STAT_*`` registers.
+
+Cost on the fast path
+---------------------
+
+The job engine reads the list when the estimate reaches the head of the fast-path queue
+and hands the images to the fast path one after another, with no other job between
+them. The list read takes one ring-fetch read, and the fast path finishes the sectors it
+already holds meanwhile. Each image then takes one sector load, ceil(L / 32) read beats,
+and is weighed in about MB + 12 cycles while the next image loads. The record is a
+single write beat. An estimate of NIMG images therefore costs the fast path at most
+NIMG sector loads plus the list read latency, and writes 32 bytes where a decode writes
+S + M.
+
 AXI usage
 =========
 
@@ -737,7 +906,9 @@ Error responses:
 * ``EXOKAY`` is treated as ``OKAY``,
 * ``SLVERR`` or ``DECERR`` on a read beat or a write response of a job's data fails
   that job (``READ_ERROR`` or ``WRITE_ERROR``),
-* ``SLVERR`` or ``DECERR`` on a ring fetch or a completion write halts the engine, see
+* ``SLVERR`` or ``DECERR`` on an estimate's list read, which goes through the ring
+  fetch client (ID 0), fails that estimate as ``READ_ERROR`` and does not halt the engine,
+* ``SLVERR`` or ``DECERR`` on a submission fetch or a completion write halts the engine, see
   `Concurrent requests`_,
 * each failing burst is logged once in the ``ERR_*`` registers and counted once in
   ``ERR_COUNT``. A read burst counts once however many of its beats fail, and it carries
