@@ -691,8 +691,9 @@ escalates.
 Images and weights
 ------------------
 
-Image 0 is at IMG0, and images 1 to NIMG - 1 are the first entries of the list at
-IMGLIST, as for the soft stage. Every image has the stored image layout of
+Image 0 is at IMG0, and image j + 1 is at the list entry j (the 64-bit little-endian
+address at IMGLIST + 8 j), as for the soft stage. Entries j >= NIMG - 1 are ignored.
+Every image has the stored image layout of
 `Codeword layout`_. For each image k the block computes:
 
 * ``ONES_k``, the number of 1 bits among the stored bits of the image (data, metadata
@@ -815,8 +816,12 @@ those of a decode, with these rules:
   bits 63:40 clear) and each image range ``[IMGk, IMGk + L)`` must not overlap the
   record. A failure completes the job as ``BAD_DESC``. Only the list has been read, and
   no record is written.
-* An abort follows `Abort`_. A record write that the engine has not yet committed leaves
-  the record undefined.
+* An abort follows `Abort`_: an estimate whose response the engine has not yet accepted
+  completes as ``ABORTED``, whatever its list, images or record write gave, and its
+  record is undefined. Once the list has passed its checks, all NIMG images are handed
+  to the fast path even after an abort, so the fast path answers the job once.
+* The slot use count taken at fetch is returned with the completion, whatever the
+  outcome.
 * An error response on the record write gives ``WRITE_ERROR``.
 * Estimates are not counted in the ``STAT_*`` registers.
 
