@@ -1,4 +1,4 @@
-// Eight-column bit-flipping core: punctured start, iterations, stop rule and syndrome weight.
+// Eight-column bit-flipping core: syndrome sets, punctured start, iterations, stop rule and syndrome weight.
 
 `include "dgn_assert.svh"
 
@@ -30,13 +30,13 @@ module dgn_bf_core
     output logic           [BF_WORD_W-1:0] ct_bf_word_o,
     input  dgn_col_circs_t [ BF_LANES-1:0] ct_bf_circs_i,
 
-    // Syndrome set
-    output logic                     syn_active_o,
-    output logic                     syn_set_o,
-    output logic                     syn_valid_o,
-    output logic [MB_MAX-1:0][Z-1:0] syn_update_o,
-    input  logic [MB_MAX-1:0][Z-1:0] syndrome_i,
-    input  logic [MB_MAX-1:0]        row_nonzero_i,
+    // Syndrome builder of the loader
+    input  logic                   syn_clear_i,
+    input  logic                   syn_ld_valid_i,
+    input  logic                   syn_ld_set_i,
+    input  dgn_col_circs_t         syn_ld_circs_i,
+    input  logic           [Z-1:0] syn_ld_data_i,
+    output logic                   syn_set_o,
 
     // Flip plane
     output logic                        fp_clear_o,
@@ -102,6 +102,40 @@ module dgn_bf_core
       cap_q        <= cap_i;
     end
   end
+
+  // SYNDROME SETS
+  logic                     syn_active;
+  logic                     syn_valid;
+  logic [MB_MAX-1:0][Z-1:0] syn_update;
+  logic                     syn_set_q;
+  logic [MB_MAX-1:0][Z-1:0] syndrome;
+  logic [MB_MAX-1:0]        row_nonzero;
+
+  // The set select fans out to every syndrome bit. It is taken from a copy of set_q, loaded
+  // with it, which leaves set_q to drive the decoder's plane control alone.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syn_set_q <= 1'b0;
+    end else if (start_i && state_q == CORE_IDLE) begin
+      syn_set_q <= set_i;
+    end
+  end
+
+  dgn_bf_syndrome u_syndrome (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (syn_clear_i),
+      .ld_valid_i   (syn_ld_valid_i),
+      .ld_set_i     (syn_ld_set_i),
+      .ld_circs_i   (syn_ld_circs_i),
+      .ld_data_i    (syn_ld_data_i),
+      .core_active_i(syn_active),
+      .core_set_i   (syn_set_q),
+      .core_valid_i (syn_valid),
+      .core_update_i(syn_update),
+      .syndrome_o   (syndrome),
+      .row_nonzero_o(row_nonzero)
+  );
 
   // COLUMN LIMITS
   logic [    COL_W-1:0] last_col;
@@ -176,7 +210,7 @@ module dgn_bf_core
       converged_q  <= 1'b0;
     end else begin
       state_q   <= state_d;
-      nonzero_q <= |row_nonzero_i;
+      nonzero_q <= |row_nonzero;
 
       if (state_q == CORE_IDLE && start_i) begin
         iter_q       <= '0;
@@ -291,7 +325,7 @@ module dgn_bf_core
         .rst_ni        (rst_ni),
         .valid_i       (dec_valid_q && lane_active_q[l]),
         .circs_i       (ct_bf_circs_i[l]),
-        .syndrome_i    (syndrome_i),
+        .syndrome_i    (syndrome),
         .flips_i       (fp_rd_data_i[l]),
         .threshold_i   (lane_threshold_q[l]),
         .stored_bytes_i(lane_stored_q[l]),
@@ -349,7 +383,7 @@ module dgn_bf_core
     // Only the three legal codes (MB 12, 16 and 20) are decoded, which keeps this mux narrow.
     for (int r = 11; r < MB_MAX; r += 4) begin
       if (mb_q == MB_W'(r + 1)) begin
-        punct_flips       = syndrome_i[r] & punct_mask;
+        punct_flips       = syndrome[r] & punct_mask;
         punct_update[r]   = punct_flips;
         punct_update[r-1] = punct_flips;
       end
@@ -359,10 +393,10 @@ module dgn_bf_core
   end
 
   // SYNDROME AND FLIP PLANE WRITES
-  assign syn_active_o  = state_q != CORE_IDLE;
+  assign syn_active    = state_q != CORE_IDLE;
   assign syn_set_o     = set_q;
-  assign syn_valid_o   = wb_valid_q || state_q == CORE_PUNCT;
-  assign syn_update_o  = (state_q == CORE_PUNCT) ? punct_update : lane_update;
+  assign syn_valid     = wb_valid_q || state_q == CORE_PUNCT;
+  assign syn_update    = (state_q == CORE_PUNCT) ? punct_update : lane_update;
 
   assign fp_clear_o    = state_q == CORE_CLEAR;
   assign fp_wr_valid_o = wb_valid_q || state_q == CORE_PUNCT;
@@ -384,7 +418,7 @@ module dgn_bf_core
     pop_row = '0;
     for (int r = 0; r < MB_MAX; r++) begin
       if (weight_row_q == ROW_W'(r)) begin
-        pop_row = syndrome_i[r];
+        pop_row = syndrome[r];
       end
     end
     row_pop_d = '0;
@@ -432,7 +466,8 @@ module dgn_bf_core
   `DGN_ASSERT(ConvergedZeroWeight_A, done_o && converged_q |-> weight_q == '0)
   `DGN_ASSERT(IssueBackToBack_A, issue && !last_issue |=> issue)
   `DGN_ASSERT_KNOWN(StateKnown_A, state_q)
-  `DGN_ASSERT_KNOWN(SyndromeValidKnown_A, syn_valid_o)
+  `DGN_ASSERT_KNOWN(SyndromeValidKnown_A, syn_valid)
+  `DGN_ASSERT(SetCopy_A, syn_set_q == set_q)
   `DGN_COVER(ConvergedAtStart_C, done_o && converged_q && iter_q == '0)
   `DGN_COVER(Failed_C, done_o && !converged_q)
   `DGN_COVER(ConvergedIterating_C, done_o && converged_q && iter_q != '0)

@@ -1,4 +1,4 @@
-// Bit-flipping fast path: loader, channel planes, syndrome sets, flip plane and flipping core.
+// Bit-flipping fast path: loader, channel planes, flip plane, and the flipping core with its syndrome sets.
 
 `include "dgn_assert.svh"
 
@@ -147,34 +147,24 @@ module dgn_bf_decoder
     );
   end
 
-  // SYNDROME SETS
-  logic                     core_syn_active;
-  logic                     core_syn_set;
-  logic                     core_set_q;
-  logic                     core_syn_valid;
-  logic [MB_MAX-1:0][Z-1:0] core_syn_update;
-  logic [MB_MAX-1:0][Z-1:0] syndrome;
-  logic [MB_MAX-1:0]        row_nonzero;
+  // SYNDROME CLEAR
+  // The loader's clear is its accept, which comes through from cmd_valid_i. It is registered
+  // before it crosses into the core's unit. The set is cleared one cycle later, which is still
+  // ahead of its first column, because the loader takes columns only once it is busy.
+  logic syn_clear_q;
 
-  dgn_bf_syndrome u_syndrome (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (syn_clear),
-      .ld_valid_i   (syn_ld_valid),
-      .ld_set_i     (ld_plane),
-      .ld_circs_i   (syn_ld_circs),
-      .ld_data_i    (syn_ld_data),
-      .core_active_i(core_syn_active),
-      .core_set_i   (core_set_q),
-      .core_valid_i (core_syn_valid),
-      .core_update_i(core_syn_update),
-      .syndrome_o   (syndrome),
-      .row_nonzero_o(row_nonzero)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syn_clear_q <= 1'b0;
+    end else begin
+      syn_clear_q <= syn_clear;
+    end
+  end
 
   // DISPATCH
   // Planes are loaded and decoded in turn, so the core always takes the older job.
   logic                            core_plane_q;
+  logic                            core_syn_set;
   logic                            core_busy;
   logic                            core_done;
   logic                            core_converged;
@@ -219,16 +209,6 @@ module dgn_bf_decoder
     end
   end
 
-  // The syndrome takes its set from a copy of the core's set register, loaded as the core
-  // loads it, so the wide set select starts from a register of this unit.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_set_q <= 1'b0;
-    end else if (dispatch_decode && !core_syn_active) begin
-      core_set_q <= core_plane_q;
-    end
-  end
-
   // FLIPPING CORE
   logic                        fp_clear;
   logic [BF_WORD_W-1:0]        fp_rd_word;
@@ -238,35 +218,35 @@ module dgn_bf_decoder
   logic [ BF_LANES-1:0][Z-1:0] fp_wr_flips;
 
   dgn_bf_core u_core (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (dispatch_decode),
-      .set_i        (core_plane_q),
-      .slot_i       (plane_job_q[core_plane_q].slot),
-      .mb_i         (plane_job_q[core_plane_q].code.mb),
-      .geom_i       (plane_job_q[core_plane_q].geom),
-      .thresholds_i (plane_job_q[core_plane_q].thresholds),
-      .cap_i        (plane_job_q[core_plane_q].cap),
-      .busy_o       (core_busy),
-      .done_o       (core_done),
-      .converged_o  (core_converged),
-      .iterations_o (core_iterations),
-      .synd_weight_o(core_synd_weight),
-      .ct_bf_slot_o (ct_bf_slot_o),
-      .ct_bf_word_o (ct_bf_word_o),
-      .ct_bf_circs_i(ct_bf_circs_i),
-      .syn_active_o (core_syn_active),
-      .syn_set_o    (core_syn_set),
-      .syn_valid_o  (core_syn_valid),
-      .syn_update_o (core_syn_update),
-      .syndrome_i   (syndrome),
-      .row_nonzero_i(row_nonzero),
-      .fp_clear_o   (fp_clear),
-      .fp_rd_word_o (fp_rd_word),
-      .fp_rd_data_i (fp_rd_data),
-      .fp_wr_valid_o(fp_wr_valid),
-      .fp_wr_word_o (fp_wr_word),
-      .fp_wr_flips_o(fp_wr_flips)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (dispatch_decode),
+      .set_i         (core_plane_q),
+      .slot_i        (plane_job_q[core_plane_q].slot),
+      .mb_i          (plane_job_q[core_plane_q].code.mb),
+      .geom_i        (plane_job_q[core_plane_q].geom),
+      .thresholds_i  (plane_job_q[core_plane_q].thresholds),
+      .cap_i         (plane_job_q[core_plane_q].cap),
+      .busy_o        (core_busy),
+      .done_o        (core_done),
+      .converged_o   (core_converged),
+      .iterations_o  (core_iterations),
+      .synd_weight_o (core_synd_weight),
+      .ct_bf_slot_o  (ct_bf_slot_o),
+      .ct_bf_word_o  (ct_bf_word_o),
+      .ct_bf_circs_i (ct_bf_circs_i),
+      .syn_clear_i   (syn_clear_q),
+      .syn_ld_valid_i(syn_ld_valid),
+      .syn_ld_set_i  (ld_plane),
+      .syn_ld_circs_i(syn_ld_circs),
+      .syn_ld_data_i (syn_ld_data),
+      .syn_set_o     (core_syn_set),
+      .fp_clear_o    (fp_clear),
+      .fp_rd_word_o  (fp_rd_word),
+      .fp_rd_data_i  (fp_rd_data),
+      .fp_wr_valid_o (fp_wr_valid),
+      .fp_wr_word_o  (fp_wr_word),
+      .fp_wr_flips_o (fp_wr_flips)
   );
 
   // FLIP PLANE
@@ -410,8 +390,9 @@ module dgn_bf_decoder
   `DGN_ASSERT_HANDSHAKE(CmdStable_A, cmd_valid_i, cmd_ready_o, cmd_i)
   `DGN_ASSERT(LoadIntoLoadingPlane_A, ch_we |-> plane_state_q[ld_plane] == PLANE_LOADING)
   `DGN_ASSERT(SyndromeIntoLoadingSet_A, syn_ld_valid |-> plane_state_q[ld_plane] == PLANE_LOADING)
-  `DGN_ASSERT(CoreOwnsDecodeSet_A, core_syn_valid |-> plane_state_q[core_syn_set] == PLANE_DECODE)
-  `DGN_ASSERT_NEVER(CoreNotOnLoadingSet_A, core_syn_active && ld_busy && core_syn_set == ld_plane)
+  `DGN_ASSERT(ClearIntoLoadingSet_A, syn_clear_q |-> plane_state_q[ld_plane] == PLANE_LOADING)
+  `DGN_ASSERT(CoreOwnsDecodeSet_A, core_busy |-> plane_state_q[core_syn_set] == PLANE_DECODE)
+  `DGN_ASSERT_NEVER(CoreNotOnLoadingSet_A, core_busy && ld_busy && core_syn_set == ld_plane)
   `DGN_ASSERT_NEVER(
       OneFlipPlaneOwner_A,
       plane_state_q[0] inside {PLANE_DECODE, PLANE_HOLD} && plane_state_q[1] inside {PLANE_DECODE, PLANE_HOLD})
@@ -426,7 +407,6 @@ module dgn_bf_decoder
   `DGN_ASSERT_KNOWN(CmdReadyKnown_A, cmd_ready_o)
   `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
   `DGN_ASSERT(WrJobKnown_A, wr_job_valid_o |-> !$isunknown(wr_job_o))
-  `DGN_ASSERT(SetCopy_A, core_set_q == core_syn_set)
   // The flip plane keeps its own copy of the core's decide word.
   `DGN_ASSERT(WordCopy_A, !$isunknown($past(ct_bf_word_o)) |-> fp_rd_word == $past(ct_bf_word_o))
   `DGN_COVER(LoadWhileDecoding_C, ld_busy && core_busy)
