@@ -1,4 +1,4 @@
-// Checks that a changed copy of the flipping core drives the syndrome set, flip plane and results exactly as the core does.
+// Checks that a changed copy of the flipping core drives its syndrome sets, the flip plane and the results exactly as the core does.
 `include "dgn_assert.svh"
 
 module dgn_bf_core_equiv_formal
@@ -15,11 +15,14 @@ module dgn_bf_core_equiv_formal
     input dgn_geom_t                              geom_i,
     input logic           [BF_SCHED_W-1:0]        thresholds_i,
     input logic           [    ITER_W-1:0]        cap_i,
-    input logic           [    MB_MAX-1:0][Z-1:0] syndrome_i,
-    input logic           [    MB_MAX-1:0]        row_nonzero_i,
-    input dgn_col_circs_t [  BF_LANES-1:0]        ref_circs_i,    // code table answer to the core
-    input dgn_col_circs_t [  BF_LANES-1:0]        mut_circs_i,    // and to the copy
-    input logic           [  BF_LANES-1:0][Z-1:0] ref_fp_data_i,  // flip plane read data
+    input logic                                   syn_clear_i,
+    input logic                                   syn_ld_valid_i,
+    input logic                                   syn_ld_set_i,
+    input dgn_col_circs_t                         syn_ld_circs_i,
+    input logic           [         Z-1:0]        syn_ld_data_i,
+    input dgn_col_circs_t [  BF_LANES-1:0]        ref_circs_i,     // code table answer to the core
+    input dgn_col_circs_t [  BF_LANES-1:0]        mut_circs_i,     // and to the copy
+    input logic           [  BF_LANES-1:0][Z-1:0] ref_fp_data_i,   // flip plane read data
     input logic           [  BF_LANES-1:0][Z-1:0] mut_fp_data_i
 );
 
@@ -31,10 +34,7 @@ module dgn_bf_core_equiv_formal
   logic [SYND_WEIGHT_W-1:0]        ref_synd_weight;
   logic [       SLOT_W-1:0]        ref_ct_slot;
   logic [    BF_WORD_W-1:0]        ref_ct_word;
-  logic                            ref_syn_active;
   logic                            ref_syn_set;
-  logic                            ref_syn_valid;
-  logic [       MB_MAX-1:0][Z-1:0] ref_syn_update;
   logic                            ref_fp_clear;
   logic [    BF_WORD_W-1:0]        ref_fp_rd_word;
   logic                            ref_fp_wr_valid;
@@ -48,10 +48,7 @@ module dgn_bf_core_equiv_formal
   logic [SYND_WEIGHT_W-1:0]        mut_synd_weight;
   logic [       SLOT_W-1:0]        mut_ct_slot;
   logic [    BF_WORD_W-1:0]        mut_ct_word;
-  logic                            mut_syn_active;
   logic                            mut_syn_set;
-  logic                            mut_syn_valid;
-  logic [       MB_MAX-1:0][Z-1:0] mut_syn_update;
   logic                            mut_fp_clear;
   logic [    BF_WORD_W-1:0]        mut_fp_rd_word;
   logic                            mut_fp_wr_valid;
@@ -59,73 +56,73 @@ module dgn_bf_core_equiv_formal
   logic [     BF_LANES-1:0][Z-1:0] mut_fp_wr_flips;
 
   dgn_bf_core u_ref (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .set_i        (set_i),
-      .slot_i       (slot_i),
-      .mb_i         (mb_i),
-      .geom_i       (geom_i),
-      .thresholds_i (thresholds_i),
-      .cap_i        (cap_i),
-      .busy_o       (ref_busy),
-      .done_o       (ref_done),
-      .converged_o  (ref_converged),
-      .iterations_o (ref_iterations),
-      .synd_weight_o(ref_synd_weight),
-      .ct_bf_slot_o (ref_ct_slot),
-      .ct_bf_word_o (ref_ct_word),
-      .ct_bf_circs_i(ref_circs_i),
-      .syn_active_o (ref_syn_active),
-      .syn_set_o    (ref_syn_set),
-      .syn_valid_o  (ref_syn_valid),
-      .syn_update_o (ref_syn_update),
-      .syndrome_i   (syndrome_i),
-      .row_nonzero_i(row_nonzero_i),
-      .fp_clear_o   (ref_fp_clear),
-      .fp_rd_word_o (ref_fp_rd_word),
-      .fp_rd_data_i (ref_fp_data_i),
-      .fp_wr_valid_o(ref_fp_wr_valid),
-      .fp_wr_word_o (ref_fp_wr_word),
-      .fp_wr_flips_o(ref_fp_wr_flips)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .set_i         (set_i),
+      .slot_i        (slot_i),
+      .mb_i          (mb_i),
+      .geom_i        (geom_i),
+      .thresholds_i  (thresholds_i),
+      .cap_i         (cap_i),
+      .busy_o        (ref_busy),
+      .done_o        (ref_done),
+      .converged_o   (ref_converged),
+      .iterations_o  (ref_iterations),
+      .synd_weight_o (ref_synd_weight),
+      .ct_bf_slot_o  (ref_ct_slot),
+      .ct_bf_word_o  (ref_ct_word),
+      .ct_bf_circs_i (ref_circs_i),
+      .syn_clear_i   (syn_clear_i),
+      .syn_ld_valid_i(syn_ld_valid_i),
+      .syn_ld_set_i  (syn_ld_set_i),
+      .syn_ld_circs_i(syn_ld_circs_i),
+      .syn_ld_data_i (syn_ld_data_i),
+      .syn_set_o     (ref_syn_set),
+      .fp_clear_o    (ref_fp_clear),
+      .fp_rd_word_o  (ref_fp_rd_word),
+      .fp_rd_data_i  (ref_fp_data_i),
+      .fp_wr_valid_o (ref_fp_wr_valid),
+      .fp_wr_word_o  (ref_fp_wr_word),
+      .fp_wr_flips_o (ref_fp_wr_flips)
   );
 
   dgn_bf_core_mutant u_mut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .set_i        (set_i),
-      .slot_i       (slot_i),
-      .mb_i         (mb_i),
-      .geom_i       (geom_i),
-      .thresholds_i (thresholds_i),
-      .cap_i        (cap_i),
-      .busy_o       (mut_busy),
-      .done_o       (mut_done),
-      .converged_o  (mut_converged),
-      .iterations_o (mut_iterations),
-      .synd_weight_o(mut_synd_weight),
-      .ct_bf_slot_o (mut_ct_slot),
-      .ct_bf_word_o (mut_ct_word),
-      .ct_bf_circs_i(mut_circs_i),
-      .syn_active_o (mut_syn_active),
-      .syn_set_o    (mut_syn_set),
-      .syn_valid_o  (mut_syn_valid),
-      .syn_update_o (mut_syn_update),
-      .syndrome_i   (syndrome_i),
-      .row_nonzero_i(row_nonzero_i),
-      .fp_clear_o   (mut_fp_clear),
-      .fp_rd_word_o (mut_fp_rd_word),
-      .fp_rd_data_i (mut_fp_data_i),
-      .fp_wr_valid_o(mut_fp_wr_valid),
-      .fp_wr_word_o (mut_fp_wr_word),
-      .fp_wr_flips_o(mut_fp_wr_flips)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .set_i         (set_i),
+      .slot_i        (slot_i),
+      .mb_i          (mb_i),
+      .geom_i        (geom_i),
+      .thresholds_i  (thresholds_i),
+      .cap_i         (cap_i),
+      .busy_o        (mut_busy),
+      .done_o        (mut_done),
+      .converged_o   (mut_converged),
+      .iterations_o  (mut_iterations),
+      .synd_weight_o (mut_synd_weight),
+      .ct_bf_slot_o  (mut_ct_slot),
+      .ct_bf_word_o  (mut_ct_word),
+      .ct_bf_circs_i (mut_circs_i),
+      .syn_clear_i   (syn_clear_i),
+      .syn_ld_valid_i(syn_ld_valid_i),
+      .syn_ld_set_i  (syn_ld_set_i),
+      .syn_ld_circs_i(syn_ld_circs_i),
+      .syn_ld_data_i (syn_ld_data_i),
+      .syn_set_o     (mut_syn_set),
+      .fp_clear_o    (mut_fp_clear),
+      .fp_rd_word_o  (mut_fp_rd_word),
+      .fp_rd_data_i  (mut_fp_data_i),
+      .fp_wr_valid_o (mut_fp_wr_valid),
+      .fp_wr_word_o  (mut_fp_wr_word),
+      .fp_wr_flips_o (mut_fp_wr_flips)
   );
 
   // PROPERTIES
   // Results to the decoder
   logic prop_results;
-  // Syndrome set controls
+  // Syndrome set controls and set select
   logic prop_syndrome;
   // Flip plane controls, the word only with a write
   logic prop_plane_write;
@@ -139,11 +136,11 @@ module dgn_bf_core_equiv_formal
   assign prop_results = ref_busy == mut_busy && ref_done == mut_done
       && ref_converged == mut_converged && ref_iterations == mut_iterations
       && ref_synd_weight == mut_synd_weight;
-  assign prop_syndrome = ref_syn_active == mut_syn_active && ref_syn_set == mut_syn_set
-      && ref_syn_valid == mut_syn_valid;
+  assign prop_syndrome = u_ref.syn_active == u_mut.syn_active && ref_syn_set == mut_syn_set
+      && u_ref.syn_set_q == u_mut.syn_set_q && u_ref.syn_valid == u_mut.syn_valid;
   assign prop_plane_write = ref_fp_clear == mut_fp_clear && ref_fp_wr_valid == mut_fp_wr_valid
       && (!ref_fp_wr_valid || ref_fp_wr_word == mut_fp_wr_word);
-  assign prop_update = ref_syn_update == mut_syn_update && ref_fp_wr_flips == mut_fp_wr_flips;
+  assign prop_update = u_ref.syn_update == u_mut.syn_update && ref_fp_wr_flips == mut_fp_wr_flips;
   assign prop_slot = ref_ct_slot == mut_ct_slot;
   assign prop_read_word = !ref_busy
       || (ref_ct_word == mut_ct_word && (ref_fp_clear || ref_fp_rd_word == mut_fp_rd_word));
@@ -181,6 +178,13 @@ module dgn_bf_core_equiv_formal
     end
   end
 
+  // The syndrome sets of both copies are cut out, and both read the same free view. The
+  // sets take the same loader inputs, so the view is equal as long as the set controls and
+  // row updates are, which the properties check.
+  always_comb begin
+    assume (u_ref.syndrome == u_mut.syndrome && u_ref.row_nonzero == u_mut.row_nonzero);
+  end
+
   always_ff @(posedge clk_i) begin
     results_f : assert (prop_results);
     syndrome_f : assert (prop_syndrome);
@@ -196,7 +200,8 @@ module dgn_bf_core_equiv_formal
     assert (u_ref.set_q == u_mut.set_q && u_ref.slot_q == u_mut.slot_q
         && u_ref.mb_q == u_mut.mb_q && u_ref.n_info_q == u_mut.n_info_q
         && u_ref.tail_bytes_q == u_mut.tail_bytes_q && u_ref.pq_q == u_mut.pq_q
-        && u_ref.thresholds_q == u_mut.thresholds_q && u_ref.cap_q == u_mut.cap_q);
+        && u_ref.thresholds_q == u_mut.thresholds_q && u_ref.cap_q == u_mut.cap_q
+        && u_ref.syn_set_q == u_mut.syn_set_q);
     control_h :
     assert (u_ref.state_q == u_mut.state_q && u_ref.iter_q == u_mut.iter_q
         && u_ref.threshold_q == u_mut.threshold_q && u_ref.drain_q == u_mut.drain_q

@@ -17,9 +17,10 @@ control: smtbmc bitwuzla
 check: smtbmc bitwuzla
 
 [script]
-equiv: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=1 --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
-check: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=1 --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
-control: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=0 --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
+equiv: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=1 --blackboxed-module dgn_bf_syndrome --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_syndrome.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
+check: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=1 --blackboxed-module dgn_bf_syndrome --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_syndrome.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
+control: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=0 --blackboxed-module dgn_bf_syndrome --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_syndrome.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
+cutpoint -blackbox
 control: blackbox dgn_bf_lane
 prep -top dgn_bf_core_equiv_formal
 
@@ -27,6 +28,7 @@ prep -top dgn_bf_core_equiv_formal
 rtl/dgn_pkg.sv
 rtl/dgn_assert.svh
 rtl/dgn_bf_lane.sv
+rtl/dgn_bf_syndrome.sv
 rtl/dgn_bf_core.sv
 formal/dgn_bf_core_equiv_formal.sv
 equiv: dgn_bf_core_mutant.sv $M30_MUTANTS/m30/dgn_bf_core_mutant.sv
