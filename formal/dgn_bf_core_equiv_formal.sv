@@ -207,8 +207,11 @@ module dgn_bf_core_equiv_formal
         && u_ref.threshold_q == u_mut.threshold_q && u_ref.drain_q == u_mut.drain_q
         && u_ref.weight_row_q == u_mut.weight_row_q && u_ref.nonzero_q == u_mut.nonzero_q
         && u_ref.converged_q == u_mut.converged_q && u_ref.dec_valid_q == u_mut.dec_valid_q
-        && u_ref.wb_valid_q == u_mut.wb_valid_q && u_ref.row_pop_q == u_mut.row_pop_q
-        && u_ref.row_pop_valid_q == u_mut.row_pop_valid_q && u_ref.weight_q == u_mut.weight_q);
+        && u_ref.wb_valid_q == u_mut.wb_valid_q && u_ref.row_pop_valid_q == u_mut.row_pop_valid_q
+        && u_ref.pop_row_valid_q == u_mut.pop_row_valid_q && u_ref.weight_q == u_mut.weight_q);
+    weight_h :
+    assert ((!u_ref.pop_row_valid_q || u_ref.pop_row_q == u_mut.pop_row_q)
+        && (!u_ref.row_pop_valid_q || u_ref.row_pop_q == u_mut.row_pop_q));
     word_h : assert (!u_ref.busy_o || u_ref.word_q == u_mut.word_q);
     fetch_h :
     assert (!u_ref.dec_valid_q || (u_ref.dec_word_q == u_mut.dec_word_q
