@@ -35,7 +35,7 @@ Units and data flow
    * - ``dgn_encoder``
      - Parity accumulation for encode jobs
    * - ``dgn_bf_decoder``
-     - Fast-path loader, syndrome builder, channel planes, flip plane, flipping core
+     - Fast-path loader, channel planes, flip plane, flipping core with the syndrome sets
    * - ``dgn_result_writer``
      - Fast-path output, CRC check, corrected-bit count, statistics
    * - ``dgn_ms_decoder``
@@ -92,6 +92,11 @@ Channel planes and syndrome sets
 Two channel planes of 150 x 256 bits double-buffer the input, and each has a
 syndrome set of up to 20 x 256 bits. The loader fills one plane while the core works on
 the other. The channel plane keeps the read data unchanged for the whole job.
+
+The syndrome sets (``dgn_bf_syndrome``) are instantiated in the flipping core, so that
+the core's read of a set and its update of it both stay within the core's layout unit.
+The loader's columns, circulants, set and valid reach them from its registers, and its
+clear is registered in ``dgn_bf_decoder`` before it crosses.
 
 Flip plane
 ----------

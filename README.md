@@ -332,9 +332,9 @@ black boxes left out.
 
 | Unit | Top module | Black boxes | Cells | Area um2 | Why it stands alone |
 |---|---|---|---|---|---|
-| `bf_core` | `dgn_bf_core` | | 271,576 | 32,722 | The eight lanes of the flipping core are most of the decoder's logic |
+| `bf_core` | `dgn_bf_core` | | 271,576 | 32,722 | The eight lanes of the flipping core, most of the decoder's logic, and the syndrome sets they read and update |
 | `bf_flip_plane` | `dgn_bf_flip_plane` | | 196,010 | 30,124 | 38.9 kbit of flops with a word and a column select |
-| `bf_decoder` | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 125,456 | 19,784 | Loader, syndrome sets, channel planes (8 register files), plane control |
+| `bf_decoder` | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 125,456 | 19,784 | Loader, channel planes (8 register files), plane control |
 | `ms_cnu` | `dgn_ms_cnu` | | 421,147 | 65,862 | Row state (76.8 kbit), both message units and the edge signs (16 register files) |
 | `ms_datapath` | `dgn_ms_datapath` | `dgn_ms_cnu` | 56,417 | 18,093 | APP memory (67 register files), rotator and pass pipeline |
 | `ms_seq` | `dgn_layer_seq` | | 50,266 | 7,352 | Sequencer with its code view |
@@ -353,8 +353,9 @@ longer optimizes across their ports and sizes each port path for its share of th
 
 We split the bit-flipping decoder three ways. Its flipping core and its flip plane are
 each close to 200,000 cells or more, and the rest of the decoder with the plane inside was
-328,260. The syndrome sets stay with the loader, because the core exchanges 10,240 bits
-with them every cycle and a unit of its own would need as many ports again. The min-sum
+328,260. The syndrome sets lie in `bf_core`, because the core reads and updates them in
+every cycle, and with the sets outside it both paths crossed the unit's ports. The loader
+reaches them with a column, its circulants and three control bits, all from registers. The min-sum
 engine splits at the datapath and the sequencer, as the engine's own structure does, and
 its check-node unit is a unit alone. `ms_cnu` stays above the 250,000 cells we aim at: its
 row state and message units work lane by lane, so it can only be split into lane slices,
