@@ -19,9 +19,8 @@ check: smtbmc bitwuzla
 [script]
 equiv: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=1 --blackboxed-module dgn_bf_syndrome --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_syndrome.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
 check: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=1 --blackboxed-module dgn_bf_syndrome --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_syndrome.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
-control: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=0 --blackboxed-module dgn_bf_syndrome --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_syndrome.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
+control: read_slang -D SYNTHESIS -D FORMAL -G CHECK_LANES=0 --blackboxed-module dgn_bf_syndrome --blackboxed-module dgn_bf_lane --top dgn_bf_core_equiv_formal dgn_pkg.sv dgn_bf_lane.sv dgn_bf_syndrome.sv dgn_bf_core.sv dgn_bf_core_mutant.sv dgn_bf_core_equiv_formal.sv
 cutpoint -blackbox
-control: blackbox dgn_bf_lane
 prep -top dgn_bf_core_equiv_formal
 
 [files]
