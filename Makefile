@@ -449,7 +449,7 @@ formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
-# that the harness must catch. It runs for about 35 minutes, so CI leaves it out.
+# that the harness must catch. It runs for about 10 minutes, so CI leaves it out.
 M30_OUT := $(BUILD)/formal/m30
 .PHONY: formal-m30
 formal-m30:
