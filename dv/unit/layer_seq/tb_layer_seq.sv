@@ -128,6 +128,13 @@ module tb_layer_seq;
     return c;
   endfunction
 
+  // Shapes of the information part
+  typedef enum int {
+    CODE_RANDOM,
+    CODE_CRAFTED,
+    CODE_LONE
+  } code_shape_e;
+
   // Expected view: edges of each row in column order
   int row_n[MB_MAX];
   int row_col[MB_MAX][ROW_WEIGHT_MAX];
@@ -135,7 +142,7 @@ module tb_layer_seq;
   int row_seq[MB_MAX];  // rows of a pass in order
   int total_edges;
 
-  task automatic make_code(int new_mb, int new_size, int new_mq, bit craft);
+  task automatic make_code(int new_mb, int new_size, int new_mq, code_shape_e shape);
     int weight[MB_MAX];
     int k;
     dgn_col_circs_t c;
@@ -152,13 +159,16 @@ module tb_layer_seq;
       for (int g = 0; g < GROUPS; g++) begin
         // rows of one group stay under the row weight limit with room for three parity edges
         do k = $urandom_range(0, mb / GROUPS - 1); while (weight[GROUPS*k+g] >= ROW_WEIGHT_MAX - 3);
-        if (craft) begin
+        if (shape != CODE_RANDOM) begin
           // The last info column ends the last rows of groups 1 and 2 and alone starts the first
           // row of group 3, which the last row of group 2 otherwise hardly touches. That row then
           // waits on its writer while the first edges of the next row are in the window.
           if (col == n_info - 1) k = (g == 3) ? 0 : (g == 0) ? k : mb / GROUPS - 1;
           else if (g == 3 && k == 0) k = 1;
           else if (g == 2 && k == mb / GROUPS - 1) k = 0;
+          // The lone shape gives the last row of group 1 that column alone too, so the rows
+          // between the two last rows never wait on the first of them.
+          else if (shape == CODE_LONE && g == 1 && k == mb / GROUPS - 1) k = 0;
         end
         if (col < n_info) weight[GROUPS*k+g]++;
         info_row[col][g]   = k;
@@ -232,6 +242,19 @@ module tb_layer_seq;
   int late_wb = 0;  // write-backs after their row's commit
   int held_rd = 0;  // commits held until idle
 
+  // Directed passes take their held orders from a plan instead of the draw.
+  typedef enum int {
+    PLAN_RANDOM,
+    PLAN_FIRST_ROW,  // commits from the first row of the pass on held until idle
+    PLAN_LAST_ROWS,  // commits of the last row of each group held until idle
+    PLAN_LOAD  // commit of the last row of group 1 late, write-backs of group 2's last row held
+  } hold_plan_e;
+
+  hold_plan_e plan = PLAN_RANDOM;
+  hold_plan_e plan_q[$];
+  int plan_cycles_q[$];  // idle cycles before a held commit goes, or the late commit's latency
+  int late_lat;
+
   // Model state
   bit col_pending[NB_MAX];
   bit row_pending[MB_MAX];
@@ -263,6 +286,7 @@ module tb_layer_seq;
   int p_check_zero = 50;
   bit abort_mode;
   int abort_at;
+  bit abort_on_op = 1'b0;  // abort once the first op is out instead of at abort_at
   int abort_cycle;
   int decode_start;
   int pass_first_cycle;
@@ -291,12 +315,23 @@ module tb_layer_seq;
     pass_issued = 1'b0;
     iter_nonzero = 1'b0;
     check_sum = 0;
-    // of the held passes, 2 in 5 hold write-backs, 1 in 5 commits and 2 in 5 both
-    pick = $urandom_range(1, 100);
-    hold_wb = (pick <= mix_pct) && (pick % 5 != 2);
-    hold_rd = (pick <= mix_pct) && (pick % 5 >= 2);
-    hold_pos = $urandom_range(0, mb - 1);
-    hold_lat = $urandom_range(0, 20);
+    if (plan_q.size() != 0) begin
+      plan = plan_q.pop_front();
+      if (plan == PLAN_LOAD) late_lat = plan_cycles_q.pop_front();
+      else hold_idle = plan_cycles_q.pop_front();
+      hold_wb  = 1'b0;
+      hold_rd  = 1'b1;
+      hold_pos = (plan == PLAN_FIRST_ROW) ? 0 : mb - 1;  // the last row ends group 3 anyway
+      hold_lat = 0;
+    end else begin
+      plan = PLAN_RANDOM;
+      // of the held passes, 2 in 5 hold write-backs, 1 in 5 commits and 2 in 5 both
+      pick = $urandom_range(1, 100);
+      hold_wb = (pick <= mix_pct) && (pick % 5 != 2);
+      hold_rd = (pick <= mix_pct) && (pick % 5 >= 2);
+      hold_pos = $urandom_range(0, mb - 1);
+      hold_lat = $urandom_range(0, 20);
+    end
   endtask
 
   // Every row_done of the finished pass is in, so the next step is known.
@@ -326,6 +361,7 @@ module tb_layer_seq;
   endtask
 
   function automatic bit rd_held(int idx);
+    if (plan == PLAN_LOAD) return 1'b0;
     return idx == hold_pos || (idx + 1) % (mb / GROUPS) == 0;
   endfunction
 
@@ -342,6 +378,7 @@ module tb_layer_seq;
   always @(posedge clk) begin
     dgn_ms_row_done_t rd;
     int slot_next;
+    bit wb_held;
 
     // Op of this cycle against the model as it stood before this cycle's events
     if (rst_n && op_valid) begin
@@ -458,7 +495,9 @@ module tb_layer_seq;
         writer[op.col] = '{valid: 1'b1, row: op.row, shift: op.shift, pos: op.pos};
         if (op.row_first) row_pending[op.row] = 1'b1;
         // a row with a held commit returns its write-backs on time
-        if (hold_wb && !(hold_rd && rd_held(seq_idx)) && $urandom_range(1, 100) <= 50) begin
+        if (plan == PLAN_LOAD) wb_held = (int'(op.row) == mb - 2);
+        else wb_held = hold_wb && !(hold_rd && rd_held(seq_idx)) && $urandom_range(1, 100) <= 50;
+        if (wb_held) begin
           held_col.push_back(int'(op.col));
           held_row.push_back(int'(op.row));
           held_done.push_back(1'b0);
@@ -486,7 +525,9 @@ module tb_layer_seq;
         if (hold_rd || rd_q.size() != 0) begin
           // commits stay in row order behind the held one
           rd_q.push_back(rd);
-          rd_due.push_back((hold_rd && rd_held(seq_idx)) ? -1 : cycle + row_lat + hold_lat);
+          if (hold_rd && rd_held(seq_idx)) rd_due.push_back(-1);
+          else if (plan == PLAN_LOAD && int'(op.row) == mb - 3) rd_due.push_back(cycle + late_lat);
+          else rd_due.push_back(cycle + row_lat + hold_lat);
         end else begin
           slot_next = (cycle + row_lat) % Ring;
           if (ring_rd_valid[slot_next]) fail("testbench row_done ring collision");
@@ -531,7 +572,7 @@ module tb_layer_seq;
         && cycle - last_op_cycle >= hold_idle) begin
       rd_due[0] = cycle + 1;
       held_rd++;
-      hold_idle = $urandom_range(4, 40);
+      if (plan == PLAN_RANDOM) hold_idle = $urandom_range(4, 40);
     end
     if (!ring_rd_valid[slot_next] && rd_q.size() != 0 && rd_due[0] >= 0 && rd_due[0] <= cycle + 1)
     begin
@@ -554,14 +595,14 @@ module tb_layer_seq;
   end
 
   // STIMULUS
-  task automatic new_stage(int new_slot, int new_mb, int new_size, int new_mq, bit craft);
+  task automatic new_stage(int new_slot, int new_mb, int new_size, int new_mq, code_shape_e shape);
     int t0;
     int limit;
     // drain the decision FIFO so the credits restart full
     while (fifo_count > 0) @(posedge clk);
     repeat (2) @(negedge clk);
     cur_slot = new_slot;
-    make_code(new_mb, new_size, new_mq, craft);
+    make_code(new_mb, new_size, new_mq, shape);
     for (int c = 0; c < NB_MAX; c++) writer[c] = '0;
     for (int r = 0; r < MB_MAX; r++) fresh[r] = 1'b1;
     map_valid = 1'b0;
@@ -606,7 +647,7 @@ module tb_layer_seq;
     @(negedge clk);
     decode = 1'b0;
     while (!decode_done) begin
-      if (with_abort && cycle - t0 == abort_at) begin
+      if (with_abort && !abort && (abort_on_op ? op_valid : cycle - t0 == abort_at)) begin
         abort = 1'b1;
         abort_cycle = cycle;
       end
@@ -680,6 +721,61 @@ module tb_layer_seq;
     if (op_valid) fail("op after the output pass");
   endtask
 
+  // DIRECTED CASES
+  // Stage settings shared by the directed cases: the shortest code, prompt write-backs and
+  // commits, and no random holds.
+  task automatic directed_stage(int new_slot, int new_mq, code_shape_e shape, int new_cap);
+    cap = new_cap;
+    wb_lat = 2;
+    row_lat = 4;
+    ready_pct = 100;
+    pop_pct = 50;
+    p_iter_zero = 0;
+    p_check_zero = 0;
+    mix_pct = 0;
+    new_stage(new_slot, 12, 0, new_mq, shape);
+  endtask
+
+  task automatic directed_cases();
+    int between;  // edges of the rows between the last rows of groups 1 and 2
+    int held_before;
+
+    // ROW START AFTER A NEW BUILD
+    // Each column of a pending row still names that row as its writer, or was written since by a
+    // row that waited for the commit, so within one build the writer check hides the row check.
+    // A build clears the writers. The decode before it is aborted in its first row, and that
+    // row's commit is held until the sequencer has idled for longer than a build takes.
+    directed_stage(0, 0, CODE_RANDOM, 2);
+    plan_q.push_back(PLAN_FIRST_ROW);
+    plan_cycles_q.push_back(200);
+    held_before = held_rd;
+    abort_on_op = 1'b1;
+    run_decode(1'b1);
+    abort_on_op = 1'b0;
+    if (held_rd == held_before) fail("directed abort: no commit held");
+    directed_stage(1, 1, CODE_RANDOM, 2);
+    run_decode(1'b0);
+
+    // WINDOW ENTRIES OF THE NEXT ROW
+    // In the lone code the last row of group 2 shares its one information column with the last
+    // row of group 1 and with row 3, the next row of the pass. The first pass holds the commits of
+    // the last rows of each group until the window is full, so the entry of row 3 is in the
+    // window when the column issues and must take the new writer. The later passes return the
+    // commit of the last row of group 1 late, with the write-backs of the last row of group 2
+    // held. Its latency steps across the cycles the rows between take, so that in one pass the
+    // column issues in the cycle the entry of row 3 loads.
+    directed_stage(2, 0, CODE_LONE, 9);
+    plan_q.push_back(PLAN_LAST_ROWS);
+    plan_cycles_q.push_back(12);
+    between = 0;
+    for (int r = 2; r < mb - 2; r += GROUPS) between += row_n[r];
+    for (int d = -3; d <= 4; d++) begin
+      plan_q.push_back(PLAN_LOAD);
+      plan_cycles_q.push_back(between + d);
+    end
+    run_decode(1'b0);
+  endtask
+
   initial begin
     int seed;
     int stages;
@@ -713,7 +809,9 @@ module tb_layer_seq;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    for (int s = 0; s < stages; s++) begin
+    directed_cases();
+
+    for (int s = 0; s < stages && errors == 0; s++) begin
       int size;
       int mq;
       bit short_code;
@@ -732,7 +830,8 @@ module tb_layer_seq;
       p_check_zero = (s % 4 == 0) ? 0 : $urandom_range(20, 80);
       mix_pct = (s % 3 == 0) ? 0 : 80;
       new_stage($urandom_range(0, SLOTS - 1), sizes[short_code?$urandom_range(0, 1
-                ) : $urandom_range(0, 2)], size, mq, short_code && (s % 4 == 3));
+                ) : $urandom_range(0, 2)], size, mq,
+                (short_code && (s % 4 == 3)) ? CODE_CRAFTED : CODE_RANDOM);
       if (errors != 0) break;
       for (int d = 0; d < 3; d++) begin
         bit with_abort;
