@@ -557,14 +557,6 @@ Features not built yet, weaknesses and open checks:
 - The layer sequencer's release bound is proved only at cap 1, MB = 4, rows of up to 3
   edges and 8 information columns, with one decode per build (`formal/README.rst`). Its
   order properties are proved at full size with rows of up to 6 edges.
-- `make formal-mutants` (outside CI) runs the unit test of each planted bug with seed 1.
-  With that seed the sequencer's test does not fail the named assertion of three of its
-  planted bugs: `ls_col` fails `IssueColNotPending_A` only with seeds 2 to 6, `ls_writer`
-  fails `IssueWriterCurrent_A` with every seed but `IssueWriterNotPending_A` only with
-  seeds 2 to 4, and `ls_row_start` fails the testbench's own checks but never
-  `RowStartNotPending_A`, because the first row of a pass waits on the last row as the
-  writer of its first parity column. The target therefore exits non-zero. The proofs
-  catch all three in `make formal`.
 - The Verilator build of the top-level testbench takes about 90 s on 8 cores.
 - The encoder requests the next job's source only after the current job has read all of
   its columns, so back-to-back encodes at 80-cycle read latency take 215 cycles for 130
