@@ -186,6 +186,12 @@ encoder_TOP := tb_encoder
 encoder_PASS := ^1 passed, 0 failed
 encoder_DUT := dgn_encoder
 
+UNIT_TESTS += estimator
+estimator_FILES := dv/unit/dpath/tb_estimator.f
+estimator_TOP := tb_estimator
+estimator_PASS := ^1 passed, 0 failed
+estimator_DUT := dgn_estimator
+
 UNIT_TESTS += result_writer
 result_writer_FILES := dv/unit/dpath/tb_result_writer.f
 result_writer_TOP := tb_result_writer
