@@ -56,6 +56,7 @@ module dgn_result_writer
 
   typedef struct packed {
     logic [TAG_W-1:0]         tag;
+    logic                     estimate;
     dgn_bf_result_e           result;
     logic [ITER_COUNT_W-1:0]  iterations;
     logic [SYND_WEIGHT_W-1:0] synd_weight;
@@ -63,6 +64,7 @@ module dgn_result_writer
   } track_t;
 
   typedef struct packed {
+    logic                  record;  // an estimate record, one beat
     dgn_geom_t             geom;
     logic [AXI_ADDR_W-1:0] dst;
   } out_job_t;
@@ -80,17 +82,22 @@ module dgn_result_writer
 
   typedef struct packed {
     logic                   valid;
-    logic                   parity;     // counted only, never written
+    logic                   parity;         // counted only, never written
     logic                   first;
     logic                   last_info;
-    logic                   last;       // final read of the job
+    logic                   last;           // final read of the job
+    logic                   release_plane;  // estimate image taken, nothing to read
     logic [2:0]             qwords;
-    logic [COL_BYTES_W-1:0] punctured;  // bytes to mask at the top of this column
+    logic [COL_BYTES_W-1:0] punctured;      // bytes to mask at the top of this column
   } read_tag_t;
 
   // INTAKE
   logic             converged;
   logic             accept;
+  logic             decode_accept;
+  logic             read_start;
+  logic             est_image_ready;
+  logic             est_held;  // estimator busy with the previous estimate
   logic             issuing_q;
   logic             issue_parity_q;
   logic [COL_W-1:0] issue_col_q;
@@ -101,9 +108,62 @@ module dgn_result_writer
   logic             track_in_ready;
   logic             out_job_in_ready;
 
-  assign converged   = job_i.result == BF_CONVERGED;
-  assign job_ready_o = !issuing_q && track_in_ready && out_job_in_ready;
-  assign accept      = job_valid_i && job_ready_o;
+  assign converged     = job_i.result == BF_CONVERGED;
+  assign est_held      = job_i.estimate && !est_image_ready;
+  assign job_ready_o   = !issuing_q && track_in_ready && out_job_in_ready && !est_held;
+  assign accept        = job_valid_i && job_ready_o;
+  assign decode_accept = accept && !job_i.estimate;
+  assign read_start    = decode_accept && converged;
+
+  // ESTIMATES
+  // The images of one estimate arrive back to back from image 0. Each is taken at once and
+  // its plane released, and the last one decides the outcome: ABORTED before READ_ERROR,
+  // and a record only when neither was reported.
+  logic            est_accept;
+  logic            est_finish;
+  logic            est_aborted;
+  logic            est_read_err;
+  logic            est_record;
+  logic            est_aborted_q;
+  logic            est_read_err_q;
+  logic            est_record_valid;
+  logic            est_record_ready;
+  dgn_est_record_t est_record_data;
+  dgn_bf_result_e  est_result;
+
+  assign est_accept   = accept && job_i.estimate;
+  assign est_finish   = est_accept && job_i.img_last;
+  assign est_aborted  = job_i.result == BF_ABORTED || (job_i.img_idx != '0 && est_aborted_q);
+  assign est_read_err = job_i.result == BF_READ_ERR || (job_i.img_idx != '0 && est_read_err_q);
+  assign est_record   = est_finish && !est_aborted && !est_read_err;
+  assign est_result   = est_aborted ? BF_ABORTED : (est_read_err ? BF_READ_ERR : BF_CONVERGED);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_aborted_q  <= 1'b0;
+      est_read_err_q <= 1'b0;
+    end else if (est_accept) begin
+      est_aborted_q  <= est_aborted;
+      est_read_err_q <= est_read_err;
+    end
+  end
+
+  dgn_estimator u_estimator (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .image_valid_i (est_accept),
+      .image_ready_o (est_image_ready),
+      .image_idx_i   (job_i.img_idx),
+      .image_last_i  (job_i.img_last),
+      .image_drop_i  (est_aborted || est_read_err),
+      .image_weight_i(job_i.synd_weight),
+      .image_ones_i  (job_i.ones),
+      .mb_i          (job_i.mb),
+      .geom_i        (job_i.geom),
+      .record_valid_o(est_record_valid),
+      .record_o      (est_record_data),
+      .record_ready_i(est_record_ready)
+  );
 
   // COLUMN READS
   // An information column is read only against a free buffer entry, counted
@@ -130,7 +190,7 @@ module dgn_result_writer
       issue_pq_q          <= '0;
       credits_used_q      <= '0;
     end else begin
-      if (accept && converged) begin
+      if (read_start) begin
         issuing_q           <= 1'b1;
         issue_parity_q      <= 1'b0;
         issue_col_q         <= '0;
@@ -166,6 +226,7 @@ module dgn_result_writer
     issue_tag.qwords = (issue_col_q == issue_last_q && issue_tail_q != 2'd0)
                      ? {1'b0, issue_tail_q} : 3'(QWORDS);
     issue_tag.punctured = issue_tag.last ? issue_pq_q : '0;
+    issue_tag.release_plane = est_accept && converged;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,12 +278,14 @@ module dgn_result_writer
 
   assign buf_pop = buf_out_valid && out_col_ready;
 
-  // The plane is free once its last column has come back.
+  // The plane is free once its last column has come back. A converged estimate image holds
+  // its plane like a decode, and its release goes down the read pipeline, so it stays in
+  // order with the releases of the decodes before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_o <= 1'b0;
     end else begin
-      done_o <= ret.valid && ret.last;
+      done_o <= (ret.valid && ret.last) || ret.release_plane;
     end
   end
 
@@ -333,21 +396,25 @@ module dgn_result_writer
   );
 
   // OUTPUT CONTEXT
-  out_job_t                           out_job_in;
-  out_job_t                           out_job;
-  logic                               out_job_valid;
-  logic                               out_start;
-  logic                               out_busy_q;
-  logic                               wr_req_pending_q;
-  logic                               out_beat_valid;
-  logic                               wr_beat_fire;
-  logic     [$clog2(JOB_DEPTH+1)-1:0] out_job_count;
-  logic     [       XFER_BEATS_W-1:0] out_beats_q;
-  logic     [       XFER_BEATS_W-1:0] out_beat_count_q;
-  logic     [         AXI_ADDR_W-1:0] out_dst_q;
-  dgn_col_t                           out_col;
+  out_job_t                             out_job_in;
+  out_job_t                             out_job;
+  logic                                 out_job_valid;
+  logic                                 out_start;
+  logic                                 out_busy_q;
+  logic                                 wr_req_pending_q;
+  logic                                 out_beat_valid;
+  logic                                 wr_beat_fire;
+  logic       [$clog2(JOB_DEPTH+1)-1:0] out_job_count;
+  logic       [       XFER_BEATS_W-1:0] out_job_beats;
+  logic       [       XFER_BEATS_W-1:0] out_beats_q;
+  logic       [       XFER_BEATS_W-1:0] out_beat_count_q;
+  logic       [         AXI_ADDR_W-1:0] out_dst_q;
+  logic                                 out_record_q;
+  dgn_col_t                             out_col;
+  dgn_wbeat_t                           stream_beat;
+  dgn_wbeat_t                           record_beat;
 
-  assign out_job_in = '{geom: job_i.geom, dst: job_i.dst};
+  assign out_job_in = '{record: job_i.estimate, geom: job_i.geom, dst: job_i.dst};
 
   dgn_fifo #(
       .WIDTH($bits(out_job_t)),
@@ -356,7 +423,7 @@ module dgn_result_writer
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (accept && converged),
+      .in_valid_i (read_start || est_record),
       .in_ready_o (out_job_in_ready),
       .in_data_i  (out_job_in),
       .out_valid_o(out_job_valid),
@@ -366,8 +433,10 @@ module dgn_result_writer
   );
 
   // A job's stream starts after the previous one has left, and its request
-  // goes out with the start.
-  assign out_start = out_job_valid && !out_busy_q;
+  // goes out with the start. A record waits for the estimator and holds the context
+  // for its one beat only, so the decode behind it is not kept waiting for the response.
+  assign out_start = out_job_valid && !out_busy_q && (!out_job.record || est_record_valid);
+  assign out_job_beats = out_job.record ? XFER_BEATS_W'(1) : XFER_BEATS_W'(info_cols(out_job.geom));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,13 +445,15 @@ module dgn_result_writer
       out_beats_q      <= '0;
       out_beat_count_q <= '0;
       out_dst_q        <= '0;
+      out_record_q     <= 1'b0;
     end else begin
       if (out_start) begin
         out_busy_q       <= 1'b1;
         wr_req_pending_q <= 1'b1;
         out_dst_q        <= out_job.dst;
-        out_beats_q      <= XFER_BEATS_W'(info_cols(out_job.geom));
+        out_beats_q      <= out_job_beats;
         out_beat_count_q <= '0;
+        out_record_q     <= out_job.record;
       end else begin
         if (wr_req_valid_o && wr_req_ready_i) begin
           wr_req_pending_q <= 1'b0;
@@ -410,20 +481,47 @@ module dgn_result_writer
   dgn_rate_match_out u_rate_match_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (out_start),
+      .start_i     (out_start && !out_job.record),
       .geom_i      (out_job.geom),
       .mb_i        ('0),
       .parity_i    (1'b0),
-      .col_valid_i (buf_out_valid && out_busy_q),
+      .col_valid_i (buf_out_valid && out_busy_q && !out_record_q),
       .col_i       (out_col),
       .col_ready_o (out_col_ready),
       .beat_valid_o(out_beat_valid),
-      .beat_o      (wr_beat_o),
-      .beat_ready_i(wr_beat_ready_i && !wr_req_pending_q)
+      .beat_o      (stream_beat),
+      .beat_ready_i(wr_beat_ready_i && !wr_req_pending_q && !out_record_q)
   );
 
-  assign wr_beat_valid_o = out_beat_valid && !wr_req_pending_q;
-  assign wr_beat_fire    = wr_beat_valid_o && wr_beat_ready_i;
+  assign record_beat      = '{data: est_record_data, strb: '1, last: 1'b1};
+
+  assign wr_beat_o        = out_record_q ? record_beat : stream_beat;
+  assign wr_beat_valid_o  = (out_record_q ? out_busy_q : out_beat_valid) && !wr_req_pending_q;
+  assign wr_beat_fire     = wr_beat_valid_o && wr_beat_ready_i;
+  assign est_record_ready = wr_beat_fire && out_record_q;
+
+  // Least weights of the records written, for their responses
+  logic                           least_valid;
+  logic                           least_pop;
+  logic [      SYND_WEIGHT_W-1:0] least_out;
+  logic                           least_in_ready;
+  logic [$clog2(JOB_DEPTH+1)-1:0] least_count;
+
+  dgn_fifo #(
+      .WIDTH(SYND_WEIGHT_W),
+      .DEPTH(JOB_DEPTH)
+  ) u_least (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (est_record_ready),
+      .in_ready_o (least_in_ready),
+      .in_data_i  (est_record_data.least),
+      .out_valid_o(least_valid),
+      .out_ready_i(least_pop),
+      .out_data_o (least_out),
+      .count_o    (least_count)
+  );
 
   // RESPONSES
   track_t                                 track_in;
@@ -432,13 +530,15 @@ module dgn_result_writer
   logic                                   track_pop;
   logic                                   head_ready;
   logic                                   rsp_valid_q;
+  logic                                   rsp_estimate_q;
   dgn_job_rsp_t                           rsp_q;
   dgn_job_rsp_t                           rsp_d;
   logic         [$clog2(JOB_DEPTH+1)-1:0] track_count;
 
   assign track_in = '{
           tag: job_i.tag,
-          result: job_i.result,
+          estimate: job_i.estimate,
+          result: job_i.estimate ? est_result : job_i.result,
           iterations: job_i.iterations,
           synd_weight: job_i.synd_weight,
           crc: job_i.crc
@@ -451,7 +551,7 @@ module dgn_result_writer
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (accept),
+      .in_valid_i (decode_accept || est_finish),
       .in_ready_o (track_in_ready),
       .in_data_i  (track_in),
       .out_valid_o(track_valid),
@@ -460,54 +560,77 @@ module dgn_result_writer
       .count_o    (track_count)
   );
 
-  // A converged job answers once its write is acknowledged.
+  // A converged job or an estimate record answers once its write is acknowledged.
   always_comb begin
     head_ready = track_valid;
     if (track.result == BF_CONVERGED) begin
-      head_ready = track_valid && result_out_valid && wr_rsp_valid_i;
+      head_ready = track_valid && wr_rsp_valid_i
+                 && (track.estimate ? least_valid : result_out_valid);
     end
   end
 
   assign track_pop      = head_ready && (!rsp_valid_q || rsp_ready_i);
-  assign result_pop     = track_pop && track.result == BF_CONVERGED;
-  assign wr_rsp_ready_o = result_pop;
+  assign result_pop     = track_pop && track.result == BF_CONVERGED && !track.estimate;
+  assign least_pop      = track_pop && track.result == BF_CONVERGED && track.estimate;
+  assign wr_rsp_ready_o = track_pop && track.result == BF_CONVERGED;
 
   always_comb begin
     rsp_d     = '0;
     rsp_d.tag = track.tag;
-    unique case (track.result)
-      BF_CONVERGED: begin
-        if (wr_rsp_err_i) begin
-          rsp_d.status = ST_WRITE_ERROR;
-        end else begin
-          rsp_d.status      = (result_out.crc == track.crc) ? ST_OK : ST_CRC_MISMATCH;
-          rsp_d.iterations  = track.iterations;
-          rsp_d.corrected   = result_out.corrected;
-          rsp_d.synd_weight = track.synd_weight;
-          rsp_d.crc         = result_out.crc;
+    if (track.estimate) begin
+      unique case (track.result)
+        BF_CONVERGED: begin
+          if (wr_rsp_err_i) begin
+            rsp_d.status = ST_WRITE_ERROR;
+          end else begin
+            rsp_d.status      = ST_ESTIMATED;
+            rsp_d.synd_weight = least_out;
+          end
         end
-      end
-      BF_FAILED: begin
-        rsp_d.status      = ST_UNCORRECTABLE;
-        rsp_d.iterations  = track.iterations;
-        rsp_d.synd_weight = track.synd_weight;
-      end
-      BF_READ_ERR: begin
-        rsp_d.status = ST_READ_ERROR;
-      end
-      default: begin
-        rsp_d.status = ST_ABORTED;
-      end
-    endcase
+        BF_READ_ERR: begin
+          rsp_d.status = ST_READ_ERROR;
+        end
+        default: begin
+          rsp_d.status = ST_ABORTED;
+        end
+      endcase
+    end else begin
+      unique case (track.result)
+        BF_CONVERGED: begin
+          if (wr_rsp_err_i) begin
+            rsp_d.status = ST_WRITE_ERROR;
+          end else begin
+            rsp_d.status      = (result_out.crc == track.crc) ? ST_OK : ST_CRC_MISMATCH;
+            rsp_d.iterations  = track.iterations;
+            rsp_d.corrected   = result_out.corrected;
+            rsp_d.synd_weight = track.synd_weight;
+            rsp_d.crc         = result_out.crc;
+          end
+        end
+        BF_FAILED: begin
+          rsp_d.status      = ST_UNCORRECTABLE;
+          rsp_d.iterations  = track.iterations;
+          rsp_d.synd_weight = track.synd_weight;
+        end
+        BF_READ_ERR: begin
+          rsp_d.status = ST_READ_ERROR;
+        end
+        default: begin
+          rsp_d.status = ST_ABORTED;
+        end
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q       <= '0;
+      rsp_valid_q    <= 1'b0;
+      rsp_q          <= '0;
+      rsp_estimate_q <= 1'b0;
     end else if (track_pop) begin
-      rsp_valid_q <= 1'b1;
-      rsp_q       <= rsp_d;
+      rsp_valid_q    <= 1'b1;
+      rsp_q          <= rsp_d;
+      rsp_estimate_q <= track.estimate;
     end else if (rsp_ready_i) begin
       rsp_valid_q <= 1'b0;
     end
@@ -562,7 +685,8 @@ module dgn_result_writer
   stat_step_t step_d;
   stat_step_t step_q;
 
-  assign counted    = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED;
+  // Estimates leave the decode statistics unchanged, whatever their outcome.
+  assign counted    = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED && !rsp_estimate_q;
   assign ms_counted = ms_stat_valid_i && ms_stat_rsp_i.status != ST_ABORTED;
   assign fp_step    = result_step(counted, rsp_q);
   assign ms_step    = result_step(ms_counted, ms_stat_rsp_i);
@@ -604,7 +728,9 @@ module dgn_result_writer
   assign stats_o = stats_q;
 
   logic unused_counts;
-  assign unused_counts = ^{buf_count, result_count, out_job_count, track_count, job_i.plane};
+  assign unused_counts = ^{
+    buf_count, result_count, out_job_count, track_count, least_count, least_in_ready, job_i.plane
+  };
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(JobReadyKnown_A, job_ready_o)
@@ -638,9 +764,24 @@ module dgn_result_writer
   end
   `DGN_ASSERT(DoneOncePerJob_A, done_o |-> done_owed_q != '0)
 
+  `DGN_ASSERT_NEVER(ReadOnEstimate_A, est_accept && issue)
+  `DGN_ASSERT(EstimateNeverOk_A, rsp_valid_o && rsp_estimate_q |-> rsp_o.status != ST_OK)
+  `DGN_ASSERT(DecodeNeverEstimated_A,
+              rsp_valid_o && !rsp_estimate_q |-> rsp_o.status != ST_ESTIMATED)
+  `DGN_ASSERT(RecordBeatHeld_A, out_busy_q && out_record_q |-> est_record_valid)
+  `DGN_ASSERT_NEVER(LeastOverflow_A, est_record_ready && !least_in_ready)
+  `DGN_ASSERT(RecordLeast_A, least_pop |-> least_valid)
+
   `DGN_COVER(BufferFull_C, credits_used_q == CREDIT_W'(COL_BUF_DEPTH) && issuing_q)
   `DGN_COVER(AcceptWhileWaiting_C, accept && track_valid && track.result == BF_CONVERGED)
   `DGN_COVER(CrcMismatch_C, track_pop && rsp_d.status == ST_CRC_MISMATCH)
   `DGN_COVER(WriteError_C, track_pop && rsp_d.status == ST_WRITE_ERROR)
+  `DGN_COVER(Estimated_C, track_pop && rsp_d.status == ST_ESTIMATED)
+  `DGN_COVER(EstimateWriteError_C, track_pop && track.estimate && rsp_d.status == ST_WRITE_ERROR)
+  `DGN_COVER(EstimateReadError_C, track_pop && track.estimate && rsp_d.status == ST_READ_ERROR)
+  `DGN_COVER(EstimateAborted_C, track_pop && track.estimate && rsp_d.status == ST_ABORTED)
+  `DGN_COVER(DecodeBehindRecord_C,
+             decode_accept && out_job_valid && out_job.record && !est_record_valid)
+  `DGN_COVER(RecordBetweenStreams_C, est_record_ready && out_job_valid && !out_job.record)
 
 endmodule

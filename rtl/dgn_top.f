@@ -27,6 +27,7 @@ rtl/dgn_job_table.sv
 rtl/dgn_rate_match_in.sv
 rtl/dgn_rate_match_out.sv
 rtl/dgn_regs.sv
+rtl/dgn_estimator.sv
 rtl/dgn_result_writer.sv
 rtl/dgn_sq_fetch.sv
 rtl/dgn_app_mem.sv
