@@ -28,9 +28,14 @@ module dgn_result_writer_check
   logic                 done;
   logic                 watch_rsp;
   logic                 last_read;
+  logic                 new_job;
   logic [     TAGS-1:0] inside_q;  // accepted, response not yet taken
+  logic                 open_q;  // an estimate whose last image is still to come
+  logic [    TAG_W-1:0] open_tag_q;
+  logic [   NIMG_W-1:0] open_idx_q;
   logic                 following_q;
   logic [    TAG_W-1:0] tag_q;
+  logic                 estimate_q;
   logic                 converged_q;
   logic [         31:0] expected_q;
   logic                 reading_q;  // its information columns are being read
@@ -45,6 +50,7 @@ module dgn_result_writer_check
   assign watch_rsp = following_q && rsp_valid_i && rsp_i.tag == tag_q;
   assign done      = watch_rsp && rsp_ready_i;
   assign last_read = reading_q && col_rd_valid_i && col_rd_col_i == last_col_q;
+  assign new_job   = !job_i.estimate || job_i.img_idx == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,10 +65,24 @@ module dgn_result_writer_check
     end
   end
 
+  // Images of the estimate being taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q     <= 1'b0;
+      open_tag_q <= '0;
+      open_idx_q <= '0;
+    end else if (accept_i) begin
+      open_q     <= job_i.estimate && !job_i.img_last;
+      open_tag_q <= job_i.tag;
+      open_idx_q <= job_i.img_idx;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       following_q      <= 1'b0;
       tag_q            <= '0;
+      estimate_q       <= 1'b0;
       converged_q      <= 1'b0;
       expected_q       <= '0;
       reading_q        <= 1'b0;
@@ -85,9 +105,10 @@ module dgn_result_writer_check
       if (start) begin
         following_q <= 1'b1;
         tag_q       <= job_i.tag;
-        converged_q <= job_i.result == BF_CONVERGED;
+        estimate_q  <= job_i.estimate;
+        converged_q <= job_i.result == BF_CONVERGED && !job_i.estimate;
         expected_q  <= job_i.crc;
-        reading_q   <= job_i.result == BF_CONVERGED;
+        reading_q   <= job_i.result == BF_CONVERGED && !job_i.estimate;
         last_col_q  <= info_cols(job_i.geom) - COL_W'(1);
         crc_due_q   <= '0;
         crc_seen_q  <= 1'b0;
@@ -101,20 +122,31 @@ module dgn_result_writer_check
   // PROPERTIES
   logic prop_ok;
   logic prop_inside;
+  logic prop_kind;
   logic prop_tag;
+  logic prop_images;
 
   // OK only for a converged job whose data gave the CRC of its descriptor
   assign prop_ok = !(watch_rsp && rsp_i.status == ST_OK) ||
       (converged_q && crc_seen_q && crc_seen_value_q == expected_q && rsp_i.synd_weight == '0);
-  // A response only for a job inside the writer
-  assign prop_inside = !rsp_valid_i || inside_q[rsp_i.tag];
+  // A response only for a job inside the writer, and for an estimate only after its last image
+  assign prop_inside = !rsp_valid_i ||
+      (inside_q[rsp_i.tag] && !(open_q && rsp_i.tag == open_tag_q));
+  // ESTIMATED only for an estimate, and OK never for one
+  assign prop_kind = !watch_rsp || (estimate_q ? rsp_i.status != ST_OK
+                                               : rsp_i.status != ST_ESTIMATED);
   // The engine lends a tag to one job at a time
-  assign prop_tag = !(accept_i && inside_q[job_i.tag]);
+  assign prop_tag = !(accept_i && new_job && inside_q[job_i.tag]);
+  // The images of an estimate come back to back from image 0
+  assign prop_images = !accept_i || (open_q ? job_i.estimate && job_i.tag == open_tag_q &&
+                                             job_i.img_idx == open_idx_q + NIMG_W'(1)
+                                           : new_job);
 
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       assume (prop_tag);
+      assume (prop_images);
     end
   end
 
@@ -122,6 +154,7 @@ module dgn_result_writer_check
     if (rst_ni) begin
       ok_f : assert (prop_ok);
       inside_f : assert (prop_inside);
+      kind_f : assert (prop_kind);
     end
   end
 
@@ -129,6 +162,7 @@ module dgn_result_writer_check
     if (rst_ni) begin
       ok_c : cover (done && rsp_i.status == ST_OK);
       mismatch_c : cover (done && rsp_i.status == ST_CRC_MISMATCH);
+      estimated_c : cover (done && rsp_i.status == ST_ESTIMATED);
     end
   end
 `endif
@@ -136,8 +170,11 @@ module dgn_result_writer_check
   // CONCURRENT FORM
   `DGN_ASSERT(OkOnlyClean_A, prop_ok)
   `DGN_ASSERT(RspInside_A, prop_inside)
+  `DGN_ASSERT(JobKind_A, prop_kind)
   `DGN_ASSERT(OneJobPerTag_A, prop_tag)
+  `DGN_ASSERT(EstimateImages_A, prop_images)
   `DGN_COVER(FollowedOk_C, done && rsp_i.status == ST_OK)
   `DGN_COVER(FollowedMismatch_C, done && rsp_i.status == ST_CRC_MISMATCH)
+  `DGN_COVER(FollowedEstimated_C, done && rsp_i.status == ST_ESTIMATED)
 
 endmodule

@@ -102,6 +102,7 @@ module dgn_result_writer_formal
   // Entries of the response and result queues as the writer lays them out
   typedef struct packed {
     logic [TAG_W-1:0]         tag;
+    logic                     estimate;
     dgn_bf_result_e           result;
     logic [ITER_COUNT_W-1:0]  iterations;
     logic [SYND_WEIGHT_W-1:0] synd_weight;
@@ -119,6 +120,7 @@ module dgn_result_writer_formal
   result_t [JOBS-1:0] result;
   logic    [JOBS-1:0] track_live;
   logic    [JOBS-1:0] track_watched;
+  logic    [JOBS-1:0] track_decode;  // converged decodes, each with a result entry
   logic    [     1:0] converged_ahead;  // converged jobs ahead of the followed one
   logic    [     1:0] results;
   logic    [     1:0] converged_live;
@@ -126,6 +128,8 @@ module dgn_result_writer_formal
   logic               distinct;
   logic               tags_inside;
   logic               entry_kept;
+  logic               open_clear;
+  logic               rsp_kept;
 
   logic               following;
   logic [TAG_W-1:0]   watch_tag;
@@ -142,14 +146,14 @@ module dgn_result_writer_formal
       result[k] = result_t'(u_dut.u_results.mem_q[1'(k) + u_dut.u_results.rd_ptr_q]);
       track_live[k] = 2'(k) < u_dut.u_track.count_q;
       track_watched[k] = following && track_live[k] && track[k].tag == watch_tag;
+      track_decode[k] = track_live[k] && track[k].result == BF_CONVERGED && !track[k].estimate;
     end
     results = u_dut.u_results.count_q;
-    converged_live = 2'(track_live[0] && track[0].result == BF_CONVERGED) +
-        2'(track_live[1] && track[1].result == BF_CONVERGED);
+    converged_live = 2'(track_decode[0]) + 2'(track_decode[1]);
     watched_live = |track_watched;
     converged_ahead = '0;
     if (track_watched[1]) begin
-      converged_ahead = 2'(track[0].result == BF_CONVERGED);
+      converged_ahead = 2'(track_decode[0]);
     end
     distinct = !(track_live[1] && track[0].tag == track[1].tag) &&
         !(u_dut.rsp_valid_q && track_live[0] && track[0].tag == u_dut.rsp_q.tag) &&
@@ -157,6 +161,12 @@ module dgn_result_writer_formal
     tags_inside = (!track_live[0] || u_check.inside_q[track[0].tag]) &&
         (!track_live[1] || u_check.inside_q[track[1].tag]) &&
         (!u_dut.rsp_valid_q || u_check.inside_q[u_dut.rsp_q.tag]);
+    // An estimate still taking images has no entry and no response yet
+    open_clear = !u_check.open_q ||
+        (!(track_live[0] && track[0].tag == u_check.open_tag_q) &&
+         !(track_live[1] && track[1].tag == u_check.open_tag_q) &&
+         !(u_dut.rsp_valid_q && u_dut.rsp_q.tag == u_check.open_tag_q) &&
+         u_check.inside_q[u_check.open_tag_q]);
     for (int k = 0; k < BF_RD_LAT; k++) begin
       info_marks[k] = u_dut.read_tag_q[k].valid && u_dut.read_tag_q[k].last_info;
     end
@@ -174,11 +184,15 @@ module dgn_result_writer_formal
     entry_kept = 1'b1;
     for (int k = 0; k < JOBS; k++) begin
       if (track_watched[k]) begin
-        entry_kept = entry_kept && track[k].crc == u_check.expected_q &&
-            (track[k].result == BF_CONVERGED) == u_check.converged_q &&
-            (track[k].result != BF_CONVERGED || track[k].synd_weight == '0);
+        entry_kept = entry_kept && track[k].estimate == u_check.estimate_q &&
+            (u_check.estimate_q || (track[k].crc == u_check.expected_q &&
+             (track[k].result == BF_CONVERGED) == u_check.converged_q &&
+             (track[k].result != BF_CONVERGED || track[k].synd_weight == '0)));
       end
     end
+    // The followed job's response, once made, is of its own kind
+    rsp_kept = !(following && u_dut.rsp_valid_q && u_dut.rsp_q.tag == watch_tag) ||
+        u_dut.rsp_estimate_q == u_check.estimate_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -193,8 +207,17 @@ module dgn_result_writer_formal
       inside_h : assert (tags_inside);
       following_h : assert (!following || u_check.inside_q[watch_tag]);
       owed_h : assert (!following || watched_live ||
-                       (u_dut.rsp_valid_q && u_dut.rsp_q.tag == watch_tag));
+                       (u_dut.rsp_valid_q && u_dut.rsp_q.tag == watch_tag) ||
+                       (u_check.open_q && u_check.open_tag_q == watch_tag));
+      open_h : assert (open_clear);
+      followed_open_h : assert (!(following && u_check.open_q &&
+                                  u_check.open_tag_q == watch_tag) || u_check.estimate_q);
+      // An estimate reads no columns
+      estimate_h : assert (!u_check.estimate_q ||
+                           (!u_check.converged_q && !u_check.reading_q &&
+                            u_check.crc_due_q == '0 && !u_check.crc_seen_q));
       entry_h : assert (entry_kept);
+      rsp_kind_h : assert (rsp_kept);
       // The followed job's result sits behind those of the converged jobs ahead of it
       pairing_h : assert (!(watched_live && u_check.converged_q && results > converged_ahead) ||
                           (u_check.crc_seen_q &&
