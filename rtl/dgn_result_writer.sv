@@ -109,7 +109,7 @@ module dgn_result_writer
   logic             out_job_in_ready;
 
   assign converged     = job_i.result == BF_CONVERGED;
-  assign est_held      = job_i.estimate && !est_image_ready;
+  assign est_held      = job_valid_i && job_i.estimate && !est_image_ready;
   assign job_ready_o   = !issuing_q && track_in_ready && out_job_in_ready && !est_held;
   assign accept        = job_valid_i && job_ready_o;
   assign decode_accept = accept && !job_i.estimate;

@@ -2,7 +2,7 @@
 module tb_result_writer;
   import dgn_pkg::*;
 
-  localparam int unsigned MAX_JOBS = 256;
+  localparam int unsigned MAX_JOBS = 400;
   localparam int unsigned TIMEOUT = 200000;
 
   logic clk;
@@ -70,25 +70,38 @@ module tb_result_writer;
       .ms_stat_rsp_i  (ms_stat_rsp)
   );
 
+  `include "tb_est_ref.svh"
+
   // JOB RECORDS
+  // An estimate is one job of NIMG image reports and at most one record write.
   typedef struct {
-    dgn_wr_job_t  job;
-    int           n_info;
-    int           info_len;
-    bit           wr_err;
-    dgn_job_rsp_t want;
+    dgn_wr_job_t     job;
+    int              n_info;
+    int              info_len;
+    bit              wr_err;
+    dgn_job_rsp_t    want;
+    bit              estimate;
+    bit              writes;  // a decode's data or an estimate's record
+    est_job_t        est;
+    dgn_wr_job_t     images[IMAGES_MAX];
+    dgn_est_record_t record;
   } job_rec_t;
 
   job_rec_t             jobs [MAX_JOBS];
   byte unsigned         data [MAX_JOBS] [INFO_BYTES];
   logic         [Z-1:0] flips[MAX_JOBS] [    NB_MAX];
   int n_jobs, n_sent, n_rsp, errors;
+  int images_sent, dones_due, records_written;
+  bit tag_estimate[TAGS];  // kind of the job last sent with each tag
   int wr_gap, rsp_gap, job_gap, b_latency;
   dgn_stats_t want_stats;
 
   // Converged jobs in the order the writer reads them
   int         read_queue [$];
-  int reads_done, done_seen, dones_owed;
+  int reads_done, done_seen;
+  // Plane releases in order: the job, or -1 for an estimate image, and the cycle it was taken
+  int release_job  [$];
+  int release_cycle[$];
   // Converged jobs in the order the writer writes them
   int write_queue[$];
   int beats_done;
@@ -158,6 +171,8 @@ module tb_result_writer;
       end
     end
     jobs[j].job.crc = crc32_serial(j) ^ (bad_crc ? 32'h0000_0100 : 32'h0);
+    jobs[j].estimate = 1'b0;
+    jobs[j].writes = result == BF_CONVERGED;
 
     jobs[j].want = '0;
     jobs[j].want.tag = TAG_W'(j);
@@ -182,25 +197,108 @@ module tb_result_writer;
     endcase
   endtask
 
+  // Draws an estimate of nimg images (0 for a random count) and its expected response. Image
+  // outcomes: 0 all weighed, 1 one read error, 2 one aborted, 3 a read error and an abort.
+  task automatic make_estimate(int j, int nimg, int outcome, bit wr_err);
+    int bad_read, bad_abort;
+    jobs[j].est = est_random_job();
+    jobs[j].est.drop = 1'b0;
+    if (nimg > 0) begin
+      jobs[j].est.nimg = nimg;
+      for (int k = nimg; k < IMAGES_MAX; k++) begin
+        jobs[j].est.weight[k] = 0;
+        jobs[j].est.ones[k]   = 0;
+      end
+    end
+    jobs[j].estimate = 1'b1;
+    jobs[j].wr_err = wr_err;
+    jobs[j].n_info = 1;
+    jobs[j].info_len = 0;
+    jobs[j].job = '0;
+    jobs[j].job.tag = TAG_W'(j);
+    jobs[j].job.mb = MB_W'(jobs[j].est.mb);
+    jobs[j].job.geom = jobs[j].est.geom;
+    jobs[j].job.dst = {AXI_ADDR_W'($urandom()), 5'b00000};
+    jobs[j].job.crc = $urandom;
+    jobs[j].job.estimate = 1'b1;
+    bad_read = (outcome == 1 || outcome == 3) ? $urandom_range(jobs[j].est.nimg - 1) : -1;
+    bad_abort = (outcome == 2 || outcome == 3) ? $urandom_range(jobs[j].est.nimg - 1) : -1;
+    for (int k = 0; k < jobs[j].est.nimg; k++) begin
+      dgn_wr_job_t image;
+      image = jobs[j].job;
+      image.plane = 1'($urandom);
+      image.img_idx = NIMG_W'(k);
+      image.img_last = k == jobs[j].est.nimg - 1;
+      image.ones = EST_ONES_W'(jobs[j].est.ones[k]);
+      image.synd_weight = SYND_WEIGHT_W'(jobs[j].est.weight[k]);
+      image.result = (jobs[j].est.weight[k] == 0) ? BF_CONVERGED : BF_FAILED;
+      if (k == bad_abort) image.result = BF_ABORTED;
+      else if (k == bad_read) image.result = BF_READ_ERR;
+      if (image.result inside {BF_ABORTED, BF_READ_ERR}) begin
+        // A skipped image reports no weight, and the record is not written.
+        image.synd_weight = '0;
+        image.ones = '0;
+      end
+      jobs[j].images[k] = image;
+    end
+    jobs[j].record = est_expected(jobs[j].est);
+    jobs[j].want = '0;
+    jobs[j].want.tag = TAG_W'(j);
+    jobs[j].writes = 1'b0;
+    if (bad_abort >= 0) begin
+      jobs[j].want.status = ST_ABORTED;
+    end else if (bad_read >= 0) begin
+      jobs[j].want.status = ST_READ_ERROR;
+    end else if (wr_err) begin
+      jobs[j].want.status = ST_WRITE_ERROR;
+      jobs[j].writes = 1'b1;
+    end else begin
+      jobs[j].want.status = ST_ESTIMATED;
+      jobs[j].want.synd_weight = jobs[j].record.least;
+      jobs[j].writes = 1'b1;
+    end
+  endtask
+
   // DECODER MODEL: intake
+  // A converged report holds its plane until done, a decode's after its column reads.
+  task automatic send_report(dgn_wr_job_t report);
+    while ($urandom_range(99) < job_gap) @(negedge clk);
+    job_valid = 1'b1;
+    job = report;
+    do @(posedge clk); while (!job_ready);
+    if (report.result == BF_CONVERGED) begin
+      release_job.push_back(report.estimate ? -1 : n_sent);
+      release_cycle.push_back(cycle);
+      dones_due++;
+    end
+    @(negedge clk);
+    job_valid = 1'b0;
+    job = 'x;
+  endtask
+
   initial begin
     job_valid = 1'b0;
     job = '0;
     forever begin
       @(negedge clk);
-      if (rst_n && n_sent < n_jobs && $urandom_range(99) >= job_gap) begin
-        job_valid = 1'b1;
-        job = jobs[n_sent].job;
-        do @(posedge clk); while (!job_ready);
-        if (job.result == BF_CONVERGED) begin
-          read_queue.push_back(n_sent);
-          write_queue.push_back(n_sent);
-          dones_owed++;
+      if (rst_n && n_sent < n_jobs) begin
+        tag_estimate[jobs[n_sent].job.tag] = jobs[n_sent].estimate;
+        if (jobs[n_sent].estimate) begin
+          for (int k = 0; k < jobs[n_sent].est.nimg; k++) begin
+            if (k == jobs[n_sent].est.nimg - 1 && jobs[n_sent].writes) begin
+              write_queue.push_back(n_sent);
+            end
+            send_report(jobs[n_sent].images[k]);
+            images_sent++;
+          end
+        end else begin
+          if (jobs[n_sent].job.result == BF_CONVERGED) begin
+            read_queue.push_back(n_sent);
+            write_queue.push_back(n_sent);
+          end
+          send_report(jobs[n_sent].job);
         end
         n_sent++;
-        @(negedge clk);
-        job_valid = 1'b0;
-        job = '0;
       end
     end
   end
@@ -259,7 +357,8 @@ module tb_result_writer;
     end
   end
 
-  // done follows the return of the last column of a converged job
+  // done follows the return of the last column of a converged decode, and for a converged
+  // estimate image, which has nothing to read, comes within the read latency of its report.
   int last_return_cycle;
   always @(posedge clk) begin
     if (rst_n && rd_valid_pipe[BF_RD_LAT-1] &&
@@ -268,12 +367,23 @@ module tb_result_writer;
     end
     if (rst_n && done) begin
       done_seen++;
-      if (dones_owed == 0 || cycle != last_return_cycle + 1) begin
-        $error("done at cycle %0d, last column returned at %0d, %0d owed", cycle,
-               last_return_cycle, dones_owed);
+      if (release_job.size() == 0) begin
+        $error("done at cycle %0d with no plane held", cycle);
         errors++;
+      end else begin
+        if (release_job[0] >= 0 && cycle != last_return_cycle + 1) begin
+          $error("done at cycle %0d, last column of job %0d returned at %0d", cycle,
+                 release_job[0], last_return_cycle);
+          errors++;
+        end
+        if (release_job[0] < 0 && cycle > release_cycle[0] + BF_RD_LAT + 1) begin
+          $error("done at cycle %0d for an estimate image taken at %0d", cycle,
+                 release_cycle[0]);
+          errors++;
+        end
+        void'(release_job.pop_front());
+        void'(release_cycle.pop_front());
       end
-      dones_owed--;
     end
   end
 
@@ -288,7 +398,10 @@ module tb_result_writer;
     if (rst_n && wr_req_valid && wr_req_ready) begin
       int j;
       j = write_queue[wr_req_count];
-      if (wr_req.addr !== jobs[j].job.dst || int'(wr_req.beats) != jobs[j].n_info) begin
+      if (wr_req_count >= write_queue.size()) begin
+        $error("write request %h/%0d with no write due", wr_req.addr, wr_req.beats);
+        errors++;
+      end else if (wr_req.addr !== jobs[j].job.dst || int'(wr_req.beats) != jobs[j].n_info) begin
         $error("job %0d: write request %h/%0d, want %h/%0d", j, wr_req.addr, wr_req.beats,
                jobs[j].job.dst, jobs[j].n_info);
         errors++;
@@ -302,7 +415,18 @@ module tb_result_writer;
         $error("job %0d: write beat ahead of its request", j);
         errors++;
       end
-      for (int k = 0; k < COL_BYTES; k++) begin
+      if (jobs[j].estimate) begin
+        if (wr_beat.strb !== '1 || wr_beat.last !== 1'b1) begin
+          $error("job %0d: record beat strobes %h last %0b", j, wr_beat.strb, wr_beat.last);
+          errors++;
+        end
+        if (wr_beat.data !== AXI_DATA_W'(jobs[j].record)) begin
+          $error("job %0d: record %h, want %h", j, wr_beat.data, jobs[j].record);
+          errors++;
+        end
+        records_written++;
+      end
+      for (int k = 0; k < COL_BYTES && !jobs[j].estimate; k++) begin
         int o;
         o = COL_BYTES * beats_done + k;
         if (wr_beat.strb[k] !== (o < jobs[j].info_len)) begin
@@ -313,7 +437,7 @@ module tb_result_writer;
           errors++;
         end
       end
-      if (wr_beat.last !== (beats_done == jobs[j].n_info - 1)) begin
+      if (!jobs[j].estimate && wr_beat.last !== (beats_done == jobs[j].n_info - 1)) begin
         $error("job %0d: beat %0d last %0b", j, beats_done, wr_beat.last);
         errors++;
       end
@@ -390,7 +514,8 @@ module tb_result_writer;
     logic [31:0] add_iters;
     bit fp_counts;
     bit ms_counts;
-    fp_counts = rst_n && rsp_valid && rsp_ready && rsp.status != ST_ABORTED;
+    fp_counts = rst_n && rsp_valid && rsp_ready && rsp.status != ST_ABORTED &&
+        !tag_estimate[rsp.tag];
     ms_counts = rst_n && ms_stat_valid && ms_stat_rsp.status != ST_ABORTED;
     add_decodes = 32'(fp_counts) + 32'(ms_counts);
     add_corrected = 32'(fp_counts && rsp.status == ST_OK) +
@@ -441,9 +566,10 @@ module tb_result_writer;
     start = cycle;
     while (n_rsp < n_jobs && cycle - start < TIMEOUT) @(negedge clk);
     repeat (5) @(negedge clk);
-    if (n_rsp != n_jobs || done_seen != write_queue.size() || b_queue.size() != 0) begin
-      $error("%s: %0d of %0d responses, %0d done for %0d converged jobs", what, n_rsp, n_jobs,
-             done_seen, write_queue.size());
+    if (n_rsp != n_jobs || done_seen != dones_due || b_queue.size() != 0 ||
+        cur_write != write_queue.size()) begin
+      $error("%s: %0d of %0d responses, %0d done for %0d converged reports, %0d of %0d writes",
+             what, n_rsp, n_jobs, done_seen, dones_due, cur_write, write_queue.size());
       errors++;
     end
   endtask
@@ -456,7 +582,9 @@ module tb_result_writer;
     n_rsp = 0;
     reads_done = 0;
     done_seen = 0;
-    dones_owed = 0;
+    images_sent = 0;
+    dones_due = 0;
+    records_written = 0;
     beats_done = 0;
     wr_req_count = 0;
     cur_write = 0;
@@ -507,7 +635,29 @@ module tb_result_writer;
       errors++;
     end
 
-    // Random mix with stalls, CRC mismatches and write errors, and min-sum results
+    // Estimates of every outcome between decodes: all images weighed, a read error, an abort,
+    // both, and a write error on the record
+    begin
+      int base;
+      base = n_jobs;
+      for (int i = 0; i < 30; i++) begin
+        int j;
+        j = base + 2 * i;
+        make_job(j, (i % 3 == 2) ? BF_FAILED : BF_CONVERGED, $urandom_range(7), 1'b0, 1'b0, 1);
+        make_estimate(j + 1, i % IMAGES_MAX + 1, (i < 10) ? 0 : i % 4, i % 7 == 3);
+      end
+      n_jobs = base + 60;
+      wait_all("estimates");
+    end
+
+    // Back-to-back estimates with slow write responses
+    b_latency = 200;
+    for (int j = n_jobs; j < n_jobs + 6; j++) make_estimate(j, 0, 0, 1'b0);
+    n_jobs += 6;
+    wait_all("estimates back to back");
+    b_latency = 80;
+
+    // Random mix with stalls, CRC mismatches and write errors, estimates, and min-sum results
     ms_stat_en = 1'b1;
     for (int round = 0; round < 3; round++) begin
       int base;
@@ -523,13 +673,33 @@ module tb_result_writer;
         pick = $urandom_range(9);
         result = (pick < 6) ? BF_CONVERGED : ((pick < 8) ? BF_FAILED :
                                               ((pick == 8) ? BF_READ_ERR : BF_ABORTED));
-        make_job(j, result, $urandom_range(7), $urandom_range(9) == 0, $urandom_range(11) == 0,
-                 $urandom_range(3) * 2);
+        if ($urandom_range(4) == 0) begin
+          make_estimate(j, 0, ($urandom_range(5) == 0) ? $urandom_range(1, 3) : 0,
+                        $urandom_range(11) == 0);
+        end else begin
+          make_job(j, result, $urandom_range(7), $urandom_range(9) == 0, $urandom_range(11) == 0,
+                   $urandom_range(3) * 2);
+        end
       end
       n_jobs = base + 60;
       wait_all("random");
     end
     ms_stat_en = 1'b0;
+
+    begin
+      int outcome[dgn_status_e];
+      for (int j = 0; j < n_jobs; j++) begin
+        if (jobs[j].estimate) outcome[jobs[j].want.status]++;
+      end
+      $display("estimates: %0d images, %0d records written, %0d ESTIMATED, %0d WRITE_ERROR, %0d READ_ERROR, %0d ABORTED",
+               images_sent, records_written, outcome[ST_ESTIMATED], outcome[ST_WRITE_ERROR],
+               outcome[ST_READ_ERROR], outcome[ST_ABORTED]);
+      if (outcome[ST_ESTIMATED] == 0 || outcome[ST_WRITE_ERROR] == 0 ||
+          outcome[ST_READ_ERROR] == 0 || outcome[ST_ABORTED] == 0) begin
+        $error("estimate outcomes not exercised");
+        errors++;
+      end
+    end
 
     // Statistics, then a clear
     repeat (2) @(negedge clk);
