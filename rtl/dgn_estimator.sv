@@ -128,8 +128,10 @@ module dgn_estimator
       if (accept && image_idx_i == '0) begin
         part_q <= '0;
       end
-      if (check_valid_q) begin
-        part_q[check_idx_q] <= takes_part;
+      for (int k = 0; k < IMAGES_MAX; k++) begin
+        if (check_valid_q && check_idx_q == NIMG_W'(k)) begin
+          part_q[k] <= takes_part;
+        end
       end
     end
   end
@@ -150,12 +152,13 @@ module dgn_estimator
 
   always_comb begin
     scan_weight = '0;
+    scan_part   = 1'b0;
     for (int k = 0; k < IMAGES_MAX; k++) begin
       if (scan_idx_q == NIMG_W'(k)) begin
         scan_weight = weight_q[k];
+        scan_part   = part_q[k];
       end
     end
-    scan_part  = part_q[scan_idx_q];
     scan_fresh = scan_idx_q == '0 || !found_q;
   end
 
@@ -197,16 +200,26 @@ module dgn_estimator
   logic [NIMG_W-1:0] count;
   logic [NIMG_W-1:0] first;
   logic [NIMG_W-1:0] run_last;
+  logic              part_below;  // image FIRST - 1 takes part
+  logic              part_above;  // image LAST + 1 takes part
 
   always_comb begin
-    count = '0;
+    count      = '0;
+    part_below = 1'b0;
+    part_above = 1'b0;
     for (int k = 0; k < IMAGES_MAX; k++) begin
       count = count + NIMG_W'(part_q[k]);
+      if (first_q == NIMG_W'(k + 1)) begin
+        part_below = part_q[k];
+      end
+      if (run_last_q + NIMG_W'(1) == NIMG_W'(k)) begin
+        part_above = part_q[k];
+      end
     end
     first    = found_q ? first_q : '0;
     run_last = found_q ? run_last_q : '0;
-    edge_lo  = found_q && (first_q == '0 || !part_q[first_q-NIMG_W'(1)]);
-    edge_hi  = found_q && (run_last_q == IMAGE_TOP || !part_q[run_last_q+NIMG_W'(1)]);
+    edge_lo  = found_q && !part_below;
+    edge_hi  = found_q && !part_above;
     apply    = found_q && first_q == run_last_q && !edge_lo && !edge_hi;
   end
 
