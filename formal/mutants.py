@@ -14,6 +14,7 @@ import time
 BMC_DEPTH = 12
 SIM_LOG_LINES = 2000
 RW_DEPTH = 40  # the result writer answers a converged job from step 37
+RW_EST_DEPTH = 16  # and an estimate record, with the estimator cut free, much sooner
 # Simulator test of each mutant: file list and top. The harnesses' own random test is the
 # default, and the job engine and result writer checkers are bound into their unit tests.
 BENCHES = {
@@ -152,6 +153,9 @@ MUTANTS = [
      "end else if (rsp_ready_i) begin\n      rsp_valid_q <= 1'b0;",
      "end else if (rsp_ready_i) begin\n      rsp_valid_q <= 1'b1;", "inside_f", "RspInside_A",
      "result_writer"),
+    ("rw_kind", "result_writer", "prove", "dgn_result_writer.sv",
+     "rsp_d.status      = ST_ESTIMATED;", "rsp_d.status      = ST_OK;", "kind_f", "JobKind_A",
+     "result_writer", RW_EST_DEPTH),
 ]
 
 
