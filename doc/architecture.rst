@@ -167,6 +167,43 @@ cycles for a 4 KiB sector at four iterations. With the load overlapped and 50%
 backpressure on both AXI paths a sector takes about 370 cycles, inside the 546 cycles
 a 4 KiB sector may take at 3.0 GB/s and 400 MHz.
 
+Estimates
+~~~~~~~~~
+
+An estimate reaches the writer as one report per image, back to back from image 0. The
+writer takes each report at once and reads no columns. The plane of a converged image
+is released through done, sent down the read-tag pipeline so that it stays in order with
+the releases of the decodes before it, three cycles after the report was taken. Two
+flags gather over the images of the job (an image aborted, an image with a read error).
+On the last image the writer queues the response, and when neither flag is set it also
+queues a record write in the output queue.
+
+The weight and ones of each image go to ``dgn_estimator``, which works in stages:
+
+* intake: the image is written into five weight and five ones registers. Image 0 clears
+  the others, so images past NIMG read as 0, and captures B and MB,
+* check, one cycle later: the ones band (3B <= 8 ONES <= 5B) and the weight limit
+  (112 MB) by shifts and adds, which sets the image's PART bit,
+* scan, one cycle later: the image's weight against the least so far, which keeps FIRST
+  and the end of the run of equal least weights,
+* after the last image: EDGE_LO, EDGE_HI, COUNT and FEW from the PART bits, and, when
+  the offset applies, a restoring division of 8|a - c| + D by 8D, 4D and 2D, one
+  quotient bit a cycle.
+
+The record is offered four cycles after the last image is taken, or eight when the
+divider runs. No stage has more than about two 19-bit adds in a row. A new estimate's
+images wait until the record has left, while decodes pass.
+
+A record entry waits at the head of the output queue for the record and then holds the
+output context for its request and its one beat only, so a decode queued behind it
+starts streaming as soon as the beat is taken. The record's least weight goes into a
+two-entry queue that the response takes from when the B response arrives, which frees the
+estimator for the next estimate before that. An estimate answers ``ESTIMATED`` with
+SYNDROME = LEAST, ``WRITE_ERROR``, ``READ_ERROR`` or ``ABORTED``, and never enters the
+statistics. An abort that reaches the job after its last image is settled by the job
+engine at the response handshake, as for a decode, so the record may already have been
+written then.
+
 Encoder
 =======
 
