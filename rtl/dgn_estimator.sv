@@ -107,6 +107,7 @@ module dgn_estimator
     band_low = BAND_W'(stored_q) + (BAND_W'(stored_q) << 1);
     band_high = BAND_W'(stored_q) + (BAND_W'(stored_q) << 2);
     weight_limit = (LIMIT_W'(mb_q) << 7) - (LIMIT_W'(mb_q) << 4);
+
     takes_part   = band_low <= band_ones && band_ones <= band_high
                  && check_weight < SYND_WEIGHT_W'(weight_limit);
   end
@@ -234,7 +235,9 @@ module dgn_estimator
   logic                     negative_q;
   logic [   QUOTIENT_W-1:0] quotient_q;
   logic [       STEP_W-1:0] step_q;
+  logic [    DIVISOR_W-1:0] divisor_setup;  // D
   logic [        REM_W-1:0] rem_eighth;
+  logic [        REM_W-1:0] numerator;  // 8|a - c| + D
   logic [        REM_W-1:0] rem_less;
   logic                     fits;
   logic                     divide_start;
@@ -255,9 +258,13 @@ module dgn_estimator
         weight_least = weight_q[k];
       end
     end
+    divisor_setup = DIVISOR_W'(weight_below) + DIVISOR_W'(weight_above)
+                  - (DIVISOR_W'(weight_least) << 1);
+
     rem_eighth = rem_q << 3;
-    rem_less   = rem_q - REM_W'(divisor_q);
-    fits       = REM_W'(divisor_q) <= rem_q;
+    numerator = REM_W'(divisor_q) + (rem_q[REM_W-1] ? -rem_eighth : rem_eighth);
+    rem_less = rem_q - REM_W'(divisor_q);
+    fits = REM_W'(divisor_q) <= rem_q;
   end
 
   assign divide_start = state_q == EST_SETUP && apply;
@@ -273,17 +280,16 @@ module dgn_estimator
     end else begin
       unique case (state_q)
         EST_SETUP: begin
-          rem_q <= REM_W'(weight_below) - REM_W'(weight_above);
-          divisor_q  <= DIVISOR_W'(weight_below) + DIVISOR_W'(weight_above)
-                      - (DIVISOR_W'(weight_least) << 1);
+          rem_q      <= REM_W'(weight_below) - REM_W'(weight_above);
+          divisor_q  <= divisor_setup;
           negative_q <= 1'b0;
           quotient_q <= '0;
-          step_q <= '0;
+          step_q     <= '0;
         end
         EST_NUMER: begin
           negative_q <= rem_q[REM_W-1];
-          rem_q <= rem_q[REM_W-1] ? REM_W'(divisor_q) - rem_eighth : REM_W'(divisor_q) + rem_eighth;
-          divisor_q <= divisor_q << 3;
+          rem_q      <= numerator;
+          divisor_q  <= divisor_q << 3;
         end
         EST_DIVIDE: begin
           if (fits) begin
