@@ -53,6 +53,7 @@ module dgn_result_writer
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_W + 1);
   localparam int unsigned COL_COUNT_W = $clog2(Z + 1);
   localparam int unsigned STAT_W = 32;
+  localparam int unsigned BEAT_DWORDS = AXI_DATA_W / 32;
 
   typedef struct packed {
     logic [TAG_W-1:0]         tag;
@@ -97,7 +98,6 @@ module dgn_result_writer
   logic             decode_accept;
   logic             read_start;
   logic             est_image_ready;
-  logic             est_held;  // estimator busy with the previous estimate
   logic             issuing_q;
   logic             issue_parity_q;
   logic [COL_W-1:0] issue_col_q;
@@ -108,9 +108,11 @@ module dgn_result_writer
   logic             track_in_ready;
   logic             out_job_in_ready;
 
+  // Every report waits while the estimator holds a record that has not gone out. A ready
+  // that looked at the estimate bit would let decodes pass, but it would add a path from the
+  // decoder's port to its ready, and the record leaves right after the streams queued ahead.
+  assign job_ready_o   = !issuing_q && track_in_ready && out_job_in_ready && est_image_ready;
   assign converged     = job_i.result == BF_CONVERGED;
-  assign est_held      = job_valid_i && job_i.estimate && !est_image_ready;
-  assign job_ready_o   = !issuing_q && track_in_ready && out_job_in_ready && !est_held;
   assign accept        = job_valid_i && job_ready_o;
   assign decode_accept = accept && !job_i.estimate;
   assign read_start    = decode_accept && converged;
@@ -410,9 +412,9 @@ module dgn_result_writer
   logic       [       XFER_BEATS_W-1:0] out_beat_count_q;
   logic       [         AXI_ADDR_W-1:0] out_dst_q;
   logic                                 out_record_q;
+  logic       [        BEAT_DWORDS-1:0] beat_record_q;  // copies of out_record_q, one a dword
   dgn_col_t                             out_col;
   dgn_wbeat_t                           stream_beat;
-  dgn_wbeat_t                           record_beat;
 
   assign out_job_in = '{record: job_i.estimate, geom: job_i.geom, dst: job_i.dst};
 
@@ -446,6 +448,7 @@ module dgn_result_writer
       out_beat_count_q <= '0;
       out_dst_q        <= '0;
       out_record_q     <= 1'b0;
+      beat_record_q    <= '0;
     end else begin
       if (out_start) begin
         out_busy_q       <= 1'b1;
@@ -454,6 +457,7 @@ module dgn_result_writer
         out_beats_q      <= out_job_beats;
         out_beat_count_q <= '0;
         out_record_q     <= out_job.record;
+        beat_record_q    <= {BEAT_DWORDS{out_job.record}};
       end else begin
         if (wr_req_valid_o && wr_req_ready_i) begin
           wr_req_pending_q <= 1'b0;
@@ -493,9 +497,19 @@ module dgn_result_writer
       .beat_ready_i(wr_beat_ready_i && !wr_req_pending_q && !out_record_q)
   );
 
-  assign record_beat      = '{data: est_record_data, strb: '1, last: 1'b1};
+  // The beat select drives every data and strobe bit, so each dword takes its own copy of it
+  // to keep the buffer tree off the output's share of the period.
+  always_comb begin
+    wr_beat_o      = stream_beat;
+    wr_beat_o.last = out_record_q ? 1'b1 : stream_beat.last;
+    for (int d = 0; d < BEAT_DWORDS; d++) begin
+      if (beat_record_q[d]) begin
+        wr_beat_o.data[32*d+:32] = est_record_data[32*d+:32];
+        wr_beat_o.strb[4*d+:4]   = '1;
+      end
+    end
+  end
 
-  assign wr_beat_o        = out_record_q ? record_beat : stream_beat;
   assign wr_beat_valid_o  = (out_record_q ? out_busy_q : out_beat_valid) && !wr_req_pending_q;
   assign wr_beat_fire     = wr_beat_valid_o && wr_beat_ready_i;
   assign est_record_ready = wr_beat_fire && out_record_q;
@@ -768,6 +782,7 @@ module dgn_result_writer
   `DGN_ASSERT(EstimateNeverOk_A, rsp_valid_o && rsp_estimate_q |-> rsp_o.status != ST_OK)
   `DGN_ASSERT(DecodeNeverEstimated_A,
               rsp_valid_o && !rsp_estimate_q |-> rsp_o.status != ST_ESTIMATED)
+  `DGN_ASSERT(BeatSelectCopies_A, beat_record_q == {BEAT_DWORDS{out_record_q}})
   `DGN_ASSERT(RecordBeatHeld_A, out_busy_q && out_record_q |-> est_record_valid)
   `DGN_ASSERT_NEVER(LeastOverflow_A, est_record_ready && !least_in_ready)
   `DGN_ASSERT(RecordLeast_A, least_pop |-> least_valid)
