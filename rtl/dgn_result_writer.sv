@@ -795,8 +795,8 @@ module dgn_result_writer
   `DGN_COVER(EstimateWriteError_C, track_pop && track.estimate && rsp_d.status == ST_WRITE_ERROR)
   `DGN_COVER(EstimateReadError_C, track_pop && track.estimate && rsp_d.status == ST_READ_ERROR)
   `DGN_COVER(EstimateAborted_C, track_pop && track.estimate && rsp_d.status == ST_ABORTED)
-  `DGN_COVER(DecodeBehindRecord_C,
-             decode_accept && out_job_valid && out_job.record && !est_record_valid)
-  `DGN_COVER(RecordBetweenStreams_C, est_record_ready && out_job_valid && !out_job.record)
+  `DGN_COVER(RecordWaitsForEstimator_C,
+             out_job_valid && out_job.record && !out_busy_q && !est_record_valid)
+  `DGN_COVER(ReportAfterRecord_C, $past(est_record_ready) && accept)
 
 endmodule
