@@ -191,8 +191,9 @@ The weight and ones of each image go to ``dgn_estimator``, which works in stages
   quotient bit a cycle.
 
 The record is offered four cycles after the last image is taken, or eight when the
-divider runs. No stage has more than about two 19-bit adds in a row. A new estimate's
-images wait until the record has left, while decodes pass.
+divider runs. No stage has more than about two 19-bit adds in a row. From the last image
+of an estimate until its record has gone out the writer takes no report at all, so its
+ready depends on registers only.
 
 A record entry waits at the head of the output queue for the record and then holds the
 output context for its request and its one beat only, so a decode queued behind it
@@ -203,6 +204,15 @@ SYNDROME = LEAST, ``WRITE_ERROR``, ``READ_ERROR`` or ``ABORTED``, and never ente
 statistics. An abort that reaches the job after its last image is settled by the job
 engine at the response handshake, as for a decode, so the record may already have been
 written then.
+
+The record beat is selected into the write data by one copy of the select register per
+dword, because a single select drove all 289 data and strobe bits through a buffer tree
+that took most of the output's share of the period. Synthesis of the writer alone
+(``make pnr-syn-result_writer``) counts 2,573 flop bits, 298 more than without estimates
+(242 in the estimator, 56 in the writer), and meets 2.5 ns with 263 ps to spare, the
+estimator's latest path being the divider set-up. ``make synth`` of the whole block does
+not see them yet, because the flipping decoder never reports an estimate image and the
+estimate path is removed as constant.
 
 Encoder
 =======
