@@ -1,14 +1,6 @@
-# Port paths of one synthesized unit against the port budget, at one corner with an ideal
-# clock. Run with OpenSTA:
-#   UNIT_TOP=dgn_regs UNIT_NETLIST=build/pnr/regs/syn/dgn_regs_unit.v \
-#   UNIT_LIBS="..." UNIT_SDC=syn/pnr/unit.sdc UNIT_OUT=regs.txt sta -no_init -exit port_survey.tcl
-# Every bus of ports gets one line with the worst path through it:
-#   out BUS BITS START DELAY CELLS SLACK FAILING REGISTER_DELAY
-#   in BUS BITS END DELAY CELLS SLACK
-#   through IN_BUS OUT_BUS DELAY CELLS SLACK
-# DELAY is the path delay in the unit from the clock edge or the input pin, without the
-# budget. CELLS counts the cell outputs on the path.
-
+# INPUTS
+# UNIT_TOP, UNIT_NETLIST, UNIT_LIBS (one corner), UNIT_SDC and UNIT_OUT come from the
+# environment. The clock stays ideal.
 foreach lib $::env(UNIT_LIBS) {
   read_liberty $lib
 }
@@ -52,7 +44,11 @@ proc path_figures {path_end} {
 }
 
 # BUSES
-set clock_port [get_ports clk_i]
+# Each bus of ports gets one line with its worst path, in ps from the clock edge or the
+# input pin and without the budget, and the count of cell outputs on it:
+#   in BUS BITS END DELAY CELLS SLACK
+#   through IN_BUS OUT_BUS DELAY CELLS SLACK
+#   out BUS BITS START DELAY CELLS SLACK FAILING REGISTER_DELAY
 set buses [dict create]
 foreach port [all_inputs] {
   if {[get_full_name $port] eq "clk_i"} continue
@@ -92,7 +88,6 @@ dict for {key ports} $buses {
     }
     puts $out [format "out %s %d %s %.1f %d %.1f %d %s" $bus $bits $start_kind $delay $cells $slack \
       $failing $register_delay]
-
   } else {
     set paths [find_timing_paths -path_delay max -from $ports -group_path_count 1 -endpoint_path_count 1]
     if {![llength $paths]} {
