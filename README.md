@@ -317,13 +317,109 @@ at the BC corner after the route. `tools/README.rst` names the tools behind each
 
 ### Port budget
 
-Every port of a unit but the clock crosses to another unit or leaves the block, and each
-crossing gets one period. The driving unit must present its output by 60% of the period
-and hold it until 5% after the edge, and the receiving unit sees its inputs arrive at
-40% at the latest and 5% at the earliest. The two shares overlap by a fifth of the
-period, because unit outputs mostly leave from registers or through a short select, and
-a path that passes straight through a unit keeps a fifth. The reset is timed as data
-with the same budget.
+Every port of a unit but the clock crosses to another unit or leaves the block. Its input
+or output delay in `unit.sdc` counts from the clock edge at the unit's own clock port. The
+timer keeps that reference after the clock tree, when the clock is propagated, so the
+unit's own clock insertion lies inside its own share: a deep clock tree makes the outputs
+of its unit later and gives its inputs more time. By default the shares of a crossing add
+up to one period:
+
+| Setup | ps | Period |
+|---|---|---|
+| Driving unit, from its clock port to the output pin | 750 | 30% |
+| Wire from pin to pin | 200 | 8% |
+| Skew between the two clock ports | 50 | 2% |
+| Receiving unit, from the input pin to the capturing register | 1,500 | 60% |
+| Total | 2,500 | 100% |
+
+Every output therefore has an output delay of 1,750 ps and every input an input delay of
+1,000 ps. Unit outputs leave from registers wherever the protocol allows, with a
+clock-to-output of 65 to 100 ps at WC, so the driving side needs little. The reset is
+timed as data with the same budget.
+
+Hold works from the earliest launch of the driving unit:
+
+| Hold | ps |
+|---|---|
+| Driving unit keeps its outputs after the edge (minimum output delay -25) | 25 |
+| Least wire | 0 |
+| Skew, clock port of the receiving unit late | -50 |
+| Earliest arrival at the receiving unit (minimum input delay) | -25 |
+
+The 25 ps lie below the clock-to-output of the fastest register at BC (29.6 ps for
+`DFFHQNx1`) with a clock insertion of at least 0, so a registered output holds them
+without delay cells. The receiving unit times its own insertion and hold time against the
+-25 ps, and its hold repair pads the input paths that need it. In the layout of `regs` by
+`make pnr-regs`, the clock reaches the registers 41 to 48 ps after the port at BC, and
+hold repair put four buffers behind `axi_err_i`, which then arrives at 72 ps against the
+60 ps that the register needs.
+
+This covers the case of a registered output of a unit with a small clock tree into a
+register of a unit with a large one. Take a driver with 20 ps of insertion and a receiver
+with 150 ps and a hold time of 10 ps. The driver's output changes no earlier than 20 + 30
+= 50 ps after its port edge, which meets its 25 ps. The receiver pads the path from its
+pin to at least 150 + 10 + 25 = 185 ps at BC. Assembled, with the receiver's clock port
+50 ps late, the data reaches the register at 50 + 0 + 185 - 50 = 185 ps after the
+receiver's port edge and the clock at 150 ps, which leaves 25 ps over the hold time of
+10 ps. Both unit runs pass and so does the pair, for any skew up to 50 ps.
+
+The block must be assembled by these rules, which the unit runs cannot check:
+
+- The clock reaches the clock ports of all units within 50 ps of each other, at WC and at
+  BC. The insertion inside a unit needs no matching with the others.
+- A wire from one unit's pin to another's, glue of the top included, takes at most 200 ps
+  at WC. Its least delay is taken as 0.
+- The block's own ports keep the same budget towards the system around it.
+
+#### Special budgets
+
+A port with logic on both sides of its crossing gets its own latest time. The entries are
+grouped per unit by port name pattern, and the other side of the crossing gets the
+matching entry, so the shares still add up. Hold keeps the default budget. Four times
+cover them:
+
+| Time | ps | Sum |
+|---|---|---|
+| Early output, a register and at most a short select | valid by 450 | |
+| Feedthrough input | arrives at 700 | 450 + 200 + 50 |
+| Feedthrough output, a few gates and the port buffers | valid by 950 | 700 + 250 |
+| Input behind a feedthrough | arrives at 1,200 | 950 + 200 + 50, leaving 1,300 to the receiver |
+
+| Crossing | Driving side | Receiving side | Reason |
+|---|---|---|---|
+| Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_datapath` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_decoder` read-soon, `ms_decoder` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
+| Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 900 to 1,430 ps of logic on the receiving side |
+| Circulants of the flipping core | `code_table` `bf_circs_o` by 600 | `bf_core` `ct_bf_circs_i` at 850, leaving 1,650 | 1,430 ps into the flips of the lanes |
+| Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
+| Syndrome update | `bf_core` `syn_update_o` by 1,650, `bf_decoder` row flags by 1,100 | `bf_decoder` at 1,900, `bf_core` row flags at 1,350 | Rotate-back and XOR of the eight lanes, 1,615 ps in the last layout |
+| Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,750, `ms_datapath` `app_wdata_i` at 2,000 | Soft combining and passes turn the read word into the write word in 625 ps |
+| Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
+| Statistics of min-sum completions | `job_engine` `ms_rsp_ready_o` by 950, glue of the top by 1,300 | `result_writer` `ms_stat_valid_i` at 1,550 | Arbiter, glue gate and 950 ps of counting in one cycle |
+
+The times and reasons stand beside each entry in `unit.sdc`. A pattern that matches no
+port of a unit does nothing, so the entries hold when a struct grows or a port moves to
+another unit.
+
+`syn/pnr/port_survey.tcl` times the netlist of `make pnr-syn-<unit>` against the budget
+at one corner with an ideal clock, and lists every bus of ports with its worst path, the
+outputs that it reaches combinationally and its slack. It is run with the timer of the
+flow and takes its inputs from the environment (`UNIT_TOP`, `UNIT_NETLIST`, `UNIT_LIBS`,
+`UNIT_SDC`, `UNIT_OUT`). We used it at WC to find the ports above.
+
+Three crossings do not fit one period with room for the layout, and need a register
+stage in the RTL:
+
+- The statistics of min-sum completions in `result_writer`. The completion valid of the
+  min-sum shell passes the arbiter of the job engine and the glue gate of the top, and
+  `ms_stat_valid_i` then has 950 ps for 950 ps of counting. A register on
+  `ms_stat_valid_i` and `ms_stat_rsp_i` delays the statistics by one cycle and changes
+  nothing else.
+- The messages of `ms_cnu` into `ms_datapath`. The last layout of `ms_cnu` needed about
+  1,540 ps to present `old_mag_o`, and the datapath has 700 ps of logic behind it, so
+  the two sides and one hop come to about 2,490 ps. A stage here lengthens the pipeline
+  of the min-sum engine, so the specification and the model take it first.
+- The syndrome update of `bf_core` into the syndrome sets of `bf_decoder`. It leaves the
+  budget when the syndrome sets move into the flipping core.
 
 ### Partition
 
