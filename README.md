@@ -387,11 +387,12 @@ cover them:
 
 | Crossing | Driving side | Receiving side | Reason |
 |---|---|---|---|
-| Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_datapath` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_decoder` read-soon, `ms_decoder` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
+| Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_datapath` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_decoder` read-soon, `bf_core` syndrome to flip-plane write, `ms_decoder` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
 | Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 900 to 1,430 ps of logic on the receiving side |
 | Circulants of the flipping core | `code_table` `bf_circs_o` by 600 | `bf_core` `ct_bf_circs_i` at 850, leaving 1,650 | 1,430 ps into the flips of the lanes |
 | Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
 | Syndrome update | `bf_core` `syn_update_o` by 1,650, `bf_decoder` row flags by 1,100 | `bf_decoder` at 1,900, `bf_core` row flags at 1,350 | Rotate-back and XOR of the eight lanes, 1,615 ps in the last layout |
+| Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_decoder` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
 | Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,750, `ms_datapath` `app_wdata_i` at 2,000 | Soft combining and passes turn the read word into the write word in 625 ps |
 | Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
 | Statistics of min-sum completions | `job_engine` `ms_rsp_ready_o` by 950, glue of the top by 1,300 | `result_writer` `ms_stat_valid_i` at 1,550 | Arbiter, glue gate and 950 ps of counting in one cycle |
