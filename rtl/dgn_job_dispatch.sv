@@ -1,4 +1,5 @@
-// Descriptor store and the in-order job queues to the fast path, the encoder and min-sum.
+// Descriptor store, the in-order job queues to the fast path, the encoder and min-sum, and the
+// image-list step of estimates.
 
 `include "dgn_assert.svh"
 
@@ -27,6 +28,22 @@ module dgn_job_dispatch
     output logic        fp_cmd_valid_o,
     output dgn_fp_cmd_t fp_cmd_o,
     input  logic        fp_cmd_ready_i,
+
+    // Image list of the estimate at the fast-path head, one beat on the ring client
+    output logic                  list_req_valid_o,
+    output logic [AXI_ADDR_W-1:0] list_req_addr_o,
+    input  logic                  list_req_ready_i,
+    output logic                  list_wait_o,        // read accepted, beat not yet taken
+    input  logic                  list_beat_valid_i,
+    input  dgn_rbeat_t            list_beat_i,
+
+    // Estimate ending here with no image handed over
+    output logic                   est_done_valid_o,
+    output logic       [TAG_W-1:0] est_done_tag_o,
+    output dgn_status_e            est_done_status_o,
+    input  logic                   est_done_ready_i,
+    output logic       [TAG_W-1:0] est_tag_o,         // abort lookup
+    input  logic                   est_aborted_i,
 
     // Encoder
     output logic         enc_cmd_valid_o,
@@ -66,6 +83,7 @@ module dgn_job_dispatch
     logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr;
     logic [ITER_W-1:0]                      ms_cap;
     logic [MS_OFFSET_W-1:0]                 ms_offset;
+    logic                                   estimate;
   } desc_t;
 
   typedef enum logic [1:0] {
@@ -74,7 +92,24 @@ module dgn_job_dispatch
     UNIT_MS  = 2'd2
   } unit_e;
 
+  // Image-list step of an estimate. One estimate at a time holds the fast-path command
+  // register, so no other command reaches the fast path before its last image.
+  typedef enum logic [2:0] {
+    EST_IDLE,
+    EST_START,       // aborted while queued, one image, or a list to read
+    EST_LIST,        // list read requested
+    EST_WAIT,        // list beat due
+    EST_CHECK,       // list entries, one a cycle
+    EST_READ_ERROR,
+    EST_BAD_DESC,
+    EST_ABORTED
+  } est_state_e;
+
   localparam int unsigned DESC_W = $bits(desc_t);
+  localparam int unsigned LIST_ENTRIES = IMAGES_MAX - 1;
+  localparam int unsigned LIST_IDX_W = $clog2(LIST_ENTRIES);
+  localparam int unsigned ENTRY_BITS = 64;
+  localparam int unsigned NEAR_W = 8;  // line distance below 256 decided by the low bits
 
   // TAG QUEUES
   logic                           fp_push;
@@ -131,6 +166,26 @@ module dgn_job_dispatch
   logic                           fp_fire;
   logic                           enc_fire;
   logic                           ms_fire;
+
+  // ESTIMATE STEP
+  est_state_e                     est_state_d;
+  est_state_e                     est_state_q;
+  logic          [    NIMG_W-1:0] est_nimg_q;
+  logic          [    LINE_W-1:0] list_q        [LIST_ENTRIES];  // images 1 to 4, or the list
+  logic          [LIST_IDX_W-1:0] check_idx_q;
+  logic                           list_bad_d;
+  logic                           list_bad_q;
+  logic                           read_est;
+  logic                           est_issue;
+  logic                           fp_next_image;
+  logic          [LIST_ENTRIES-1:0] entry_used;
+  logic          [LIST_ENTRIES-1:0] entry_fmt_bad;
+  logic                           check_last;
+  logic          [IMAGE_LEN_W-1:0] image_len;
+  logic          [    LINE_W-1:0] check_line;
+  logic          [      NEAR_W:0] near_low;
+  logic                           near;
+  logic                           entry_overlap;
 
   // MIN-SUM STAGE IN FLIGHT
   logic                           ms_busy_d;
@@ -217,6 +272,7 @@ module dgn_job_dispatch
     push_desc.llr        = push_ms_cmd_i.llr;
     push_desc.ms_cap     = push_ms_cmd_i.cap;
     push_desc.ms_offset  = push_ms_cmd_i.offset;
+    push_desc.estimate   = push_cmd_i.estimate;
   end
 
   dgn_ram_1r1w #(
@@ -239,7 +295,7 @@ module dgn_job_dispatch
   assign read_fp = read_valid_q && read_unit_q == UNIT_FP;
   assign read_enc = read_valid_q && read_unit_q == UNIT_ENC;
   assign read_ms = read_valid_q && read_unit_q == UNIT_MS;
-  assign fp_slot_free = !fp_valid_q && !read_fp;
+  assign fp_slot_free = !fp_valid_q && !read_fp && est_state_q == EST_IDLE;
   assign enc_slot_free = !enc_valid_q && !read_enc;
   assign ms_slot_free = !ms_valid_q && !read_ms;
   assign fp_pop = fp_head_valid && fp_slot_free && !(push_valid_i && push_cmd_i.tag == fp_head_tag);
@@ -269,11 +325,14 @@ module dgn_job_dispatch
   assign enc_fire  = enc_valid_q && enc_cmd_ready_i;
   assign ms_fire   = ms_cmd_valid_o && ms_cmd_ready_i;
 
+  // An estimate image that is not the last is followed at once by the next one.
+  assign fp_next_image = fp_cmd_q.estimate && !fp_cmd_q.img_last;
+
   always_comb begin
-    fp_valid_d  = fp_valid_q && !fp_cmd_ready_i;
+    fp_valid_d  = fp_valid_q && !(fp_cmd_ready_i && !fp_next_image);
     enc_valid_d = enc_valid_q && !enc_cmd_ready_i;
     ms_valid_d  = ms_valid_q && !ms_fire;
-    if (read_fp) begin
+    if ((read_fp && !read_desc.estimate) || est_issue) begin
       fp_valid_d = 1'b1;
     end
     if (read_enc) begin
@@ -342,10 +401,14 @@ module dgn_job_dispatch
           crc: read_desc.crc,
           thresholds: read_desc.thresholds,
           cap: read_desc.bf_cap,
-          estimate: 1'b0,
+          estimate: read_desc.estimate,
           img_idx: '0,
-          img_last: 1'b1
+          img_last: !read_desc.estimate || read_desc.nimg == NIMG_W'(1)
       };
+    end else if (fp_fire && fp_next_image) begin
+      fp_cmd_q.img0     <= {list_q[LIST_IDX_W'(fp_cmd_q.img_idx)], LINE_LSB'(0)};
+      fp_cmd_q.img_idx  <= fp_cmd_q.img_idx + 1'b1;
+      fp_cmd_q.img_last <= fp_cmd_q.img_idx + NIMG_W'(2) == est_nimg_q;
     end
     if (read_enc) begin
       enc_cmd_q <= '{
@@ -377,6 +440,123 @@ module dgn_job_dispatch
     end
   end
 
+  // ESTIMATE STEP
+  assign read_est = read_fp && read_desc.estimate;
+
+  // List entries in use and their address format
+  always_comb begin
+    for (int j = 0; j < LIST_ENTRIES; j++) begin
+      entry_used[j] = NIMG_W'(j + 1) < est_nimg_q;
+      entry_fmt_bad[j] = list_beat_i.data[j*ENTRY_BITS+:LINE_LSB] != '0 ||
+          list_beat_i.data[j*ENTRY_BITS+AXI_ADDR_W+:ENTRY_BITS-AXI_ADDR_W] != '0;
+    end
+  end
+
+  // Record against the image of one entry
+  // The record [DST, DST + 32) meets the image [A, A + L) when A <= DST and 32 (DST - A) < L.
+  // L is under 256 lines, so the line distance is decided from the low eight bits once the
+  // high bits are equal, or one apart with a borrow.
+  assign image_len = image_bytes(fp_cmd_q.geom, fp_cmd_q.code.mb);
+  assign check_line = list_q[check_idx_q];
+  assign near_low = {1'b0, fp_cmd_q.dst[LINE_LSB+:NEAR_W]} - {1'b0, check_line[NEAR_W-1:0]};
+  assign near = near_low[NEAR_W] ?
+      fp_cmd_q.dst[AXI_ADDR_W-1:LINE_LSB+NEAR_W] == check_line[LINE_W-1:NEAR_W] + 1'b1 :
+      fp_cmd_q.dst[AXI_ADDR_W-1:LINE_LSB+NEAR_W] == check_line[LINE_W-1:NEAR_W];
+  assign entry_overlap = near && {near_low[NEAR_W-1:0], LINE_LSB'(0)} < image_len;
+  assign check_last = NIMG_W'(check_idx_q) + NIMG_W'(2) == est_nimg_q;
+
+  always_comb begin
+    est_state_d = est_state_q;
+    est_issue   = 1'b0;
+    list_bad_d  = list_bad_q;
+    unique case (est_state_q)
+      EST_IDLE: begin
+        if (read_est) begin
+          est_state_d = EST_START;
+        end
+      end
+      EST_START: begin
+        if (est_aborted_i) begin
+          est_state_d = EST_ABORTED;
+        end else if (est_nimg_q == NIMG_W'(1)) begin
+          est_issue   = 1'b1;
+          est_state_d = EST_IDLE;
+        end else begin
+          est_state_d = EST_LIST;
+        end
+      end
+      EST_LIST: begin
+        if (list_req_ready_i) begin
+          est_state_d = EST_WAIT;
+        end
+      end
+      EST_WAIT: begin
+        if (list_beat_valid_i) begin
+          est_state_d = list_beat_i.err ? EST_READ_ERROR : EST_CHECK;
+          list_bad_d  = |(entry_fmt_bad & entry_used);
+        end
+      end
+      EST_CHECK: begin
+        list_bad_d = list_bad_q || entry_overlap;
+        if (check_last) begin
+          if (list_bad_d) begin
+            est_state_d = EST_BAD_DESC;
+          end else if (est_aborted_i) begin
+            est_state_d = EST_ABORTED;
+          end else begin
+            est_issue   = 1'b1;
+            est_state_d = EST_IDLE;
+          end
+        end
+      end
+      default: begin
+        if (est_done_ready_i) begin
+          est_state_d = EST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_state_q <= EST_IDLE;
+    end else begin
+      est_state_q <= est_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    list_bad_q <= list_bad_d;
+    if (read_est) begin
+      est_nimg_q  <= read_desc.nimg;
+      list_q[0]   <= read_desc.imglist;
+      check_idx_q <= '0;
+    end
+    if (est_state_q == EST_WAIT && list_beat_valid_i) begin
+      for (int j = 0; j < LIST_ENTRIES; j++) begin
+        list_q[j] <= list_beat_i.data[j*ENTRY_BITS+LINE_LSB+:LINE_W];
+      end
+    end
+    if (est_state_q == EST_CHECK) begin
+      check_idx_q <= check_idx_q + 1'b1;
+    end
+  end
+
+  assign list_req_valid_o  = est_state_q == EST_LIST;
+  assign list_req_addr_o   = {list_q[0], LINE_LSB'(0)};
+  assign list_wait_o       = est_state_q == EST_WAIT;
+  assign est_done_valid_o  = est_state_q inside {EST_READ_ERROR, EST_BAD_DESC, EST_ABORTED};
+  assign est_done_tag_o    = fp_cmd_q.tag;
+  assign est_tag_o         = fp_cmd_q.tag;
+
+  always_comb begin
+    unique case (est_state_q)
+      EST_READ_ERROR: est_done_status_o = ST_READ_ERROR;
+      EST_BAD_DESC:   est_done_status_o = ST_BAD_DESC;
+      default:        est_done_status_o = ST_ABORTED;
+    endcase
+  end
+
   // OUTPUTS
   assign fp_cmd_valid_o = fp_valid_q;
   assign fp_cmd_o = fp_cmd_q;
@@ -388,18 +568,21 @@ module dgn_job_dispatch
   assign ms_more_o = run_more_q;
   assign dispatched_o    = (fp_fire ? TAGS'(1) << fp_cmd_q.tag : '0) |
       (enc_fire ? TAGS'(1) << enc_cmd_q.tag : '0) | (ms_fire ? TAGS'(1) << ms_cmd_q.tag : '0);
+  // An estimate counts as queued until its first image is handed over
   assign queued_o        = (TAG_W + 1)'(fp_count) + (TAG_W + 1)'(enc_count) +
-      (TAG_W + 1)'(ms_count) + (TAG_W + 1)'(read_valid_q) + (TAG_W + 1)'(fp_valid_q) +
-      (TAG_W + 1)'(enc_valid_q) + (TAG_W + 1)'(ms_valid_q);
+      (TAG_W + 1)'(ms_count) + (TAG_W + 1)'(read_valid_q) +
+      (TAG_W + 1)'(fp_valid_q && !(fp_cmd_q.estimate && fp_cmd_q.img_idx != '0)) +
+      (TAG_W + 1)'(enc_valid_q) + (TAG_W + 1)'(ms_valid_q) + (TAG_W + 1)'(est_state_q != EST_IDLE);
 
   // Fields that the store does not keep: the tag is its address, the code comes from the
   // slot, FIRST travels in the queue, and checked addresses are aligned.
   logic unused_push;
-  assign unused_push = ^{push_cmd_i.code, push_cmd_i.estimate, push_cmd_i.img_idx, push_cmd_i.img_last, push_cmd_i.img0[LINE_LSB-1:0],
+  assign unused_push = ^{push_cmd_i.code, push_cmd_i.img_idx, push_cmd_i.img_last, push_cmd_i.img0[LINE_LSB-1:0],
                          push_cmd_i.dst[LINE_LSB-1:0], push_ms_cmd_i.tag, push_ms_cmd_i.slot,
                          push_ms_cmd_i.code, push_ms_cmd_i.geom, push_ms_cmd_i.img0,
                          push_ms_cmd_i.imglist[LINE_LSB-1:0], push_ms_cmd_i.dst,
-                         push_ms_cmd_i.crc, fp_push_ready, enc_push_ready, ms_push_ready};
+                         push_ms_cmd_i.crc, fp_push_ready, enc_push_ready, ms_push_ready,
+                         list_beat_i.last};
 
   // ASSERTIONS
   `DGN_ASSERT_HANDSHAKE(FpCmdStable_A, fp_cmd_valid_o, fp_cmd_ready_i, fp_cmd_o)
@@ -427,5 +610,35 @@ module dgn_job_dispatch
   `DGN_COVER(FpBackpressure_C, fp_cmd_valid_o && !fp_cmd_ready_i)
   `DGN_COVER(MsCmdWaitsForStage_C, ms_valid_q && ms_busy_q)
   `DGN_COVER(MsEscalationQueued_C, esc_valid_i && ms_head_valid)
+
+  // Estimates
+  `DGN_ASSERT_HANDSHAKE(ListReqStable_A, list_req_valid_o, list_req_ready_i, list_req_addr_o)
+  `DGN_ASSERT_HANDSHAKE(EstDoneStable_A, est_done_valid_o, est_done_ready_i, {est_done_tag_o,
+                                                                           est_done_status_o})
+  `DGN_ASSERT_KNOWN(ListReqValidKnown_A, list_req_valid_o)
+  `DGN_ASSERT_KNOWN(EstDoneValidKnown_A, est_done_valid_o)
+  `DGN_ASSERT(ListBeatExpected_A, list_beat_valid_i |-> est_state_q == EST_WAIT)
+  `DGN_ASSERT(ListOnlyForImages_A, list_req_valid_o |-> est_nimg_q > NIMG_W'(1))
+  `DGN_ASSERT(EstHoldsFastPath_A, est_state_q != EST_IDLE |-> !fp_valid_q && !read_fp)
+  `DGN_ASSERT(EstImageInRange_A,
+              fp_cmd_valid_o && fp_cmd_o.estimate |->
+              fp_cmd_o.img_idx < est_nimg_q &&
+              fp_cmd_o.img_last == (fp_cmd_o.img_idx + NIMG_W'(1) == est_nimg_q))
+  `DGN_ASSERT(DecodeOneImage_A,
+              fp_cmd_valid_o && !fp_cmd_o.estimate |-> fp_cmd_o.img_last && fp_cmd_o.img_idx == '0)
+  `DGN_ASSERT(EstImagesBackToBack_A,
+              fp_fire && fp_next_image |=>
+              fp_cmd_valid_o && fp_cmd_o.estimate && fp_cmd_o.tag == $past(fp_cmd_o.tag) &&
+              fp_cmd_o.img_idx == $past(fp_cmd_o.img_idx) + NIMG_W'(1))
+  `DGN_COVER(ListRead_C, list_req_valid_o && list_req_ready_i)
+  `DGN_COVER(ListReadWaits_C, list_req_valid_o && !list_req_ready_i)
+  `DGN_COVER(ListReadError_C, list_beat_valid_i && list_beat_i.err)
+  `DGN_COVER(ListAbort_C, est_state_q == EST_WAIT && est_aborted_i)
+  `DGN_COVER(ListEntryFormat_C, est_state_q == EST_WAIT && list_beat_valid_i && !list_beat_i.err &&
+                                |(entry_fmt_bad & entry_used))
+  `DGN_COVER(ListEntryOverlap_C, est_state_q == EST_CHECK && entry_overlap && !list_bad_q)
+  `DGN_COVER(EstAbortedQueued_C, est_state_q == EST_START && est_aborted_i)
+  `DGN_COVER(EstFiveImages_C, fp_fire && fp_cmd_o.estimate && fp_cmd_o.img_idx == NIMG_W'(4))
+  `DGN_COVER(EstDoneWaits_C, est_done_valid_o && !est_done_ready_i)
 
 endmodule

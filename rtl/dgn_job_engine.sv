@@ -76,6 +76,7 @@ module dgn_job_engine
   logic                             entry_valid;
   logic            [     CID_W-1:0] entry_cid;
   logic                             entry_encode;
+  logic                             entry_estimate;
   logic                             entry_bad;
   logic            [           1:0] entry_first;
   logic            [           1:0] entry_last;
@@ -93,6 +94,27 @@ module dgn_job_engine
   logic                             fetch_err;
   logic                             fetch_busy;
   logic            [       TAG_W:0] tags_free;
+  logic            [     TAG_W+1:0] fetch_beats;
+  logic                             fetch_req_valid;
+  dgn_xfer_t                        fetch_req;
+  logic                             fetch_beat_valid;
+  logic                             fetch_beat_ready;
+
+  // IMAGE LIST READ
+  logic                             list_req_valid;
+  logic            [AXI_ADDR_W-1:0] list_req_addr;
+  logic                             list_req_ready;
+  logic                             list_wait;
+  logic                             list_beat;
+  logic                             list_fire;
+  logic            [     TAG_W+1:0] ahead_d;
+  logic            [     TAG_W+1:0] ahead_q;  // fetch beats due before the list beat
+  logic                             est_done_valid;
+  logic            [     TAG_W-1:0] est_done_tag;
+  dgn_status_e                      est_done_status;
+  logic                             est_take;
+  logic            [     TAG_W-1:0] est_tag;
+  logic                             est_aborted;
 
   // ALLOCATION
   logic                             free_valid;
@@ -122,6 +144,7 @@ module dgn_job_engine
   logic                             escalate;
   dgn_stage_e                       esc_stage;
   logic                             commit_valid;
+  logic            [     TAG_W-1:0] commit_tag;
   logic            [     CID_W-1:0] commit_cid;
   logic                             commit_aborted;
   logic                             commit_more;
@@ -174,17 +197,19 @@ module dgn_job_engine
       .sq_size_i      (cfg_i.sq_size),
       .sq_tail_i      (cfg_i.sq_tail),
       .halted_i       (halted_q),
+      .req_hold_i     (list_req_valid),
       .tags_free_i    (tags_free),
       .slot_cfg_i     (slot_cfg_i),
-      .rd_req_valid_o (rd_req_valid_o),
-      .rd_req_o       (rd_req_o),
+      .rd_req_valid_o (fetch_req_valid),
+      .rd_req_o       (fetch_req),
       .rd_req_ready_i (rd_req_ready_i),
-      .rd_beat_valid_i(rd_beat_valid_i),
+      .rd_beat_valid_i(fetch_beat_valid),
       .rd_beat_i      (rd_beat_i),
-      .rd_beat_ready_o(rd_beat_ready_o),
+      .rd_beat_ready_o(fetch_beat_ready),
       .entry_valid_o  (entry_valid),
       .entry_cid_o    (entry_cid),
       .entry_encode_o (entry_encode),
+      .entry_estimate_o(entry_estimate),
       .entry_bad_o    (entry_bad),
       .entry_first_o  (entry_first),
       .entry_last_o   (entry_last),
@@ -200,8 +225,32 @@ module dgn_job_engine
       .entry_ready_i  (entry_ready),
       .head_o         (sq_head),
       .err_o          (fetch_err),
-      .busy_o         (fetch_busy)
+      .busy_o         (fetch_busy),
+      .beats_out_o    (fetch_beats)
   );
+
+  // RING READ PORT
+  // The list read goes out when no fetch request is waiting, and holds new fetch requests
+  // back until it is taken. Beats return in request order, so the list beat follows the
+  // fetch beats that were on the bus when the list read was taken.
+  assign list_req_ready   = rd_req_ready_i && !fetch_req_valid;
+  assign list_fire        = list_req_valid && list_req_ready;
+  assign rd_req_valid_o   = fetch_req_valid || list_req_valid;
+  assign rd_req_o         = fetch_req_valid ? fetch_req :
+      '{addr: list_req_addr, beats: XFER_BEATS_W'(1)};
+
+  assign list_beat        = list_wait && ahead_q == '0;
+  assign fetch_beat_valid = rd_beat_valid_i && !list_beat;
+  assign rd_beat_ready_o  = list_beat || fetch_beat_ready;
+
+  always_comb begin
+    ahead_d = ahead_q;
+    if (list_fire) begin
+      ahead_d = fetch_beats - (TAG_W + 2)'(fetch_beat_valid && fetch_beat_ready);
+    end else if (list_wait && fetch_beat_valid && fetch_beat_ready) begin
+      ahead_d = ahead_q - 1'b1;
+    end
+  end
 
   // ENTRY DISPOSITION
   // Priority: latched abort, bad descriptor, then bad slot.
@@ -219,12 +268,14 @@ module dgn_job_engine
     end
   end
 
-  assign entry_ms       = !entry_encode && entry_first != STAGE_BF;
+  assign entry_ms       = !entry_encode && !entry_estimate && entry_first != STAGE_BF;
 
   // Allocation waits out the abort cycle, so the entry is matched by the latch instead.
-  // An entry completing at once waits for a cycle without a unit response, and a min-sum
-  // entry for a cycle in which no response can escalate into the min-sum queue.
-  assign now_ready      = !fp_rsp_valid_i && !ms_rsp_valid_i && !enc_rsp_valid_i;
+  // An entry completing at once waits for a cycle without a unit response or an estimate
+  // ending at the dispatch, and a min-sum entry for a cycle in which no response can
+  // escalate into the min-sum queue.
+  assign now_ready      = !fp_rsp_valid_i && !ms_rsp_valid_i && !enc_rsp_valid_i &&
+      !est_done_valid;
   assign ms_push_ready  = !fp_rsp_valid_i && !ms_rsp_valid_i;
   assign entry_wait     = entry_now ? !now_ready : entry_ms && !ms_push_ready;
   assign entry_ready    = free_valid && !abort_valid_i && !entry_wait;
@@ -243,6 +294,7 @@ module dgn_job_engine
     job_cmd.crc        = entry_crc;
     job_cmd.thresholds = cfg_i.sched[entry_sched];
     job_cmd.cap        = cfg_i.bf_cap;
+    job_cmd.estimate   = entry_estimate;
   end
 
   always_comb begin
@@ -269,13 +321,15 @@ module dgn_job_engine
       .alloc_slot_i     (entry_slot),
       .alloc_use_i      (alloc_dispatch),
       .alloc_done_i     (entry_now),
-      .alloc_more_i     (entry_last != STAGE_BF),
+      .alloc_more_i     (entry_last != STAGE_BF && !entry_estimate),
       .commit_valid_i   (commit_valid),
-      .commit_tag_i     (rsp.tag),
+      .commit_tag_i     (commit_tag),
       .commit_cid_o     (commit_cid),
       .commit_aborted_o (commit_aborted),
       .commit_more_o    (commit_more),
       .dispatched_i     (dispatched),
+      .lookup_tag_i     (est_tag),
+      .lookup_aborted_o (est_aborted),
       .retire_valid_i   (retire_valid),
       .retire_tag_i     (retire_tag),
       .retire_use_o     (retire_use),
@@ -312,6 +366,18 @@ module dgn_job_engine
       .fp_cmd_valid_o (fp_cmd_valid_o),
       .fp_cmd_o       (fp_cmd_o),
       .fp_cmd_ready_i (fp_cmd_ready_i),
+      .list_req_valid_o(list_req_valid),
+      .list_req_addr_o(list_req_addr),
+      .list_req_ready_i(list_req_ready),
+      .list_wait_o    (list_wait),
+      .list_beat_valid_i(rd_beat_valid_i && list_beat),
+      .list_beat_i    (rd_beat_i),
+      .est_done_valid_o(est_done_valid),
+      .est_done_tag_o (est_done_tag),
+      .est_done_status_o(est_done_status),
+      .est_done_ready_i(est_take),
+      .est_tag_o      (est_tag),
+      .est_aborted_i  (est_aborted),
       .enc_cmd_valid_o(enc_cmd_valid_o),
       .enc_cmd_o      (enc_cmd_o),
       .enc_cmd_ready_i(enc_cmd_ready_i),
@@ -357,7 +423,11 @@ module dgn_job_engine
   // A failed stage below LAST is not committed and the job queues for the next stage. An
   // aborted job commits instead, and an abort in this cycle finds the job still open.
   assign escalate = rsp_valid && rsp.status == ST_UNCORRECTABLE && rsp_more && !commit_aborted;
-  assign commit_valid = rsp_valid && !escalate;
+
+  // An estimate that ends at the dispatch commits in a cycle without a unit response
+  assign est_take = est_done_valid && !rsp_valid;
+  assign commit_valid = (rsp_valid && !escalate) || est_take;
+  assign commit_tag = rsp_valid ? rsp.tag : est_done_tag;
 
   // COMMIT
   // One finished job enters the completion queue a cycle: a unit response, then fetch.
@@ -367,7 +437,16 @@ module dgn_job_engine
     push_stage = commit_valid ? rsp_stage : STAGE_BF;
     push_rsp   = '0;
     if (commit_valid) begin
-      push_rsp = rsp;
+      if (est_take) begin
+        push_rsp.tag    = est_done_tag;
+        push_rsp.status = est_done_status;
+      end else if (rsp.status == ST_ESTIMATED) begin
+        push_rsp.tag         = rsp.tag;
+        push_rsp.status      = ST_ESTIMATED;
+        push_rsp.synd_weight = rsp.synd_weight;
+      end else begin
+        push_rsp = rsp;
+      end
       if (commit_aborted) begin
         push_rsp        = '0;
         push_rsp.tag    = rsp.tag;
@@ -449,7 +528,9 @@ module dgn_job_engine
       halt_cid_q <= '0;
       idle_q     <= 1'b1;
       events_q   <= '0;
+      ahead_q    <= '0;
     end else begin
+      ahead_q    <= ahead_d;
       halted_q   <= halted_d;
       halt_cid_q <= halt_cid_d;
       idle_q     <= busy_count == '0 && !fetch_busy && !cpl_busy && !alloc;
@@ -514,5 +595,39 @@ module dgn_job_engine
   `DGN_COVER(ResumeAfterHalt_C, halted_q && resume_i)
   `DGN_COVER(EntryWaitsForQueue_C, entry_valid && entry_now && !now_ready)
   `DGN_COVER(MsEntryWaitsForQueue_C, entry_valid && !entry_now && entry_ms && !ms_push_ready)
+
+  // Ring port shared with the image-list read
+  `DGN_ASSERT_HANDSHAKE(RdReqStable_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DGN_ASSERT(ListBeatLast_A, rd_beat_valid_i && list_beat |-> rd_beat_i.last)
+  `DGN_ASSERT(AheadCounted_A, list_wait && ahead_q != '0 |-> fetch_beats >= ahead_q)
+  `DGN_ASSERT(EstDoneNoEscalation_A, est_take |-> !escalate && !alloc_now)
+  `DGN_COVER(ListBeatBehindFetch_C, list_fire && fetch_beats != '0)
+  `DGN_COVER(ListBeatTaken_C, rd_beat_valid_i && list_beat)
+  `DGN_COVER(EstDoneWithResponse_C, est_done_valid && rsp_valid)
+  `DGN_COVER(EstDoneWithAbort_C, est_take && abort_valid_i && abort_cid_i == commit_cid)
+
+`ifndef SYNTHESIS
+  // Estimates in flight, for the completion checks only
+  logic [TAGS-1:0] estimate_tags_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      estimate_tags_q <= '0;
+    end else if (alloc) begin
+      estimate_tags_q[free_tag] <= entry_estimate && !entry_now;
+    end
+  end
+
+  `DGN_ASSERT(EstimateNeverOk_A,
+              push_valid && estimate_tags_q[push_rsp.tag] && !alloc_now |->
+              push_rsp.status != ST_OK)
+  `DGN_ASSERT(EstimatedOnlyEstimate_A,
+              push_valid && push_rsp.status == ST_ESTIMATED |->
+              !alloc_now && estimate_tags_q[push_rsp.tag])
+  `DGN_ASSERT(EstimateDoneIsEstimate_A, est_done_valid |-> estimate_tags_q[est_done_tag])
+  `DGN_ASSERT(EstimatedCounts_A,
+              push_valid && push_rsp.status == ST_ESTIMATED |->
+              push_stage == STAGE_BF && push_rsp.iterations == '0 && push_rsp.corrected == '0 &&
+              push_rsp.crc == '0)
+`endif
 
 endmodule

@@ -30,6 +30,10 @@ module dgn_job_table
     // Tags handed to a unit this cycle
     input logic [TAGS-1:0] dispatched_i,
 
+    // Abort mark of the estimate at the fast-path head
+    input  logic [TAG_W-1:0] lookup_tag_i,
+    output logic             lookup_aborted_o,
+
     // Retirement after the completion write
     input  logic              retire_valid_i,
     input  logic [ TAG_W-1:0] retire_tag_i,
@@ -135,6 +139,7 @@ module dgn_job_table
   assign commit_more_o    = more_q[commit_tag_i];
   assign retire_use_o     = holds_use_q[retire_tag_i];
   assign retire_slot_o    = slot_q[retire_tag_i];
+  assign lookup_aborted_o = aborted_q[lookup_tag_i];
 
   // ABORT MATCH
   // A response accepted in the abort cycle is committed first, so that abort is late.

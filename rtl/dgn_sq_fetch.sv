@@ -17,6 +17,7 @@ module dgn_sq_fetch
     input logic          [RING_IDX_W-1:0] sq_size_i,
     input logic          [RING_IDX_W-1:0] sq_tail_i,
     input logic                           halted_i,
+    input logic                           req_hold_i,  // the image-list read takes the port
     input logic          [       TAG_W:0] tags_free_i,
     input dgn_slot_cfg_t [     SLOTS-1:0] slot_cfg_i,
 
@@ -32,6 +33,7 @@ module dgn_sq_fetch
     output logic                       entry_valid_o,
     output logic      [     CID_W-1:0] entry_cid_o,
     output logic                       entry_encode_o,
+    output logic                       entry_estimate_o,
     output logic                       entry_bad_o,
     output logic      [           1:0] entry_first_o,
     output logic      [           1:0] entry_last_o,
@@ -48,7 +50,8 @@ module dgn_sq_fetch
 
     output logic [RING_IDX_W-1:0] head_o,
     output logic                  err_o,
-    output logic                  busy_o
+    output logic                  busy_o,
+    output logic [   TAG_W+1:0] beats_out_o  // requested beats still to arrive
 );
 
   localparam int unsigned BEATS_PER_ENTRY = SQE_BYTES / AXI_STRB_W;
@@ -56,6 +59,8 @@ module dgn_sq_fetch
   localparam int unsigned GAP_W = AXI_ADDR_W + 1;  // signed distance of two addresses
   localparam int unsigned GAP_LOW_W = 20;
   localparam int unsigned GAP_HIGH_W = GAP_W - GAP_LOW_W;
+  localparam int unsigned LINE_LSB = 5;
+  localparam int unsigned RECORD_BYTES = 32;
 
   // RING POINTERS AND CREDITS
   logic      [ RING_IDX_W-1:0] req_idx_d;
@@ -111,8 +116,11 @@ module dgn_sq_fetch
   // Stage 1 checks
   logic                        s1_encode;
   logic                        s1_decode;
+  logic                        s1_estimate;
   logic                        s1_fmt_bad;
+  logic                        s1_images_bad;
   logic                        s1_decode_bad;
+  logic                        s1_estimate_bad;
   dgn_geom_t                   s1_geom;
   logic      [IMAGE_LEN_W-1:0] s1_info_len;
   logic      [IMAGE_LEN_W-1:0] s1_image_len;
@@ -157,7 +165,7 @@ module dgn_sq_fetch
     end
   end
 
-  assign req_load = !req_valid_q && en_i && !en_rise_i && !halted_i && !drop_q &&
+  assign req_load = !req_valid_q && en_i && !en_rise_i && !halted_i && !drop_q && !req_hold_i &&
       sq_tail_i != req_idx_q && req_count != '0;
   assign req_fire = req_valid_q && rd_req_ready_i;
 
@@ -229,16 +237,24 @@ module dgn_sq_fetch
   // STAGE 1 FORMAT CHECKS
   assign s1_encode = s1_q.opcode == OP_ENCODE;
   assign s1_decode = s1_q.opcode == OP_DECODE;
+  assign s1_estimate = s1_q.opcode == OP_ESTIMATE;
   assign s1_geom = '{size: s1_q.size, mq: s1_q.mq, pq: s1_q.pq};
 
-  assign s1_decode_bad = s1_q.first == 2'd3 || s1_q.last == 2'd3 || s1_q.first > s1_q.last ||
-      s1_q.nimg == '0 || s1_q.nimg > 3'(IMAGES_MAX) ||
-      (s1_q.last == STAGE_SOFT && s1_q.nimg == 3'd1) ||
+  assign s1_images_bad = s1_q.nimg == '0 || s1_q.nimg > 3'(IMAGES_MAX) ||
       (s1_q.nimg > 3'd1 && (s1_q.imglist[4:0] != '0 || s1_q.imglist[63:AXI_ADDR_W] != '0));
 
-  assign s1_fmt_bad = !(s1_encode || s1_decode) || s1_q.mq > MQ_W'(MQ_MAX) ||
+  assign s1_decode_bad = s1_q.first == 2'd3 || s1_q.last == 2'd3 || s1_q.first > s1_q.last ||
+      (s1_q.last == STAGE_SOFT && s1_q.nimg == 3'd1) || s1_images_bad;
+
+  // Both addresses are aligned once the other checks pass, so the record and the list
+  // overlap exactly when they name the same line.
+  assign s1_estimate_bad = s1_images_bad || (s1_q.nimg > 3'd1 &&
+      s1_q.dst[AXI_ADDR_W-1:LINE_LSB] == s1_q.imglist[AXI_ADDR_W-1:LINE_LSB]);
+
+  assign s1_fmt_bad = !(s1_encode || s1_decode || s1_estimate) || s1_q.mq > MQ_W'(MQ_MAX) ||
       s1_q.pq > PQ_W'(PQ_MAX) || s1_q.img0[4:0] != '0 || s1_q.img0[63:AXI_ADDR_W] != '0 ||
-      s1_q.dst[4:0] != '0 || s1_q.dst[63:AXI_ADDR_W] != '0 || (s1_decode && s1_decode_bad);
+      s1_q.dst[4:0] != '0 || s1_q.dst[63:AXI_ADDR_W] != '0 || (s1_decode && s1_decode_bad) ||
+      (s1_estimate && s1_estimate_bad);
 
   // Lengths and distances for the overlap check
   // The ranges overlap when dst < img0 + src_len and img0 < dst + dst_len. Both are checked
@@ -296,7 +312,8 @@ module dgn_sq_fetch
       s2_q         <= s1_q;
       s2_fmt_bad_q <= s1_fmt_bad;
       s2_src_len_q <= s1_encode ? s1_info_len : s1_image_len;
-      s2_dst_len_q <= s1_encode ? s1_image_len : s1_info_len;
+      s2_dst_len_q <= s1_encode ? s1_image_len :
+          s1_estimate ? IMAGE_LEN_W'(RECORD_BYTES) : s1_info_len;
       s2_dst_gap_q <= s1_dst_gap;
       s2_src_gap_q <= s1_src_gap;
     end
@@ -324,6 +341,7 @@ module dgn_sq_fetch
   assign entry_valid_o   = s3_valid_q;
   assign entry_cid_o     = s3_q.cid;
   assign entry_encode_o  = s3_q.opcode == OP_ENCODE;
+  assign entry_estimate_o = s3_q.opcode == OP_ESTIMATE;
   assign entry_bad_o     = s3_bad_q;
   assign entry_first_o   = s3_q.first;
   assign entry_last_o    = s3_q.last;
@@ -338,6 +356,19 @@ module dgn_sq_fetch
   assign entry_llr_o     = s3_q.llr;
   assign head_o          = head_q;
   assign busy_o          = fetch_entries_q != '0;
+
+  // BEATS IN FLIGHT
+  // Entries counted since their request and not yet in the pipeline or waiting to be
+  // requested still have their beats on the bus, less the first half already taken.
+  always_comb begin
+    logic [TAG_W:0] staged;
+    logic [TAG_W:0] unsent;
+    logic [TAG_W:0] open_entries;
+    staged = (TAG_W + 1)'(s1_valid_q) + (TAG_W + 1)'(s2_valid_q) + (TAG_W + 1)'(s3_valid_q);
+    unsent = req_valid_q ? (TAG_W + 1)'(req_q.beats / BEATS_PER_ENTRY) : '0;
+    open_entries = fetch_entries_q - staged - unsent;
+    beats_out_o = {open_entries, 1'b0} - (TAG_W + 2)'(beat_odd_q);
+  end
 
   // Fields the engine does not use, kept out of the final stage by synthesis
   logic unused_fields;
@@ -359,10 +390,29 @@ module dgn_sq_fetch
   `DGN_ASSERT(LastOnEntryEnd_A, beat_fire && rd_beat_i.last |-> beat_odd_q)
   `DGN_ASSERT(BeatExpected_A, rd_beat_valid_i |-> fetch_entries_q != '0)
   `DGN_ASSERT(HeadInRing_A, en_i && !en_rise_i |-> head_q <= sq_size_i)
+  `DGN_ASSERT(NoFetchOverList_A, req_load |-> !req_hold_i)
+
+`ifndef SYNTHESIS
+  // Beats requested on the bus and not yet taken, counted directly
+  logic [TAG_W+1:0] beats_open_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_open_q <= '0;
+    end else begin
+      beats_open_q <= beats_open_q + (req_fire ? (TAG_W + 2)'(req_q.beats) : '0) -
+          (TAG_W + 2)'(beat_fire);
+    end
+  end
+  `DGN_ASSERT(BeatsOutCounted_A, beats_out_o == beats_open_q)
+`endif
   `DGN_COVER(FetchMany_C,
              req_fire && rd_req_o.beats == XFER_BEATS_W'(MAX_ENTRIES * BEATS_PER_ENTRY))
   `DGN_COVER(FetchWrap_C, req_load && req_idx_d == '0)
   `DGN_COVER(FetchRewind_C, rewind)
   `DGN_COVER(EntryOverlap_C, s3_ready && s2_valid_q && s2_overlap && !s2_fmt_bad_q)
+  `DGN_COVER(EstimateListOverlap_C, s1_valid_q && s1_estimate && !s1_images_bad && s1_estimate_bad)
+  `DGN_COVER(EstimateRecordOverlap_C,
+             s3_ready && s2_valid_q && s2_overlap && !s2_fmt_bad_q && s2_q.opcode == OP_ESTIMATE)
+  `DGN_COVER(FetchHeldForList_C, req_hold_i && !req_valid_q && sq_tail_i != req_idx_q)
 
 endmodule
