@@ -11,16 +11,21 @@ module dgn_job_engine_check
     input logic             free_valid_i,
     input logic [TAG_W-1:0] free_tag_i,
     input logic             alloc_i,
-    input logic             alloc_now_i,   // completes at fetch
-    input logic [CID_W-1:0] alloc_cid_i,
+    input logic              alloc_now_i,   // completes at fetch
+    input logic [ CID_W-1:0] alloc_cid_i,
+    input logic              alloc_est_i,
+    input logic [NIMG_W-1:0] alloc_nimg_i,
 
     // Abort write
     input logic             abort_valid_i,
     input logic [CID_W-1:0] abort_cid_i,
 
     // Stage hand-over, from the command handshakes
-    input logic             fp_start_i,
-    input logic [TAG_W-1:0] fp_start_tag_i,
+    input logic              fp_start_i,
+    input logic [ TAG_W-1:0] fp_start_tag_i,
+    input logic              fp_start_est_i,
+    input logic [NIMG_W-1:0] fp_start_idx_i,
+    input logic              fp_start_last_i,
     input logic             enc_start_i,
     input logic [TAG_W-1:0] enc_start_tag_i,
     input logic             ms_start_i,
@@ -35,6 +40,11 @@ module dgn_job_engine_check
     input logic         ms_rsp_valid_i,
     input logic         ms_rsp_ready_i,
     input dgn_job_rsp_t ms_rsp_i,
+
+    // Estimate ending at the dispatch, taken
+    input logic                    est_done_i,
+    input logic        [TAG_W-1:0] est_done_tag_i,
+    input dgn_status_e             est_done_status_i,
 
     // Engine decisions
     input logic                    escalate_i,
@@ -53,7 +63,10 @@ module dgn_job_engine_check
     output logic [TAGS-1:0] at_enc_o,
     output logic [TAGS-1:0] at_ms_o,
     output logic [TAGS-1:0] aborted_o,
-    output logic [TAGS-1:0][CID_W-1:0] cid_o
+    output logic [TAGS-1:0][CID_W-1:0] cid_o,
+    output logic [TAGS-1:0] est_o,
+    output logic [TAGS-1:0][NIMG_W-1:0] nimg_o,
+    output logic [TAGS-1:0][NIMG_W-1:0] sent_o
 );
 
   // SHADOW STATE
@@ -65,6 +78,9 @@ module dgn_job_engine_check
   logic [TAGS-1:0]             at_ms_q;
   logic [TAGS-1:0]             aborted_q;
   logic [TAGS-1:0][CID_W-1:0]  cid_q;
+  logic [TAGS-1:0]             est_q;  // an estimate
+  logic [TAGS-1:0][NIMG_W-1:0] nimg_q;
+  logic [TAGS-1:0][NIMG_W-1:0] sent_q;  // images handed to the fast path
 
   // RESPONSE TAKEN
   logic             rsp_taken;
@@ -74,6 +90,9 @@ module dgn_job_engine_check
   logic             rsp_from_enc;
   logic             rsp_from_ms;
   logic             commit;
+  logic [TAG_W-1:0] commit_tag;
+  dgn_status_e      commit_status;
+  logic             fp_first;  // first hand-over of a fast-path job
 
   assign rsp_from_fp  = fp_rsp_valid_i;
   assign rsp_from_ms  = ms_rsp_valid_i && ms_rsp_ready_i;
@@ -92,14 +111,17 @@ module dgn_job_engine_check
     end
   end
 
-  assign commit = rsp_taken && !escalate_i;
+  assign commit = (rsp_taken && !escalate_i) || est_done_i;
+  assign commit_tag = rsp_taken ? rsp_tag : est_done_tag_i;
+  assign commit_status = rsp_taken ? rsp_status : est_done_status_i;
+  assign fp_first = !fp_start_est_i || fp_start_idx_i == '0;
 
   // Abort marks every open job with the CID whose response is not committed this cycle
   logic [TAGS-1:0] abort_hit;
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       abort_hit[t] = abort_valid_i && busy_q[t] && !done_q[t] && cid_q[t] == abort_cid_i &&
-          !(commit && rsp_tag == TAG_W'(t));
+          !(commit && commit_tag == TAG_W'(t));
     end
   end
 
@@ -113,11 +135,18 @@ module dgn_job_engine_check
       at_ms_q   <= '0;
       aborted_q <= '0;
       cid_q     <= '0;
+      est_q     <= '0;
+      nimg_q    <= '0;
+      sent_q    <= '0;
     end else begin
       aborted_q <= aborted_q | abort_hit;
       if (fp_start_i) begin
         queued_q[fp_start_tag_i] <= 1'b0;
         at_fp_q[fp_start_tag_i]  <= 1'b1;
+        sent_q[fp_start_tag_i]   <= fp_start_idx_i + 1'b1;
+      end
+      if (est_done_i) begin
+        queued_q[est_done_tag_i] <= 1'b0;
       end
       if (enc_start_i) begin
         queued_q[enc_start_tag_i] <= 1'b0;
@@ -143,6 +172,9 @@ module dgn_job_engine_check
         queued_q[free_tag_i]  <= !alloc_now_i;
         aborted_q[free_tag_i] <= 1'b0;
         cid_q[free_tag_i]     <= alloc_cid_i;
+        est_q[free_tag_i]     <= alloc_est_i && !alloc_now_i;
+        nimg_q[free_tag_i]    <= alloc_nimg_i;
+        sent_q[free_tag_i]    <= '0;
       end
       if (retire_valid_i) begin
         busy_q[retire_tag_i]    <= 1'b0;
@@ -160,6 +192,9 @@ module dgn_job_engine_check
   assign at_ms_o   = at_ms_q;
   assign aborted_o = aborted_q;
   assign cid_o     = cid_q;
+  assign est_o     = est_q;
+  assign nimg_o    = nimg_q;
+  assign sent_o    = sent_q;
 
   // PROPERTIES
   logic open_push;
@@ -170,7 +205,7 @@ module dgn_job_engine_check
 
   // The completion is the allocated tag's at fetch or the committed response's
   assign open_push = alloc_i && alloc_now_i ? push_tag_i == free_tag_i :
-      commit && push_tag_i == rsp_tag && open[rsp_tag];
+      commit && push_tag_i == commit_tag && open[commit_tag];
 
   // An open job is in exactly one place: queued or at one unit. A free tag is neither
   // completed nor aborted.
@@ -192,7 +227,21 @@ module dgn_job_engine_check
   logic prop_places;
   logic prop_rsp;
   logic prop_queued;
+  logic prop_images;
+  logic prop_between;
+  logic prop_estimated;
+  logic prop_est_done;
   logic [TAG_W:0] queued_count;
+  logic [TAGS-1:0] midway;  // estimates with some but not all images handed over
+  logic push_est;
+  logic fp_rsp_rule;
+  logic fp_rsp_status;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      midway[t] = busy_q[t] && est_q[t] && sent_q[t] != '0 && sent_q[t] != nimg_q[t];
+    end
+  end
 
   always_comb begin
     queued_count = '0;
@@ -211,21 +260,46 @@ module dgn_job_engine_check
       !(commit && alloc_i && alloc_now_i);
   // An aborted job completes as ABORTED, any other with its unit's status
   assign prop_status = !(push_valid_i && commit) ||
-      (push_status_i == (aborted_q[rsp_tag] ? ST_ABORTED : rsp_status));
-  // A stage starts only for a queued job
-  assign prop_start = (!fp_start_i || queued_q[fp_start_tag_i]) &&
+      (push_status_i == (aborted_q[commit_tag] ? ST_ABORTED : commit_status));
+  // A stage starts only for a queued job, and the later images of an estimate only at the
+  // fast path
+  assign prop_start = (!fp_start_i ||
+                       (fp_first ? queued_q[fp_start_tag_i] :
+                        at_fp_q[fp_start_tag_i] && est_q[fp_start_tag_i])) &&
       (!enc_start_i || queued_q[enc_start_tag_i]) && (!ms_start_i || queued_q[ms_start_tag_i]);
-  // Only a decoder stage of an open job escalates, and never after its abort
+  // Only a decoder stage of an open decode escalates, and never after its abort
   assign prop_escalate = !escalate_i ||
-      ((rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag]);
+      ((rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag] && !est_q[rsp_tag]);
   // A tag returns to the pool once, after its completion is written
   assign prop_retire = !retire_valid_i || done_q[retire_tag_i];
   assign prop_places = &places;
   // The dispatch holds every queued job, so none is lost or doubled on its way to a unit
   assign prop_queued = queued_i == queued_count;
-  // A unit answers only for the job it holds
-  assign prop_rsp = (!fp_rsp_valid_i || at_fp_q[fp_rsp_i.tag]) &&
-      (!enc_rsp_valid_i || at_enc_q[enc_rsp_i.tag]) && (!ms_rsp_valid_i || at_ms_q[ms_rsp_i.tag]);
+  // Images of an estimate go in order, each once, the last one flagged. A decode has one.
+  assign prop_images = !fp_start_i || (fp_start_est_i == est_q[fp_start_tag_i] &&
+      (fp_start_est_i ? fp_start_idx_i == sent_q[fp_start_tag_i] &&
+                        fp_start_idx_i < nimg_q[fp_start_tag_i] &&
+                        fp_start_last_i == (fp_start_idx_i + 1'b1 == nimg_q[fp_start_tag_i]) :
+                        fp_start_idx_i == '0 && fp_start_last_i));
+  // No other fast-path command goes between the images of one estimate
+  assign prop_between = !fp_start_i || midway == '0 || midway[fp_start_tag_i];
+  // ESTIMATED only for an estimate, and never OK for one
+  assign push_est = (alloc_i && alloc_now_i) ? alloc_est_i : est_q[push_tag_i];
+  assign prop_estimated = !push_valid_i ||
+      ((push_status_i != ST_ESTIMATED || (push_est && !(alloc_i && alloc_now_i))) &&
+       !(push_est && push_status_i == ST_OK));
+  // An estimate ends at the dispatch only before its first image
+  assign prop_est_done = !est_done_i ||
+      (est_q[est_done_tag_i] && queued_q[est_done_tag_i] && sent_q[est_done_tag_i] == '0);
+  // A unit answers only for the job it holds, the fast path for an estimate after its last
+  // image and with a status of the estimate
+  assign fp_rsp_rule = !est_q[fp_rsp_i.tag] || sent_q[fp_rsp_i.tag] == nimg_q[fp_rsp_i.tag];
+  assign fp_rsp_status = est_q[fp_rsp_i.tag] ?
+      fp_rsp_i.status inside {ST_ESTIMATED, ST_ABORTED, ST_READ_ERROR, ST_WRITE_ERROR} :
+      fp_rsp_i.status != ST_ESTIMATED;
+  assign prop_rsp = (!fp_rsp_valid_i || (at_fp_q[fp_rsp_i.tag] && fp_rsp_rule && fp_rsp_status)) &&
+      (!enc_rsp_valid_i || (at_enc_q[enc_rsp_i.tag] && enc_rsp_i.status != ST_ESTIMATED)) &&
+      (!ms_rsp_valid_i || (at_ms_q[ms_rsp_i.tag] && ms_rsp_i.status != ST_ESTIMATED));
 
 `ifdef FORMAL
   // The units and the completion writer keep their side, so these are assumed
@@ -247,6 +321,10 @@ module dgn_job_engine_check
       escalate_f : assert (prop_escalate);
       places_f : assert (prop_places);
       queued_f : assert (prop_queued);
+      images_f : assert (prop_images);
+      between_f : assert (prop_between);
+      estimated_f : assert (prop_estimated);
+      est_done_f : assert (prop_est_done);
     end
   end
 `endif
@@ -259,17 +337,26 @@ module dgn_job_engine_check
   `DGN_ASSERT_NEVER(CommitWithFetch_A, commit && alloc_i && alloc_now_i)
   `DGN_ASSERT(CompletionStatus_A,
               push_valid_i && commit |->
-              push_status_i == (aborted_q[rsp_tag] ? ST_ABORTED : rsp_status))
+              push_status_i == (aborted_q[commit_tag] ? ST_ABORTED : commit_status))
   `DGN_ASSERT(StartQueued_A, prop_start)
   `DGN_ASSERT(EscalateOpen_A,
               escalate_i |->
-              (rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag])
+              (rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag] &&
+              !est_q[rsp_tag])
   `DGN_ASSERT(OnePlace_A, &places)
   `DGN_ASSERT(QueuedHeld_A, prop_queued)
   `DGN_ASSERT(RetireDone_A, retire_valid_i |-> done_q[retire_tag_i])
   `DGN_ASSERT(RspFromHolder_A, prop_rsp)
+  `DGN_ASSERT(EstimateImages_A, prop_images)
+  `DGN_ASSERT(EstimateImagesTogether_A, prop_between)
+  `DGN_ASSERT(EstimateStatus_A, prop_estimated)
+  `DGN_ASSERT(EstimateEndsQueued_A, prop_est_done)
   `DGN_COVER(AbortedCommit_C, push_valid_i && commit && aborted_q[rsp_tag])
   `DGN_COVER(EscalatedStart_C, ms_start_i && aborted_q[ms_start_tag_i])
   `DGN_COVER(RetireReuse_C, retire_valid_i && alloc_i)
+  `DGN_COVER(EstimatedCommit_C, push_valid_i && commit && push_status_i == ST_ESTIMATED)
+  `DGN_COVER(EstimateAbortedMidway_C, push_valid_i && commit && est_q[commit_tag] &&
+                                      aborted_q[commit_tag] && !est_done_i)
+  `DGN_COVER(EstimateDoneAborted_C, est_done_i && aborted_q[est_done_tag_i])
 
 endmodule

@@ -15,6 +15,10 @@ module dgn_job_engine_formal
     input dgn_slot_cfg_t    [SLOTS-1:0] slot_cfg_i,
     input dgn_slot_status_t [SLOTS-1:0] slot_status_i,
 
+    input logic       rd_req_ready_i,
+    input logic       rd_beat_valid_i,
+    input dgn_rbeat_t rd_beat_i,
+
     input logic         fp_cmd_ready_i,
     input logic         fp_rsp_valid_i,
     input dgn_job_rsp_t fp_rsp_i,
@@ -45,7 +49,8 @@ module dgn_job_engine_formal
   logic            ms_rsp_ready;
 
   // The fetch, the completion writer and the descriptor store are cut out, so the entries,
-  // the retirements and the descriptor words are free.
+  // the retirements and the descriptor words are free. The ring read port is free as well,
+  // so image lists return in any cycle with any data or error.
   dgn_job_engine u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -64,9 +69,9 @@ module dgn_job_engine_formal
       .use_dec_slot_o   (),
       .rd_req_valid_o   (),
       .rd_req_o         (),
-      .rd_req_ready_i   (1'b1),
-      .rd_beat_valid_i  (1'b0),
-      .rd_beat_i        ('0),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_beat_valid_i  (rd_beat_valid_i),
+      .rd_beat_i        (rd_beat_i),
       .rd_beat_ready_o  (),
       .wr_req_valid_o   (),
       .wr_req_o         (),
@@ -108,6 +113,9 @@ module dgn_job_engine_formal
   logic [TAGS-1:0]            at_ms_s;
   logic [TAGS-1:0]            aborted_s;
   logic [TAGS-1:0][CID_W-1:0] cid_s;
+  logic [TAGS-1:0]            est_s;
+  logic [TAGS-1:0][NIMG_W-1:0] nimg_s;
+  logic [TAGS-1:0][NIMG_W-1:0] sent_s;
 
   dgn_job_engine_check u_check (
       .clk_i          (clk_i),
@@ -117,10 +125,15 @@ module dgn_job_engine_formal
       .alloc_i        (u_dut.alloc),
       .alloc_now_i    (u_dut.entry_now),
       .alloc_cid_i    (u_dut.entry_cid),
+      .alloc_est_i    (u_dut.entry_estimate),
+      .alloc_nimg_i   (u_dut.entry_nimg),
       .abort_valid_i  (abort_valid_i),
       .abort_cid_i    (abort_cid_i),
       .fp_start_i     (fp_cmd_valid && fp_cmd_ready_i),
       .fp_start_tag_i (fp_cmd.tag),
+      .fp_start_est_i (fp_cmd.estimate),
+      .fp_start_idx_i (fp_cmd.img_idx),
+      .fp_start_last_i(fp_cmd.img_last),
       .enc_start_i    (enc_cmd_valid && enc_cmd_ready_i),
       .enc_start_tag_i(enc_cmd.tag),
       .ms_start_i     (ms_cmd_valid && ms_cmd_ready_i),
@@ -133,6 +146,9 @@ module dgn_job_engine_formal
       .ms_rsp_valid_i (ms_rsp_valid_i),
       .ms_rsp_ready_i (ms_rsp_ready),
       .ms_rsp_i       (ms_rsp_i),
+      .est_done_i     (u_dut.est_take),
+      .est_done_tag_i (u_dut.est_done_tag),
+      .est_done_status_i(u_dut.est_done_status),
       .escalate_i     (u_dut.escalate),
       .push_valid_i   (u_dut.push_valid),
       .push_tag_i     (u_dut.push_rsp.tag),
@@ -147,7 +163,10 @@ module dgn_job_engine_formal
       .at_enc_o       (at_enc_s),
       .at_ms_o        (at_ms_s),
       .aborted_o      (aborted_s),
-      .cid_o          (cid_s)
+      .cid_o          (cid_s),
+      .est_o          (est_s),
+      .nimg_o         (nimg_s),
+      .sent_o         (sent_s)
   );
 
   // CORRECTED ONLY FROM A STAGE
@@ -191,7 +210,10 @@ module dgn_job_engine_formal
       logic [COPY_W-1:0] copies;
       copies =
           COPY_W'(u_dut.u_dispatch.read_valid_q && u_dut.u_dispatch.read_tag_q == TAG_W'(t)) +
-          COPY_W'(u_dut.u_dispatch.fp_valid_q && fp_cmd.tag == TAG_W'(t)) +
+          COPY_W'(u_dut.u_dispatch.fp_valid_q && fp_cmd.tag == TAG_W'(t) &&
+                  !(fp_cmd.estimate && fp_cmd.img_idx != '0)) +
+          COPY_W'(u_dut.u_dispatch.est_state_q != '0 &&
+                  fp_cmd.tag == TAG_W'(t)) +
           COPY_W'(u_dut.u_dispatch.enc_valid_q && enc_cmd.tag == TAG_W'(t)) +
           COPY_W'(u_dut.u_dispatch.ms_valid_q && ms_cmd.tag == TAG_W'(t));
       for (int i = 0; i < DEPTH; i++) begin
@@ -226,6 +248,67 @@ module dgn_job_engine_formal
     end
     assume (abort_cid_i < CID_W'(CID_VALUES));
     assume (u_dut.entry_cid < CID_W'(CID_VALUES));
+
+    // An entry has one opcode, and an estimate that passed its checks has one to five
+    // images. The store returns the estimate mark and image count written for the tag.
+    assume (!(u_dut.entry_encode && u_dut.entry_estimate));
+    if (u_dut.alloc_dispatch && u_dut.entry_estimate) begin
+      assume (u_dut.entry_nimg != '0 && u_dut.entry_nimg <= NIMG_W'(IMAGES_MAX));
+    end
+    if (u_dut.u_dispatch.read_valid_q) begin
+      assume (u_dut.u_dispatch.read_desc.estimate == est_s[u_dut.u_dispatch.read_tag_q]);
+      if (est_s[u_dut.u_dispatch.read_tag_q]) begin
+        assume (u_dut.u_dispatch.read_desc.nimg == nimg_s[u_dut.u_dispatch.read_tag_q]);
+      end
+    end
+  end
+
+  // The estimate at the fast-path head, in the list step (state not idle, encoded 0) or
+  // between its images, agrees with the checker
+  logic est_step;
+  logic est_kept;
+  logic fp_kept;
+  logic [TAGS-1:0] midway_s;
+  always_comb begin
+    est_step = u_dut.u_dispatch.est_state_q != '0;
+    est_kept = !est_step || (est_s[fp_cmd.tag] && u_dut.u_dispatch.est_nimg_q == nimg_s[fp_cmd.tag] &&
+                             sent_s[fp_cmd.tag] == '0 && fp_cmd.estimate && fp_cmd.img_idx == '0 &&
+                             fp_cmd.img_last == (nimg_s[fp_cmd.tag] == NIMG_W'(1)));
+    fp_kept = !u_dut.u_dispatch.fp_valid_q || (fp_cmd.estimate == est_s[fp_cmd.tag] &&
+        (fp_cmd.estimate ?
+         fp_cmd.img_idx == sent_s[fp_cmd.tag] && fp_cmd.img_idx < nimg_s[fp_cmd.tag] &&
+         u_dut.u_dispatch.est_nimg_q == nimg_s[fp_cmd.tag] &&
+         fp_cmd.img_last == (fp_cmd.img_idx + 1'b1 == nimg_s[fp_cmd.tag]) &&
+         (fp_cmd.img_idx == '0 || at_fp_s[fp_cmd.tag]) :
+         fp_cmd.img_idx == '0 && fp_cmd.img_last));
+    for (int t = 0; t < TAGS; t++) begin
+      midway_s[t] = busy_s[t] && est_s[t] && sent_s[t] != '0 && sent_s[t] != nimg_s[t];
+    end
+  end
+
+  // Images handed over: none while queued, some while at the fast path, never more than NIMG
+  logic [TAGS-1:0] sent_kept;
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      sent_kept[t] = !(busy_s[t] && est_s[t]) ||
+          (nimg_s[t] != '0 && nimg_s[t] <= NIMG_W'(IMAGES_MAX) && sent_s[t] <= nimg_s[t] &&
+           (!queued_s[t] || sent_s[t] == '0) && (!at_fp_s[t] || sent_s[t] != '0));
+    end
+  end
+
+  // Estimates stay on the fast-path side
+  logic est_side;
+  always_comb begin
+    est_side = (est_s & (at_enc_s | at_ms_s)) == '0 &&
+        !(u_dut.u_dispatch.enc_valid_q && est_s[enc_cmd.tag]) &&
+        !(u_dut.u_dispatch.ms_valid_q && est_s[ms_cmd.tag]) &&
+        !(u_dut.u_dispatch.read_valid_q && u_dut.u_dispatch.read_unit_q != '0 &&
+          est_s[u_dut.u_dispatch.read_tag_q]);
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((enc_live[i] && est_s[enc_entry[i]]) || (ms_live[i] && est_s[ms_entry[i]])) begin
+        est_side = 1'b0;
+      end
+    end
   end
 
   logic [TAGS-1:0] ms_run;
@@ -254,6 +337,12 @@ module dgn_job_engine_formal
       free_tag_h : assert (!u_dut.u_job_table.free_valid_q ||
                            !busy_s[u_dut.u_job_table.free_tag_q]);
       ms_run_h : assert (ms_run == at_ms_s);
+      est_h : assert (est_kept);
+      fp_cmd_h : assert (fp_kept);
+      est_side_h : assert (est_side);
+      sent_h : assert (&sent_kept);
+      midway_h : assert (midway_s == '0 || (u_dut.u_dispatch.fp_valid_q &&
+                                           midway_s == TAGS'(1) << fp_cmd.tag));
       cid_h : assert (&cid_kept);
       fp_ptr_h : assert (u_dut.u_dispatch.u_fp_queue.wr_ptr_q == PTR_W'(
           (int'(u_dut.u_dispatch.u_fp_queue.rd_ptr_q) +
@@ -271,7 +360,8 @@ module dgn_job_engine_formal
   end
 
   // Reachability: an aborted job at its commit, an escalation, all tags busy, a tag taken
-  // again, a queued job handed over after its abort
+  // again, a queued job handed over after its abort, a list read, its error, a bad list, an
+  // abort met during the list read, and an estimate answered ESTIMATED
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       aborted_commit_c : cover (u_dut.push_valid && u_dut.commit_valid && u_dut.commit_aborted);
@@ -279,6 +369,11 @@ module dgn_job_engine_formal
       all_busy_c : cover (&busy_s);
       reuse_c : cover (u_dut.retire_valid && u_dut.alloc && u_dut.entry_now);
       aborted_start_c : cover (ms_cmd_valid && ms_cmd_ready_i && aborted_s[ms_cmd.tag]);
+      list_read_c : cover (u_dut.list_fire);
+      list_error_c : cover (u_dut.est_take && u_dut.est_done_status == ST_READ_ERROR);
+      list_bad_c : cover (u_dut.est_take && u_dut.est_done_status == ST_BAD_DESC);
+      list_abort_c : cover (u_dut.list_wait && u_dut.est_aborted);
+      estimated_c : cover (u_dut.push_valid && u_dut.push_rsp.status == ST_ESTIMATED);
     end
   end
 `endif

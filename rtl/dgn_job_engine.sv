@@ -449,7 +449,7 @@ module dgn_job_engine
       end
       if (commit_aborted) begin
         push_rsp        = '0;
-        push_rsp.tag    = rsp.tag;
+        push_rsp.tag    = commit_tag;
         push_rsp.status = ST_ABORTED;
       end
     end else begin
