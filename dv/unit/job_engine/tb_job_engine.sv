@@ -27,8 +27,19 @@ module tb_job_engine;
     K_BAD_ORDER,
     K_BAD_LIST,
     K_BAD_SLOT,
+    K_EST,            // list read and images
+    K_EST_ONE,        // one image, no list
+    K_EST_LIST_ERR,   // list read fails
+    K_EST_ENTRY_BAD,  // a list entry fails its checks
+    K_EST_BAD_NIMG,
+    K_EST_BAD_LIST,
+    K_EST_REC_IMG0,   // record overlaps image 0
+    K_EST_REC_LIST,   // record overlaps the list
+    K_EST_BAD_SLOT,
     K_KINDS
   } kind_e;
+
+  localparam int IMG_STRIDE = 'h2000;  // image k of an estimate at IMG0 + k * IMG_STRIDE
 
   // DUT SIGNALS
   logic clk;
@@ -108,6 +119,9 @@ module tb_job_engine;
   int cpl_err_write;  // this completion write fails once
   int cpl_err_b_delay;  // response delay of the failing write, or -1 for random
   bit resume_request;  // resume the next halt once
+  int est_pct;  // estimates among the good jobs of a mix
+  bit list_hold;  // list beats and all beats behind them wait
+  int fp_image_stop;  // the fast path stops taking commands after this many images, or 0
 
   // SCOREBOARD
   // Each decode draws the outcome of every stage at submission. The completion is the
@@ -144,6 +158,23 @@ module tb_job_engine;
   int unit_responses;
   int beat_stall_run;  // cycles a ring beat has waited
   int beat_stall_max;
+
+  // ESTIMATES
+  bit is_est[int];
+  bit list_done[int];  // completes at the dispatch after its list read
+  logic [AXI_ADDR_W-1:0] est_img[int][IMAGES_MAX];
+  logic [SYND_WEIGHT_W-1:0] est_weight[int];
+  int est_images[int];  // images handed to the fast path
+  int list_reads[int];  // list reads issued
+  int list_cid[longint];  // owner of a list line
+  dgn_status_e list_status[int];
+  bit list_err_line[longint];
+  int est_completed;
+  int est_estimated;
+  int est_list_errors;
+  int est_entry_bad;
+  int list_read_count;
+  int list_behind_fetch;  // list reads issued with fetch beats still due
 
   // MEMORY
   logic [AXI_DATA_W-1:0] mem[longint];
@@ -293,7 +324,7 @@ module tb_job_engine;
       K_ENC, K_DEC, K_MIN_SUM: ;
       K_DEC_ADJACENT: d.dst = d.img0 + 64'(((image_len(d) + 31) / 32) * 32);
       K_BAD_OPCODE: begin
-        d.opcode = 8'($urandom_range(3, 255));
+        d.opcode = 8'($urandom_range(4, 255));
         expected   = ST_BAD_DESC;
       end
       K_BAD_MQ: begin
@@ -345,7 +376,99 @@ module tb_job_engine;
       end
       default: ;
     endcase
+    if (kind >= K_EST) make_estimate(d, kind, expected);
     return d;
+  endfunction
+
+  // Estimate fields, its list in memory and the outcome of its list step
+  function automatic void make_estimate(ref dgn_sqe_t d, input kind_e kind, ref int expected);
+    int cid;
+    int lines;  // lines of a stored image
+    logic [63:0] entries[IMAGES_MAX-1];
+    longint list_line;
+    cid = int'(d.cid);
+    d.opcode = OP_ESTIMATE;
+    d.first = 2'($urandom_range(3));  // FIRST, LAST, SCHED, CRC and LLR are ignored
+    d.last = 2'($urandom_range(3));
+    d.nimg = (kind == K_EST_ONE) ? 3'd1 : 3'($urandom_range(IMAGES_MAX, 2));
+    lines = (image_len(d) + 31) / 32;
+    is_est[cid] = 1'b1;
+    list_done[cid] = 1'b0;
+    est_images[cid] = 0;
+    list_reads[cid] = 0;
+    est_weight[cid] = 13'($urandom());
+    expected = ST_OK;
+
+    // The record beside image 0, which is no overlap
+    if (kind inside {K_EST, K_EST_ONE} && $urandom_range(3) == 0) begin
+      d.dst = $urandom_range(1) ? d.img0 + 64'(32 * lines) : d.img0 - 64'(32);
+    end
+
+    // Images 1 to 4 apart from each other, at times right beside the record
+    est_img[cid][0] = d.img0[AXI_ADDR_W-1:0];
+    for (int k = 1; k < IMAGES_MAX; k++) begin
+      est_img[cid][k] = d.img0[AXI_ADDR_W-1:0] + AXI_ADDR_W'(k * IMG_STRIDE);
+    end
+    if (d.nimg > 3'd1 && $urandom_range(2) == 0) begin
+      int k;
+      k = $urandom_range(int'(d.nimg) - 1, 1);
+      if ($urandom_range(1)) est_img[cid][k] = d.dst[AXI_ADDR_W-1:0] + AXI_ADDR_W'(32);
+      else est_img[cid][k] = d.dst[AXI_ADDR_W-1:0] - AXI_ADDR_W'(32 * lines);
+    end
+    if (d.nimg == 3'd1) d.imglist = {$urandom(), $urandom()};
+    else d.imglist = 64'(LIST_BASE + (AXI_ADDR_W'(cid) << 6));
+    for (int j = 0; j < IMAGES_MAX - 1; j++) begin
+      if (j + 1 < int'(d.nimg)) entries[j] = 64'(est_img[cid][j+1]);
+      else entries[j] = {$urandom(), $urandom()};  // past NIMG - 1, ignored
+    end
+
+    case (kind)
+      K_EST_LIST_ERR: begin
+        list_done[cid] = 1'b1;
+        list_status[cid] = ST_READ_ERROR;
+      end
+      K_EST_ENTRY_BAD: begin
+        int j;
+        j = $urandom_range(int'(d.nimg) - 2);
+        case ($urandom_range(2))
+          0: entries[j][$urandom_range(4)] = 1'b1;
+          1: entries[j][$urandom_range(63, AXI_ADDR_W)] = 1'b1;
+          default:
+          entries[j] = 64'(d.dst[AXI_ADDR_W-1:0] - AXI_ADDR_W'(32 * $urandom_range(lines - 1)));
+        endcase
+        list_done[cid] = 1'b1;
+        list_status[cid] = ST_BAD_DESC;
+      end
+      K_EST_BAD_NIMG: begin
+        d.nimg = $urandom_range(1) ? 3'd0 : 3'($urandom_range(6, 7));
+        expected = ST_BAD_DESC;
+      end
+      K_EST_BAD_LIST: begin
+        d.imglist[$urandom_range(1) ? $urandom_range(4) : $urandom_range(63, AXI_ADDR_W)] = 1'b1;
+        expected = ST_BAD_DESC;
+      end
+      K_EST_REC_IMG0: begin
+        d.dst = d.img0 + 64'(32 * $urandom_range(lines - 1));
+        expected = ST_BAD_DESC;
+      end
+      K_EST_REC_LIST: begin
+        d.imglist = d.dst;
+        expected = ST_BAD_DESC;
+      end
+      K_EST_BAD_SLOT: begin
+        d.slot = 2'd3;
+        expected = ST_BAD_SLOT;
+      end
+      default: ;
+    endcase
+
+    // The list in memory, never read unless the entry passes its fetch checks
+    if (d.nimg > 3'd1 && expected == ST_OK) begin
+      list_line = longint'(d.imglist[AXI_ADDR_W-1:0] >> 5);
+      mem[list_line] = {entries[3], entries[2], entries[1], entries[0]};
+      list_cid[list_line] = cid;
+      if (kind == K_EST_LIST_ERR) list_err_line[list_line] = 1'b1;
+    end
   endfunction
 
   // UNIT RESULTS
@@ -365,6 +488,11 @@ module tb_job_engine;
   function automatic void draw_outcome(int cid, bit encode);
     outcome_t o;
     for (int s = 0; s < STAGES; s++) o[s] = draw_status(encode, s);
+    if (is_est.exists(cid) && is_est[cid]) begin
+      int pick;
+      pick = $urandom_range(99);
+      o[0] = (pick < 80) ? ST_ESTIMATED : ((pick < 90) ? ST_READ_ERROR : ST_WRITE_ERROR);
+    end
     outcome[cid] = o;
   endfunction
 
@@ -372,7 +500,7 @@ module tb_job_engine;
   function automatic int final_stage(int cid);
     dgn_sqe_t d;
     d = desc_by_cid[cid];
-    if (d.opcode == OP_ENCODE) return 0;
+    if (d.opcode != OP_DECODE) return 0;
     for (int s = int'(d.first); s < int'(d.last); s++) begin
       if (outcome[cid][s] != ST_UNCORRECTABLE) return s;
     end
@@ -390,6 +518,24 @@ module tb_job_engine;
       r.corrected   = encode ? 16'd0 : 16'(cid * 3 + stage);
       r.synd_weight = encode ? 13'd0 : 13'(cid + 1000 * stage);
       r.crc         = {16'(cid), 14'(~cid), 2'(stage)};
+    end
+    return r;
+  endfunction
+
+  // Result of an estimate as the result writer answers it. Half of them carry counts that the
+  // completion must not show.
+  function automatic dgn_job_rsp_t est_rsp(logic [TAG_W-1:0] tag, int cid);
+    dgn_job_rsp_t r;
+    r        = '0;
+    r.tag    = tag;
+    r.status = dgn_status_e'(outcome[cid][0]);
+    if (r.status == ST_ESTIMATED) begin
+      r.synd_weight = est_weight[cid];
+      if ($urandom_range(1)) begin
+        r.iterations = 8'($urandom_range(255, 1));
+        r.corrected  = 16'($urandom_range(65535, 1));
+        r.crc        = $urandom();
+      end
     end
     return r;
   endfunction
@@ -418,7 +564,15 @@ module tb_job_engine;
     want_ms_offset[int'(d.cid)] = cfg.ms_offset;
     if (!outcome.exists(int'(d.cid))) draw_outcome(int'(d.cid), d.opcode == OP_ENCODE);
     fetch_done[int'(d.cid)] = expected != ST_OK;
-    if (expected == ST_OK) begin
+    if (!is_est.exists(int'(d.cid))) begin
+      is_est[int'(d.cid)] = 1'b0;
+      list_done[int'(d.cid)] = 1'b0;
+    end
+    if (expected == ST_OK && list_done[int'(d.cid)]) begin
+      expect_stage[int'(d.cid)]  = 0;
+      expect_status[int'(d.cid)] = list_status[int'(d.cid)];
+      next_stage[int'(d.cid)]    = -1;
+    end else if (expected == ST_OK) begin
       expect_stage[int'(d.cid)]  = final_stage(int'(d.cid));
       expect_status[int'(d.cid)] = outcome[int'(d.cid)][expect_stage[int'(d.cid)]];
       next_stage[int'(d.cid)]    = int'(d.first);
@@ -459,12 +613,24 @@ module tb_job_engine;
     submit_desc(d, expected, -1);
   endtask
 
+  // Estimate of a kind with at least min_nimg images
+  task automatic submit_est(kind_e kind, int min_nimg, output int cid);
+    dgn_sqe_t d;
+    int       expected;
+    cid = next_cid++;
+    do d = make_desc(cid, kind, expected); while (int'(d.nimg) < min_nimg);
+    submit_desc(d, expected, -1);
+  endtask
+
   task automatic submit_mix(int count, int bad_pct);
     int cid;
     for (int n = 0; n < count; n++) begin
       kind_e kind;
       if (int'($urandom_range(99)) < bad_pct) begin
-        kind = kind_e'($urandom_range(K_MIN_SUM, K_BAD_SLOT));
+        if (int'($urandom_range(99)) < est_pct) kind = kind_e'($urandom_range(K_EST_LIST_ERR, K_EST_BAD_SLOT));
+        else kind = kind_e'($urandom_range(K_MIN_SUM, K_BAD_SLOT));
+      end else if (int'($urandom_range(99)) < est_pct) begin
+        kind = kind_e'($urandom_range(K_EST, K_EST_ONE));
       end else begin
         kind = kind_e'($urandom_range(K_ENC, K_DEC_ADJACENT));
       end
@@ -519,7 +685,8 @@ module tb_job_engine;
     end
     if (int'(cqe.sq_head) > int'(cfg.sq_size)) fail("sq_head outside the ring");
     encode = desc_by_cid[cid].opcode == OP_ENCODE;
-    now = status == ST_ABORTED || fetch_done[cid];
+    now = status == ST_ABORTED || fetch_done[cid] || list_done[cid];
+    if (is_est[cid]) check_est_cqe(cid, status);
 
     // An aborted job gives the stage it had reached, or 0 when the abort met it at fetch
     if (status == ST_ABORTED && want_abort_stage.exists(cid)) begin
@@ -538,6 +705,10 @@ module tb_job_engine;
     if (now) begin
       r = '0;
       r.status = dgn_status_e'(status);
+    end else if (is_est[cid]) begin
+      r = '0;
+      r.status = dgn_status_e'(status);
+      if (status == ST_ESTIMATED) r.synd_weight = est_weight[cid];
     end else begin
       r = unit_rsp('0, cid, encode, expect_stage[cid]);
     end
@@ -548,7 +719,9 @@ module tb_job_engine;
     if (status == ST_READ_ERROR || status == ST_WRITE_ERROR) data_err_expected++;
 
     // Completions of one source keep submission order
-    if (now) begin
+    if (now && list_done[cid] && status != ST_ABORTED) begin
+      // ends at the fast-path head, in no order with the other sources
+    end else if (now) begin
       if (status != ST_ABORTED && cid < last_now_cid) fail("immediate completions out of order");
       if (status != ST_ABORTED) last_now_cid = cid;
     end else if (encode) begin
@@ -557,6 +730,36 @@ module tb_job_engine;
     end else if (expect_stage[cid] == 0) begin
       if (cid < last_fp_cid) fail("fast-path completions out of order");
       last_fp_cid = cid;
+    end
+  endtask
+
+  // Images and list reads behind an estimate's completion
+  task automatic check_est_cqe(int cid, int status);
+    int nimg;
+    int want_lists;
+    nimg = int'(desc_by_cid[cid].nimg);
+    est_completed++;
+    if (status == ST_ESTIMATED) est_estimated++;
+    if (list_done[cid] && status == ST_READ_ERROR) est_list_errors++;
+    if (list_done[cid] && status == ST_BAD_DESC) est_entry_bad++;
+    if (status == ST_OK) fail($sformatf("estimate CID %0d completed OK", cid));
+    if (fetch_done[cid] || list_done[cid]) begin
+      if (est_images[cid] != 0) begin
+        fail($sformatf("estimate CID %0d handed %0d images, none expected", cid, est_images[cid]));
+      end
+    end else if (status != ST_ABORTED && est_images[cid] != nimg) begin
+      fail($sformatf("estimate CID %0d handed %0d of %0d images", cid, est_images[cid], nimg));
+    end else if (status == ST_ABORTED && est_images[cid] != 0 && est_images[cid] != nimg) begin
+      fail($sformatf("aborted estimate CID %0d handed %0d of %0d images", cid, est_images[cid],
+                     nimg));
+    end
+    want_lists = (fetch_done[cid] || nimg == 1) ? 0 : 1;
+    if (list_reads[cid] > want_lists || (status != ST_ABORTED && list_reads[cid] != want_lists)) begin
+      fail($sformatf("estimate CID %0d: %0d list reads, expected %0d", cid, list_reads[cid],
+                     want_lists));
+    end
+    if (est_images[cid] != 0 && list_reads[cid] != want_lists) begin
+      fail($sformatf("estimate CID %0d handed images without its list", cid));
     end
   endtask
 
@@ -575,9 +778,14 @@ module tb_job_engine;
       read_wait = 0;
     end else begin
       if (rd_req_valid && rd_req_ready) begin
+        if (rd_req.beats == 8'd1) begin
+          list_read(rd_req.addr);
+          if (read_queue.size() != 0) list_behind_fetch++;
+        end else begin
+          if (rd_req.addr[5:0] != '0) fail("ring read not entry aligned");
+          if (rd_req.beats == 0 || rd_req.beats[0]) fail("ring read of partial entries");
+        end
         read_queue.push_back(rd_req);
-        if (rd_req.addr[5:0] != '0) fail("ring read not entry aligned");
-        if (rd_req.beats == 0 || rd_req.beats[0]) fail("ring read of partial entries");
       end
       rd_req_ready <= !ring_hold && (int'($urandom_range(99)) < ring_ready_pct);
 
@@ -589,7 +797,8 @@ module tb_job_engine;
           read_beat = 0;
         end
         read_wait = $urandom_range(beat_gap_max);
-      end else if (!rd_beat_valid && read_queue.size() != 0) begin
+      end else if (!rd_beat_valid && read_queue.size() != 0 &&
+                   !(list_hold && read_queue[0].beats == 8'd1)) begin
         if (read_wait > 0) begin
           read_wait--;
         end else begin
@@ -598,12 +807,28 @@ module tb_job_engine;
           rd_beat_valid <= 1'b1;
           rd_beat.data  <= mem_read(line);
           rd_beat.last  <= (read_beat + 1 == int'(read_queue[0].beats));
-          rd_beat.err   <= (line == sq_err_line);
+          rd_beat.err   <= (line == sq_err_line) ||
+              (read_queue[0].beats == 8'd1 && list_err_line.exists(line));
           if (line == sq_err_line) sq_err_line = -1;
         end
       end
     end
   end
+
+  task automatic list_read(logic [AXI_ADDR_W-1:0] addr);
+    longint line;
+    int cid;
+    line = longint'(addr >> 5);
+    list_read_count++;
+    if (addr[4:0] != '0) fail($sformatf("list read at %h not aligned", addr));
+    if (!list_cid.exists(line)) begin
+      fail($sformatf("list read at %h, no estimate has its list there", addr));
+      return;
+    end
+    cid = list_cid[line];
+    list_reads[cid]++;
+    if (est_images[cid] != 0) fail($sformatf("list of CID %0d read after its images", cid));
+  endtask
 
   // Longest wait of a ring beat, which shows the entry pipeline full
   always @(posedge clk) begin
@@ -722,12 +947,52 @@ module tb_job_engine;
     int cid;
     int wait_cycles;
     bit aborted;
+    int images_left;  // estimate images still to come
   } unit_job_t;
 
   unit_job_t fp_jobs     [   $];
   unit_job_t enc_jobs    [   $];
   bit        tag_in_unit [TAGS];
   int        fp_accepted;
+  int        enc_accepted;
+  bit        next_image_due;  // the next image of an estimate must be offered now
+  dgn_fp_cmd_t next_image;
+  int        est_announced_midway;  // aborts announced to the fast path between images
+
+  // One image of an estimate, in order, with the fields of its descriptor
+  task automatic check_est_image(output int cid);
+    dgn_sqe_t d;
+    dgn_geom_t geom_expected;
+    int k;
+    cid = -1;
+    k = int'(fp_cmd.img_idx);
+    if (k == 0) begin
+      foreach (est_img[c]) begin
+        if (est_img[c][0] == fp_cmd.img0 && !fetch_done[c] && is_est[c] && est_images[c] == 0 &&
+            seen[c] == 0) begin
+          cid = c;
+        end
+      end
+    end else if (fp_jobs.size() != 0 && fp_jobs[$].tag == fp_cmd.tag) begin
+      cid = fp_jobs[$].cid;
+    end
+    if (cid < 0) begin
+      fail($sformatf("estimate image %0d at %h of no estimate", k, fp_cmd.img0));
+      return;
+    end
+    d = desc_by_cid[cid];
+    geom_expected = '{size: d.size, mq: d.mq, pq: d.pq};
+    if (k == 0 && tag_in_unit[fp_cmd.tag]) fail($sformatf("tag %0d handed out twice", fp_cmd.tag));
+    if (list_done[cid]) fail($sformatf("estimate CID %0d with a failed list reached the fast path", cid));
+    if (k != est_images[cid]) fail($sformatf("estimate CID %0d image %0d after %0d", cid, k, est_images[cid]));
+    if (fp_cmd.img0 != est_img[cid][k] || fp_cmd.dst != d.dst[AXI_ADDR_W-1:0] ||
+        fp_cmd.slot != d.slot || fp_cmd.geom != geom_expected || fp_cmd.code != slot_cfg[d.slot] ||
+        fp_cmd.img_last != (k + 1 == int'(d.nimg)) || fp_cmd.crc != d.crc ||
+        fp_cmd.cap != cfg.bf_cap || fp_cmd.thresholds != cfg.sched[d.sched]) begin
+      fail($sformatf("estimate CID %0d image %0d fields differ", cid, k));
+    end
+    est_images[cid]++;
+  endtask
 
   task automatic check_cmd(logic [TAG_W-1:0] tag, logic [AXI_ADDR_W-1:0] img0,
                            logic [AXI_ADDR_W-1:0] dst, logic [1:0] slot, dgn_geom_t geom,
@@ -772,18 +1037,57 @@ module tb_job_engine;
       fp_jobs.delete();
       enc_jobs.delete();
       fp_accepted = 0;
+      enc_accepted = 0;
       unit_responses = 0;
+      next_image_due = 1'b0;
       for (int t = 0; t < TAGS; t++) tag_in_unit[t] = 1'b0;
     end else begin
       // abort broadcast
       if (abort_tag_valid) begin
-        foreach (fp_jobs[j]) if (fp_jobs[j].tag == abort_tag) fp_jobs[j].aborted = 1'b1;
+        foreach (fp_jobs[j]) begin
+          if (fp_jobs[j].tag == abort_tag) begin
+            if (fp_jobs[j].images_left != 0 && !fp_jobs[j].aborted) est_announced_midway++;
+            fp_jobs[j].aborted = 1'b1;
+          end
+        end
         foreach (enc_jobs[j]) if (enc_jobs[j].tag == abort_tag) enc_jobs[j].aborted = 1'b1;
       end
 
+      // The images of an estimate follow each other in consecutive offers
+      if (next_image_due) begin
+        if (!fp_cmd_valid || !fp_cmd.estimate || fp_cmd.tag != next_image.tag ||
+            fp_cmd.img_idx != next_image.img_idx + 1'b1) begin
+          fail($sformatf("estimate tag %0d: image %0d not followed at once by the next",
+                         next_image.tag, next_image.img_idx));
+        end
+        next_image_due = 1'b0;
+      end
+
       // commands
-      if (fp_cmd_valid && fp_cmd_ready) begin
+      if (fp_cmd_valid && fp_cmd_ready && fp_cmd.estimate) begin
         unit_job_t job;
+        check_est_image(job.cid);
+        if (fp_cmd.img_idx == '0) begin
+          job.tag = fp_cmd.tag;
+          job.wait_cycles = $urandom_range(unit_delay_max);
+          job.aborted = 1'b0;
+          job.images_left = int'(desc_by_cid.exists(job.cid) ? desc_by_cid[job.cid].nimg : 1) - 1;
+          tag_in_unit[fp_cmd.tag] = 1'b1;
+          fp_jobs.push_back(job);
+          fp_accepted++;
+        end else if (fp_jobs.size() != 0 && fp_jobs[$].tag == fp_cmd.tag) begin
+          fp_jobs[$].images_left--;
+        end
+        if (!fp_cmd.img_last) begin
+          next_image_due = 1'b1;
+          next_image = fp_cmd;
+        end
+      end else if (fp_cmd_valid && fp_cmd_ready) begin
+        unit_job_t job;
+        if (fp_jobs.size() != 0 && fp_jobs[$].images_left != 0) begin
+          fail("fast-path command between the images of an estimate");
+        end
+        job.images_left = 0;
         job.tag = fp_cmd.tag;
         check_cmd(fp_cmd.tag, fp_cmd.img0, fp_cmd.dst, fp_cmd.slot, fp_cmd.geom, fp_cmd.code, 1'b0,
                   0, job.cid);
@@ -801,6 +1105,8 @@ module tb_job_engine;
       end
       if (enc_cmd_valid && enc_cmd_ready) begin
         unit_job_t job;
+        enc_accepted++;
+        job.images_left = 0;
         job.tag = enc_cmd.tag;
         check_cmd(enc_cmd.tag, enc_cmd.src, enc_cmd.dst, enc_cmd.slot, enc_cmd.geom, enc_cmd.code,
                   1'b1, 0, job.cid);
@@ -809,7 +1115,9 @@ module tb_job_engine;
         tag_in_unit[enc_cmd.tag] = 1'b1;
         enc_jobs.push_back(job);
       end
-      fp_cmd_ready  <= !fp_hold && (int'($urandom_range(99)) < unit_ready_pct);
+      fp_cmd_ready  <= !fp_hold && (int'($urandom_range(99)) < unit_ready_pct) &&
+          !(fp_image_stop != 0 && fp_jobs.size() != 0 && fp_jobs[$].images_left != 0 &&
+            est_images[fp_jobs[$].cid] >= fp_image_stop);
       enc_cmd_ready <= !enc_hold && (int'($urandom_range(99)) < unit_ready_pct);
 
       // responses in command order
@@ -817,14 +1125,16 @@ module tb_job_engine;
         fp_rsp_valid <= 1'b0;
         tag_in_unit[fp_rsp.tag] = 1'b0;
         unit_responses++;
-      end else if (!fp_rsp_valid && fp_jobs.size() != 0 && !fp_rsp_hold) begin
+      end else if (!fp_rsp_valid && fp_jobs.size() != 0 && !fp_rsp_hold &&
+                   fp_jobs[0].images_left == 0) begin
         if (fp_jobs[0].wait_cycles > 0 && !fp_jobs[0].aborted) begin
           fp_jobs[0].wait_cycles--;
         end else begin
           unit_job_t job;
           job = fp_jobs.pop_front();
           fp_rsp_valid <= 1'b1;
-          fp_rsp <= unit_rsp(job.tag, job.cid, 1'b0, 0);
+          if (is_est[job.cid]) fp_rsp <= est_rsp(job.tag, job.cid);
+          else fp_rsp <= unit_rsp(job.tag, job.cid, 1'b0, 0);
           if (job.aborted && !ignore_abort) fp_rsp.status <= ST_ABORTED;
           else stage_result(job.cid, 0, dgn_status_e'(outcome[job.cid][0]));
         end
@@ -1217,6 +1527,9 @@ module tb_job_engine;
     sq_err_line       = -1;
     cpl_err_write     = -1;
     cpl_err_b_delay   = -1;
+    est_pct           = 25;
+    list_hold         = 1'b0;
+    fp_image_stop     = 0;
   endtask
 
   // TESTS
@@ -1250,6 +1563,13 @@ module tb_job_engine;
     unit_responses    = 0;
     beat_stall_max    = 0;
     resume_request    = 1'b0;
+    est_completed     = 0;
+    est_estimated     = 0;
+    est_list_errors   = 0;
+    est_entry_bad     = 0;
+    list_read_count   = 0;
+    list_behind_fetch = 0;
+    est_announced_midway = 0;
     for (int s = 0; s < SLOTS; s++) use_count[s] = 0;
     abort_valid = 1'b0;
     abort_cid   = '0;
@@ -1278,6 +1598,151 @@ module tb_job_engine;
     if (ms_accepted[STAGE_HARD] == 0 || ms_accepted[STAGE_SOFT] == 0) begin
       fail("mixed: min-sum stages not exercised");
     end
+
+    // Estimates of every kind beside decodes and encodes
+    est_pct = 70;
+    submit_mix(80, 40);
+    wait_done("estimates");
+    for (int n = 0; n < 30; n++) begin
+      submit_est(kind_e'($urandom_range(K_EST, K_EST_BAD_SLOT)), 1, cid);
+      if ($urandom_range(2) == 0) ring_doorbell();
+    end
+    ring_doorbell();
+    wait_done("estimates of every kind");
+    defaults();
+
+    // The encoder and min-sum take their jobs while a list read waits for its beat
+    begin
+      int enc_before;
+      int ms_before;
+      enc_hold  = 1'b1;
+      ms_hold   = 1'b1;
+      list_hold = 1'b1;
+      for (int n = 0; n < 3; n++) begin
+        submit(K_ENC, cid);
+        submit_stages(1, 1, ST_OK, ST_OK, ST_OK, cid);
+      end
+      submit_est(K_EST, 2, a);
+      ring_doorbell();
+      wait_fetched(7);
+      for (int n = 0; n < 2000 && list_reads[a] == 0; n++) @(posedge clk);
+      if (list_reads[a] != 1) fail("list beside other units: no list read");
+      enc_before = enc_accepted;
+      ms_before  = ms_accepted[STAGE_HARD];
+      enc_hold   = 1'b0;
+      ms_hold    = 1'b0;
+      for (int n = 0; n < 3000 && (enc_accepted - enc_before < 3 ||
+                                   ms_accepted[STAGE_HARD] - ms_before < 3); n++) begin
+        @(posedge clk);
+      end
+      if (enc_accepted - enc_before != 3 || ms_accepted[STAGE_HARD] - ms_before != 3) begin
+        fail($sformatf("list beside other units: %0d encodes and %0d min-sum stages dispatched",
+                       enc_accepted - enc_before, ms_accepted[STAGE_HARD] - ms_before));
+      end
+      if (est_images[a] != 0) fail("list beside other units: image before the list returned");
+      list_hold = 1'b0;
+      wait_done("list beside other units");
+    end
+
+    // Abort of an estimate queued behind a decode: it ends at the head with no list read
+    fp_hold = 1'b1;
+    submit_stages(0, 0, ST_OK, ST_OK, ST_OK, b);
+    submit_est(K_EST, 2, a);
+    ring_doorbell();
+    wait_fetched(2);
+    expect_status[a] = ST_ABORTED;
+    do_abort(a);
+    expect_abort("abort of a queued estimate", 1'b0, 1'b1, 1'b0, 1'b0);
+    fp_hold = 1'b0;
+    wait_done("abort of a queued estimate");
+    if (list_reads[a] != 0 || est_images[a] != 0) fail("aborted queued estimate read its list");
+
+    // Abort while the list read is out, for a list that is good, fails or has a bad entry
+    for (int k = 0; k < 3; k++) begin
+      list_hold = 1'b1;
+      submit_est((k == 0) ? K_EST : ((k == 1) ? K_EST_LIST_ERR : K_EST_ENTRY_BAD), 2, a);
+      ring_doorbell();
+      for (int n = 0; n < 2000 && list_reads[a] == 0; n++) @(posedge clk);
+      repeat ($urandom_range(5)) @(posedge clk);
+      expect_status[a] = ST_ABORTED;
+      do_abort(a);
+      expect_abort("abort during the list read", 1'b0, 1'b1, 1'b0, 1'b0);
+      repeat (20) @(posedge clk);
+      if (seen[a] != 0) fail("abort during the list read: completed before the read returned");
+      list_hold = 1'b0;
+      wait_done("abort during the list read");
+      if (est_images[a] != 0) fail("abort during the list read: images handed over");
+    end
+
+    // Abort between the images, answered as aborted or not by the fast path
+    for (int ignore = 0; ignore < 2; ignore++) begin
+      int nimg;
+      int announced;
+      ignore_abort  = ignore[0];
+      fp_image_stop = $urandom_range(2, 1);
+      submit_est(K_EST, 3, a);
+      nimg = int'(desc_by_cid[a].nimg);
+      outcome[a][0] = ST_ESTIMATED;
+      ring_doorbell();
+      for (int n = 0; n < 3000 && est_images[a] < fp_image_stop; n++) @(posedge clk);
+      if (est_images[a] != fp_image_stop) fail("abort between images: images not held");
+      repeat (10) @(posedge clk);
+      announced = est_announced_midway;
+      expect_status[a] = ST_ABORTED;
+      do_abort(a);
+      expect_abort("abort between images", 1'b0, 1'b1, 1'b0, 1'b0);
+      repeat (5) @(posedge clk);
+      if (est_announced_midway == announced) fail("abort between images: not announced");
+      fp_image_stop = 0;
+      wait_done("abort between images");
+      if (est_images[a] != nimg) fail("abort between images: not every image handed over");
+    end
+    ignore_abort = 1'b0;
+
+    // Abort once every image is handed over, with the response held
+    for (int ignore = 0; ignore < 2; ignore++) begin
+      ignore_abort = ignore[0];
+      fp_rsp_hold  = 1'b1;
+      submit_est(kind_e'($urandom_range(K_EST, K_EST_ONE)), 1, a);
+      outcome[a][0] = ST_ESTIMATED;
+      ring_doorbell();
+      for (int n = 0; n < 3000 && est_images[a] != int'(desc_by_cid[a].nimg); n++) @(posedge clk);
+      repeat (10) @(posedge clk);
+      expect_status[a] = ST_ABORTED;
+      do_abort(a);
+      expect_abort("abort after the images", 1'b0, 1'b1, 1'b0, 1'b0);
+      fp_rsp_hold = 1'b0;
+      wait_done("abort after the images");
+    end
+    ignore_abort = 1'b0;
+
+    // Abort of an estimate not yet fetched, and a late one after its response
+    ring_hold = 1'b1;
+    submit_est(K_EST, 2, a);
+    ring_doorbell();
+    repeat (10) @(posedge clk);
+    expect_status[a] = ST_ABORTED;
+    do_abort(a);
+    expect_abort("abort of an unfetched estimate", 1'b1, 1'b0, 1'b0, 1'b0);
+    ring_hold = 1'b0;
+    wait_status(2000);
+    expect_abort("abort of an unfetched estimate", 1'b0, 1'b1, 1'b0, 1'b0);
+    wait_done("abort of an unfetched estimate");
+    if (list_reads[a] != 0 || est_images[a] != 0) fail("aborted unfetched estimate read data");
+    cpl_hold = 1'b1;
+    submit_est(K_EST, 2, a);
+    outcome[a][0] = ST_ESTIMATED;
+    expect_status[a] = ST_ESTIMATED;
+    ring_doorbell();
+    for (int n = 0; n < 3000 && !(fp_rsp_valid && fp_rsp_ready && fp_rsp.status == ST_ESTIMATED);
+         n++)
+      @(posedge clk);
+    repeat (3) @(posedge clk);
+    do_abort(a);
+    expect_abort("late abort of an estimate", 1'b0, 1'b0, 1'b0, 1'b1);
+    cpl_hold = 1'b0;
+    wait_done("late abort of an estimate");
+    defaults();
 
     // Min-sum first stages, escalation through the stages and LAST limiting it
     begin
@@ -1618,7 +2083,8 @@ module tb_job_engine;
 
     // Aborts racing random traffic: any of the two outcomes is allowed
     for (int n = 0; n < 40; n++) begin
-      submit(kind_e'($urandom_range(K_ENC, K_DEC)), a);
+      if ($urandom_range(2) == 0) submit_est(kind_e'($urandom_range(K_EST, K_EST_ENTRY_BAD)), 1, a);
+      else submit(kind_e'($urandom_range(K_ENC, K_DEC)), a);
       if ($urandom_range(1)) begin
         expect_alt[a] = ST_ABORTED;
         ring_doorbell();
@@ -1786,6 +2252,14 @@ module tb_job_engine;
 
     $display("min-sum stages run: %0d hard, %0d soft", ms_accepted[STAGE_HARD],
              ms_accepted[STAGE_SOFT]);
+    $display("estimates: %0d completed, %0d ESTIMATED, %0d list reads (%0d behind fetch beats),",
+             est_completed, est_estimated, list_read_count, list_behind_fetch);
+    $display("  %0d list read errors, %0d bad list entries, %0d aborts announced between images",
+             est_list_errors, est_entry_bad, est_announced_midway);
+    if (est_estimated == 0 || est_list_errors == 0 || est_entry_bad == 0 ||
+        list_behind_fetch == 0) begin
+      fail("estimates: a kind of outcome never occurred");
+    end
     if (errors == 0) $display("PASS tb_job_engine seed %0d", seed);
     else $error("FAIL tb_job_engine: %0d errors", errors);
     $finish;
