@@ -455,12 +455,14 @@ module dgn_job_dispatch
   // Record against the image of one entry
   // The record [DST, DST + 32) meets the image [A, A + L) when A <= DST and 32 (DST - A) < L.
   // L is under 256 lines, so the line distance is decided from the low eight bits once the
-  // high bits are equal, or one apart with a borrow.
+  // high bits are equal, or one apart with a borrow. The high bits are widened by one so an
+  // image in the top lines of the address space does not wrap onto a record at the bottom.
   assign image_len = image_bytes(fp_cmd_q.geom, fp_cmd_q.code.mb);
   assign check_line = list_q[check_idx_q];
   assign near_low = {1'b0, fp_cmd_q.dst[LINE_LSB+:NEAR_W]} - {1'b0, check_line[NEAR_W-1:0]};
   assign near = near_low[NEAR_W] ?
-      fp_cmd_q.dst[AXI_ADDR_W-1:LINE_LSB+NEAR_W] == check_line[LINE_W-1:NEAR_W] + 1'b1 :
+      {1'b0, fp_cmd_q.dst[AXI_ADDR_W-1:LINE_LSB+NEAR_W]} ==
+      {1'b0, check_line[LINE_W-1:NEAR_W]} + 1'b1 :
       fp_cmd_q.dst[AXI_ADDR_W-1:LINE_LSB+NEAR_W] == check_line[LINE_W-1:NEAR_W];
   assign entry_overlap = near && {near_low[NEAR_W-1:0], LINE_LSB'(0)} < image_len;
   assign check_last = NIMG_W'(check_idx_q) + NIMG_W'(2) == est_nimg_q;
@@ -520,25 +522,28 @@ module dgn_job_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       est_state_q <= EST_IDLE;
+      est_nimg_q  <= '0;
+      check_idx_q <= '0;
+      list_bad_q  <= 1'b0;
     end else begin
       est_state_q <= est_state_d;
+      list_bad_q  <= list_bad_d;
+      if (read_est) begin
+        est_nimg_q  <= read_desc.nimg;
+        check_idx_q <= '0;
+      end else if (est_state_q == EST_CHECK) begin
+        check_idx_q <= check_idx_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    list_bad_q <= list_bad_d;
     if (read_est) begin
-      est_nimg_q  <= read_desc.nimg;
-      list_q[0]   <= read_desc.imglist;
-      check_idx_q <= '0;
-    end
-    if (est_state_q == EST_WAIT && list_beat_valid_i) begin
+      list_q[0] <= read_desc.imglist;
+    end else if (est_state_q == EST_WAIT && list_beat_valid_i) begin
       for (int j = 0; j < LIST_ENTRIES; j++) begin
         list_q[j] <= list_beat_i.data[j*ENTRY_BITS+LINE_LSB+:LINE_W];
       end
-    end
-    if (est_state_q == EST_CHECK) begin
-      check_idx_q <= check_idx_q + 1'b1;
     end
   end
 
