@@ -222,9 +222,9 @@ Job engine
 * Responses. One unit response is committed a cycle, fast path first, then min-sum, then
   the encoder. A min-sum-first entry joins its queue only in a cycle in which no response
   can escalate.
-* Descriptor store. 229 bits a tag hold the parameters captured at fetch for both
-  decoders (including ``MS_ITER_CAP``, ``MS_OFFSET``, NIMG, IMGLIST and the LLR table)
-  and LAST. The slot values are read at dispatch, because a slot cannot change while a
+* Descriptor store. 230 bits a tag hold the parameters captured at fetch for both
+  decoders (including ``MS_ITER_CAP``, ``MS_OFFSET``, NIMG, IMGLIST and the LLR table),
+  LAST and the estimate mark. They fill the five 46-bit slices of the store exactly. The slot values are read at dispatch, because a slot cannot change while a
   job holds its use count. The completion store keeps the stage with each entry.
 * Abort. A write compares the CID with all 64 tags in one cycle. A miss is latched with
   the submission tail and compared with each entry as it is fetched. The engine
@@ -235,6 +235,58 @@ Job engine
   tag and the slot use count are released.
 * Halt. An error on a ring access stops fetch and completion writes until resume, and
   the failed access is retried.
+
+Estimates
+---------
+
+An estimate job is checked at fetch like a decode, with the record of 32 bytes in place of
+the destination range and the record compared with the list line. FIRST, LAST, SCHED, CRC
+and LLR are ignored, so an estimate never joins the min-sum queue and never escalates. It
+takes a use count and queues on the fast-path queue in fetch order with the decodes.
+
+At the head of that queue the dispatch loads the fast-path command register with image 0
+and keeps it until the last image has been handed over, so no other command reaches the
+fast path in between. The steps are:
+
+#. The abort mark of the tag is looked up. An estimate aborted while it was queued ends
+   here as ``ABORTED``, with no list read and no image.
+#. With NIMG > 1 the list is read as one 32-byte beat through the ring read client. The
+   request waits for a fetch request that is already out and holds new ones back until it
+   is taken. Beats return in request order, so a counter loaded with the fetch beats
+   still due when the list read is taken tells which beat is the list. The fetch derives
+   that number from its entry count and pipeline, with no counter of its own.
+#. The entries for images 1 to NIMG - 1 are captured with their format checks, and then
+   each image range is compared with the record, one entry a cycle. Entries from NIMG on
+   are ignored.
+#. A read error ends the job as ``READ_ERROR`` and a bad entry as ``BAD_DESC``. An abort
+   that arrived during the read ends it as ``ABORTED``. None of them hands over an image.
+   The dispatch offers these completions to the engine, which takes them in a cycle with
+   no unit response, ahead of entries that complete at fetch.
+#. Otherwise the NIMG commands follow in consecutive offers. Each is a decode command
+   with ``estimate`` = 1, ``img_idx`` = k, ``img_last`` on the last and ``img0`` the
+   address of image k. The next command is loaded in the cycle the previous one is
+   taken.
+
+The encoder and min-sum queues keep dispatching through the list step, because only the
+fast-path command register is held.
+
+Aborts follow the rule of the other jobs. The table marks the tag and announces it, and
+announces it again after each image hand-over. Once image 0 has been handed over all
+images follow, because the result writer answers an estimate on its last image only. The
+fast path then answers ``ABORTED`` or its own result, and the engine completes the job as
+``ABORTED`` either way. So an aborted estimate still loads images when the abort arrives
+after the dispatch has decided to hand over image 0 (in that cycle, between images or
+after the last). An abort that meets the commit of the list outcome, or of the fast-path
+answer, is late as for any job.
+
+The fast-path answer of an estimate is committed like a decode's. For ``ESTIMATED`` the
+engine keeps only the syndrome weight and writes ITERATIONS, CORRECTED and CRC as 0 and
+STAGE as 0. The engine counts no statistics, so estimates reach the counters only through
+the result writer.
+
+The list step adds 162 flops to the engine: the four list addresses (4 x 35), its state
+(3), NIMG (3), the entry index (2), the bad-entry flag (1), the beat counter (8) and the
+estimate fields of the command register (5). The descriptor store keeps the same macros.
 
 AXI manager
 ===========
