@@ -30,20 +30,20 @@ module dgn_job_dispatch
     input  logic        fp_cmd_ready_i,
 
     // Image list of the estimate at the fast-path head, one beat on the ring client
-    output logic                  list_req_valid_o,
-    output logic [AXI_ADDR_W-1:0] list_req_addr_o,
-    input  logic                  list_req_ready_i,
-    output logic                  list_wait_o,        // read accepted, beat not yet taken
-    input  logic                  list_beat_valid_i,
-    input  dgn_rbeat_t            list_beat_i,
+    output logic                        list_req_valid_o,
+    output logic       [AXI_ADDR_W-1:0] list_req_addr_o,
+    input  logic                        list_req_ready_i,
+    output logic                        list_wait_o,        // read accepted, beat not yet taken
+    input  logic                        list_beat_valid_i,
+    input  dgn_rbeat_t                  list_beat_i,
 
     // Estimate ending here with no image handed over
-    output logic                   est_done_valid_o,
-    output logic       [TAG_W-1:0] est_done_tag_o,
-    output dgn_status_e            est_done_status_o,
-    input  logic                   est_done_ready_i,
-    output logic       [TAG_W-1:0] est_tag_o,         // abort lookup
-    input  logic                   est_aborted_i,
+    output logic                    est_done_valid_o,
+    output logic        [TAG_W-1:0] est_done_tag_o,
+    output dgn_status_e             est_done_status_o,
+    input  logic                    est_done_ready_i,
+    output logic        [TAG_W-1:0] est_tag_o,          // abort lookup
+    input  logic                    est_aborted_i,
 
     // Encoder
     output logic         enc_cmd_valid_o,
@@ -112,87 +112,87 @@ module dgn_job_dispatch
   localparam int unsigned NEAR_W = 8;  // line distance below 256 decided by the low bits
 
   // TAG QUEUES
-  logic                           fp_push;
-  logic                           enc_push;
-  logic                           ms_push;
-  logic                           fp_push_ready;
-  logic                           enc_push_ready;
-  logic                           ms_push_ready;
-  logic          [MS_ENTRY_W-1:0] ms_push_entry;
-  logic                           fp_head_valid;
-  logic                           enc_head_valid;
-  logic                           ms_head_valid;
-  logic          [     TAG_W-1:0] fp_head_tag;
-  logic          [     TAG_W-1:0] enc_head_tag;
-  logic          [     TAG_W-1:0] ms_head_tag;
-  logic                           ms_head_soft;
-  logic                           fp_pop;
-  logic                           enc_pop;
-  logic                           ms_pop;
-  logic          [   COUNT_W-1:0] fp_count;
-  logic          [   COUNT_W-1:0] enc_count;
-  logic          [   COUNT_W-1:0] ms_count;
+  logic                             fp_push;
+  logic                             enc_push;
+  logic                             ms_push;
+  logic                             fp_push_ready;
+  logic                             enc_push_ready;
+  logic                             ms_push_ready;
+  logic          [  MS_ENTRY_W-1:0] ms_push_entry;
+  logic                             fp_head_valid;
+  logic                             enc_head_valid;
+  logic                             ms_head_valid;
+  logic          [       TAG_W-1:0] fp_head_tag;
+  logic          [       TAG_W-1:0] enc_head_tag;
+  logic          [       TAG_W-1:0] ms_head_tag;
+  logic                             ms_head_soft;
+  logic                             fp_pop;
+  logic                             enc_pop;
+  logic                             ms_pop;
+  logic          [     COUNT_W-1:0] fp_count;
+  logic          [     COUNT_W-1:0] enc_count;
+  logic          [     COUNT_W-1:0] ms_count;
 
   // DESCRIPTOR READ
-  desc_t                          push_desc;
-  logic                           fp_slot_free;
-  logic                           enc_slot_free;
-  logic                           ms_slot_free;
-  logic                           read_valid_d;
-  logic                           read_valid_q;
-  unit_e                          read_unit_d;
-  unit_e                          read_unit_q;
-  logic          [     TAG_W-1:0] read_tag_d;
-  logic          [     TAG_W-1:0] read_tag_q;
-  logic                           read_soft_q;
-  logic          [    DESC_W-1:0] read_data;
-  desc_t                          read_desc;
-  dgn_slot_cfg_t                  read_code;
-  logic                           read_fp;
-  logic                           read_enc;
-  logic                           read_ms;
+  desc_t                            push_desc;
+  logic                             fp_slot_free;
+  logic                             enc_slot_free;
+  logic                             ms_slot_free;
+  logic                             read_valid_d;
+  logic                             read_valid_q;
+  unit_e                            read_unit_d;
+  unit_e                            read_unit_q;
+  logic          [       TAG_W-1:0] read_tag_d;
+  logic          [       TAG_W-1:0] read_tag_q;
+  logic                             read_soft_q;
+  logic          [      DESC_W-1:0] read_data;
+  desc_t                            read_desc;
+  dgn_slot_cfg_t                    read_code;
+  logic                             read_fp;
+  logic                             read_enc;
+  logic                             read_ms;
 
   // COMMAND REGISTERS
-  logic                           fp_valid_d;
-  logic                           fp_valid_q;
-  logic                           enc_valid_d;
-  logic                           enc_valid_q;
-  logic                           ms_valid_d;
-  logic                           ms_valid_q;
-  dgn_fp_cmd_t                    fp_cmd_q;
-  dgn_enc_cmd_t                   enc_cmd_q;
-  dgn_ms_cmd_t                    ms_cmd_q;
-  logic                           ms_more_q;
-  logic                           fp_fire;
-  logic                           enc_fire;
-  logic                           ms_fire;
+  logic                             fp_valid_d;
+  logic                             fp_valid_q;
+  logic                             enc_valid_d;
+  logic                             enc_valid_q;
+  logic                             ms_valid_d;
+  logic                             ms_valid_q;
+  dgn_fp_cmd_t                      fp_cmd_q;
+  dgn_enc_cmd_t                     enc_cmd_q;
+  dgn_ms_cmd_t                      ms_cmd_q;
+  logic                             ms_more_q;
+  logic                             fp_fire;
+  logic                             enc_fire;
+  logic                             ms_fire;
 
   // ESTIMATE STEP
-  est_state_e                     est_state_d;
-  est_state_e                     est_state_q;
-  logic          [    NIMG_W-1:0] est_nimg_q;
-  logic          [    LINE_W-1:0] list_q        [LIST_ENTRIES];  // images 1 to 4, or the list
-  logic          [LIST_IDX_W-1:0] check_idx_q;
-  logic                           list_bad_d;
-  logic                           list_bad_q;
-  logic                           read_est;
-  logic                           est_issue;
-  logic                           fp_next_image;
+  est_state_e                       est_state_d;
+  est_state_e                       est_state_q;
+  logic          [      NIMG_W-1:0] est_nimg_q;
+  logic          [      LINE_W-1:0] list_q         [LIST_ENTRIES];  // images 1 to 4, or the list
+  logic          [  LIST_IDX_W-1:0] check_idx_q;
+  logic                             list_bad_d;
+  logic                             list_bad_q;
+  logic                             read_est;
+  logic                             est_issue;
+  logic                             fp_next_image;
   logic          [LIST_ENTRIES-1:0] entry_used;
   logic          [LIST_ENTRIES-1:0] entry_fmt_bad;
-  logic                           check_last;
-  logic          [IMAGE_LEN_W-1:0] image_len;
-  logic          [    LINE_W-1:0] check_line;
-  logic          [      NEAR_W:0] near_low;
-  logic                           near;
-  logic                           entry_overlap;
+  logic                             check_last;
+  logic          [ IMAGE_LEN_W-1:0] image_len;
+  logic          [      LINE_W-1:0] check_line;
+  logic          [        NEAR_W:0] near_low;
+  logic                             near;
+  logic                             entry_overlap;
 
   // MIN-SUM STAGE IN FLIGHT
-  logic                           ms_busy_d;
-  logic                           ms_busy_q;
-  logic          [     TAG_W-1:0] run_tag_q;
-  dgn_stage_e                     run_stage_q;
-  logic                           run_more_q;
+  logic                             ms_busy_d;
+  logic                             ms_busy_q;
+  logic          [       TAG_W-1:0] run_tag_q;
+  dgn_stage_e                       run_stage_q;
+  logic                             run_more_q;
 
   assign fp_push  = push_valid_i && !push_encode_i && !push_ms_i;
   assign enc_push = push_valid_i && push_encode_i;
@@ -321,9 +321,9 @@ module dgn_job_dispatch
   assign read_code = slot_cfg_i[read_desc.slot];
 
   // COMMAND REGISTERS
-  assign fp_fire   = fp_valid_q && fp_cmd_ready_i;
-  assign enc_fire  = enc_valid_q && enc_cmd_ready_i;
-  assign ms_fire   = ms_cmd_valid_o && ms_cmd_ready_i;
+  assign fp_fire = fp_valid_q && fp_cmd_ready_i;
+  assign enc_fire = enc_valid_q && enc_cmd_ready_i;
+  assign ms_fire = ms_cmd_valid_o && ms_cmd_ready_i;
 
   // An estimate image that is not the last is followed at once by the next one.
   assign fp_next_image = fp_cmd_q.estimate && !fp_cmd_q.img_last;
@@ -547,12 +547,12 @@ module dgn_job_dispatch
     end
   end
 
-  assign list_req_valid_o  = est_state_q == EST_LIST;
-  assign list_req_addr_o   = {list_q[0], LINE_LSB'(0)};
-  assign list_wait_o       = est_state_q == EST_WAIT;
-  assign est_done_valid_o  = est_state_q inside {EST_READ_ERROR, EST_BAD_DESC, EST_ABORTED};
-  assign est_done_tag_o    = fp_cmd_q.tag;
-  assign est_tag_o         = fp_cmd_q.tag;
+  assign list_req_valid_o = est_state_q == EST_LIST;
+  assign list_req_addr_o  = {list_q[0], LINE_LSB'(0)};
+  assign list_wait_o      = est_state_q == EST_WAIT;
+  assign est_done_valid_o = est_state_q inside {EST_READ_ERROR, EST_BAD_DESC, EST_ABORTED};
+  assign est_done_tag_o   = fp_cmd_q.tag;
+  assign est_tag_o        = fp_cmd_q.tag;
 
   always_comb begin
     unique case (est_state_q)
@@ -619,28 +619,28 @@ module dgn_job_dispatch
   // Estimates
   `DGN_ASSERT_HANDSHAKE(ListReqStable_A, list_req_valid_o, list_req_ready_i, list_req_addr_o)
   `DGN_ASSERT_HANDSHAKE(EstDoneStable_A, est_done_valid_o, est_done_ready_i, {est_done_tag_o,
-                                                                           est_done_status_o})
+                                                                              est_done_status_o})
   `DGN_ASSERT_KNOWN(ListReqValidKnown_A, list_req_valid_o)
   `DGN_ASSERT_KNOWN(EstDoneValidKnown_A, est_done_valid_o)
   `DGN_ASSERT(ListBeatExpected_A, list_beat_valid_i |-> est_state_q == EST_WAIT)
   `DGN_ASSERT(ListOnlyForImages_A, list_req_valid_o |-> est_nimg_q > NIMG_W'(1))
   `DGN_ASSERT(EstHoldsFastPath_A, est_state_q != EST_IDLE |-> !fp_valid_q && !read_fp)
-  `DGN_ASSERT(EstImageInRange_A,
-              fp_cmd_valid_o && fp_cmd_o.estimate |->
-              fp_cmd_o.img_idx < est_nimg_q &&
-              fp_cmd_o.img_last == (fp_cmd_o.img_idx + NIMG_W'(1) == est_nimg_q))
+  `DGN_ASSERT(
+      EstImageInRange_A,
+      fp_cmd_valid_o && fp_cmd_o.estimate |-> fp_cmd_o.img_idx < est_nimg_q && fp_cmd_o.img_last == (fp_cmd_o.img_idx + NIMG_W'(1) == est_nimg_q))
   `DGN_ASSERT(DecodeOneImage_A,
               fp_cmd_valid_o && !fp_cmd_o.estimate |-> fp_cmd_o.img_last && fp_cmd_o.img_idx == '0)
-  `DGN_ASSERT(EstImagesBackToBack_A,
-              fp_fire && fp_next_image |=>
-              fp_cmd_valid_o && fp_cmd_o.estimate && fp_cmd_o.tag == $past(fp_cmd_o.tag) &&
-              fp_cmd_o.img_idx == $past(fp_cmd_o.img_idx) + NIMG_W'(1))
+  `DGN_ASSERT(
+      EstImagesBackToBack_A,
+      fp_fire && fp_next_image |=> fp_cmd_valid_o && fp_cmd_o.estimate && fp_cmd_o.tag == $past
+      (fp_cmd_o.tag) && fp_cmd_o.img_idx == $past(fp_cmd_o.img_idx) + NIMG_W'(1))
   `DGN_COVER(ListRead_C, list_req_valid_o && list_req_ready_i)
   `DGN_COVER(ListReadWaits_C, list_req_valid_o && !list_req_ready_i)
   `DGN_COVER(ListReadError_C, list_beat_valid_i && list_beat_i.err)
   `DGN_COVER(ListAbort_C, est_state_q == EST_WAIT && est_aborted_i)
-  `DGN_COVER(ListEntryFormat_C, est_state_q == EST_WAIT && list_beat_valid_i && !list_beat_i.err &&
-                                |(entry_fmt_bad & entry_used))
+  `DGN_COVER(
+      ListEntryFormat_C,
+      est_state_q == EST_WAIT && list_beat_valid_i && !list_beat_i.err && |(entry_fmt_bad & entry_used))
   `DGN_COVER(ListEntryOverlap_C, est_state_q == EST_CHECK && entry_overlap && !list_bad_q)
   `DGN_COVER(EstAbortedQueued_C, est_state_q == EST_START && est_aborted_i)
   `DGN_COVER(EstFiveImages_C, fp_fire && fp_cmd_o.estimate && fp_cmd_o.img_idx == NIMG_W'(4))

@@ -189,59 +189,58 @@ module dgn_job_engine
 
   // SUBMISSION FETCH
   dgn_sq_fetch u_sq_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .en_i           (cfg_i.en),
-      .en_rise_i      (cfg_i.en_rise),
-      .sq_base_i      (cfg_i.sq_base),
-      .sq_size_i      (cfg_i.sq_size),
-      .sq_tail_i      (cfg_i.sq_tail),
-      .halted_i       (halted_q),
-      .req_hold_i     (list_req_valid),
-      .tags_free_i    (tags_free),
-      .slot_cfg_i     (slot_cfg_i),
-      .rd_req_valid_o (fetch_req_valid),
-      .rd_req_o       (fetch_req),
-      .rd_req_ready_i (rd_req_ready_i),
-      .rd_beat_valid_i(fetch_beat_valid),
-      .rd_beat_i      (rd_beat_i),
-      .rd_beat_ready_o(fetch_beat_ready),
-      .entry_valid_o  (entry_valid),
-      .entry_cid_o    (entry_cid),
-      .entry_encode_o (entry_encode),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .en_i            (cfg_i.en),
+      .en_rise_i       (cfg_i.en_rise),
+      .sq_base_i       (cfg_i.sq_base),
+      .sq_size_i       (cfg_i.sq_size),
+      .sq_tail_i       (cfg_i.sq_tail),
+      .halted_i        (halted_q),
+      .req_hold_i      (list_req_valid),
+      .tags_free_i     (tags_free),
+      .slot_cfg_i      (slot_cfg_i),
+      .rd_req_valid_o  (fetch_req_valid),
+      .rd_req_o        (fetch_req),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_beat_valid_i (fetch_beat_valid),
+      .rd_beat_i       (rd_beat_i),
+      .rd_beat_ready_o (fetch_beat_ready),
+      .entry_valid_o   (entry_valid),
+      .entry_cid_o     (entry_cid),
+      .entry_encode_o  (entry_encode),
       .entry_estimate_o(entry_estimate),
-      .entry_bad_o    (entry_bad),
-      .entry_first_o  (entry_first),
-      .entry_last_o   (entry_last),
-      .entry_nimg_o   (entry_nimg),
-      .entry_slot_o   (entry_slot),
-      .entry_sched_o  (entry_sched),
-      .entry_geom_o   (entry_geom),
-      .entry_img0_o   (entry_img0),
-      .entry_dst_o    (entry_dst),
-      .entry_crc_o    (entry_crc),
-      .entry_imglist_o(entry_imglist),
-      .entry_llr_o    (entry_llr),
-      .entry_ready_i  (entry_ready),
-      .head_o         (sq_head),
-      .err_o          (fetch_err),
-      .busy_o         (fetch_busy),
-      .beats_out_o    (fetch_beats)
+      .entry_bad_o     (entry_bad),
+      .entry_first_o   (entry_first),
+      .entry_last_o    (entry_last),
+      .entry_nimg_o    (entry_nimg),
+      .entry_slot_o    (entry_slot),
+      .entry_sched_o   (entry_sched),
+      .entry_geom_o    (entry_geom),
+      .entry_img0_o    (entry_img0),
+      .entry_dst_o     (entry_dst),
+      .entry_crc_o     (entry_crc),
+      .entry_imglist_o (entry_imglist),
+      .entry_llr_o     (entry_llr),
+      .entry_ready_i   (entry_ready),
+      .head_o          (sq_head),
+      .err_o           (fetch_err),
+      .busy_o          (fetch_busy),
+      .beats_out_o     (fetch_beats)
   );
 
   // RING READ PORT
   // The list read goes out when no fetch request is waiting, and holds new fetch requests
   // back until it is taken. Beats return in request order, so the list beat follows the
   // fetch beats that were on the bus when the list read was taken.
-  assign list_req_ready   = rd_req_ready_i && !fetch_req_valid;
-  assign list_fire        = list_req_valid && list_req_ready;
-  assign rd_req_valid_o   = fetch_req_valid || list_req_valid;
-  assign rd_req_o         = fetch_req_valid ? fetch_req :
-      '{addr: list_req_addr, beats: XFER_BEATS_W'(1)};
+  assign list_req_ready = rd_req_ready_i && !fetch_req_valid;
+  assign list_fire = list_req_valid && list_req_ready;
+  assign rd_req_valid_o = fetch_req_valid || list_req_valid;
+  assign rd_req_o = fetch_req_valid ? fetch_req : '{addr: list_req_addr, beats: XFER_BEATS_W'(1)};
 
-  assign list_beat        = list_wait && ahead_q == '0;
+  assign list_beat = list_wait && ahead_q == '0;
   assign fetch_beat_valid = rd_beat_valid_i && !list_beat;
-  assign rd_beat_ready_o  = list_beat || fetch_beat_ready;
+  assign rd_beat_ready_o = list_beat || fetch_beat_ready;
 
   always_comb begin
     ahead_d = ahead_q;
@@ -274,8 +273,7 @@ module dgn_job_engine
   // An entry completing at once waits for a cycle without a unit response or an estimate
   // ending at the dispatch, and a min-sum entry for a cycle in which no response can
   // escalate into the min-sum queue.
-  assign now_ready      = !fp_rsp_valid_i && !ms_rsp_valid_i && !enc_rsp_valid_i &&
-      !est_done_valid;
+  assign now_ready      = !fp_rsp_valid_i && !ms_rsp_valid_i && !enc_rsp_valid_i && !est_done_valid;
   assign ms_push_ready  = !fp_rsp_valid_i && !ms_rsp_valid_i;
   assign entry_wait     = entry_now ? !now_ready : entry_ms && !ms_push_ready;
   assign entry_ready    = free_valid && !abort_valid_i && !entry_wait;
@@ -351,44 +349,44 @@ module dgn_job_engine
 
   // DISPATCH
   dgn_job_dispatch u_dispatch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .slot_cfg_i     (slot_cfg_i),
-      .push_valid_i   (alloc_dispatch),
-      .push_encode_i  (entry_encode),
-      .push_ms_i      (entry_ms),
-      .push_cmd_i     (job_cmd),
-      .push_ms_cmd_i  (job_ms_cmd),
-      .push_last_i    (dgn_stage_e'(entry_last)),
-      .esc_valid_i    (escalate),
-      .esc_tag_i      (rsp.tag),
-      .esc_stage_i    (esc_stage),
-      .fp_cmd_valid_o (fp_cmd_valid_o),
-      .fp_cmd_o       (fp_cmd_o),
-      .fp_cmd_ready_i (fp_cmd_ready_i),
-      .list_req_valid_o(list_req_valid),
-      .list_req_addr_o(list_req_addr),
-      .list_req_ready_i(list_req_ready),
-      .list_wait_o    (list_wait),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slot_cfg_i       (slot_cfg_i),
+      .push_valid_i     (alloc_dispatch),
+      .push_encode_i    (entry_encode),
+      .push_ms_i        (entry_ms),
+      .push_cmd_i       (job_cmd),
+      .push_ms_cmd_i    (job_ms_cmd),
+      .push_last_i      (dgn_stage_e'(entry_last)),
+      .esc_valid_i      (escalate),
+      .esc_tag_i        (rsp.tag),
+      .esc_stage_i      (esc_stage),
+      .fp_cmd_valid_o   (fp_cmd_valid_o),
+      .fp_cmd_o         (fp_cmd_o),
+      .fp_cmd_ready_i   (fp_cmd_ready_i),
+      .list_req_valid_o (list_req_valid),
+      .list_req_addr_o  (list_req_addr),
+      .list_req_ready_i (list_req_ready),
+      .list_wait_o      (list_wait),
       .list_beat_valid_i(rd_beat_valid_i && list_beat),
-      .list_beat_i    (rd_beat_i),
-      .est_done_valid_o(est_done_valid),
-      .est_done_tag_o (est_done_tag),
+      .list_beat_i      (rd_beat_i),
+      .est_done_valid_o (est_done_valid),
+      .est_done_tag_o   (est_done_tag),
       .est_done_status_o(est_done_status),
-      .est_done_ready_i(est_take),
-      .est_tag_o      (est_tag),
-      .est_aborted_i  (est_aborted),
-      .enc_cmd_valid_o(enc_cmd_valid_o),
-      .enc_cmd_o      (enc_cmd_o),
-      .enc_cmd_ready_i(enc_cmd_ready_i),
-      .ms_cmd_valid_o (ms_cmd_valid_o),
-      .ms_cmd_o       (ms_cmd_o),
-      .ms_cmd_ready_i (ms_cmd_ready_i),
-      .ms_rsp_fire_i  (ms_rsp_fire),
-      .ms_stage_o     (ms_stage),
-      .ms_more_o      (ms_more),
-      .dispatched_o   (dispatched),
-      .queued_o       (queued)
+      .est_done_ready_i (est_take),
+      .est_tag_o        (est_tag),
+      .est_aborted_i    (est_aborted),
+      .enc_cmd_valid_o  (enc_cmd_valid_o),
+      .enc_cmd_o        (enc_cmd_o),
+      .enc_cmd_ready_i  (enc_cmd_ready_i),
+      .ms_cmd_valid_o   (ms_cmd_valid_o),
+      .ms_cmd_o         (ms_cmd_o),
+      .ms_cmd_ready_i   (ms_cmd_ready_i),
+      .ms_rsp_fire_i    (ms_rsp_fire),
+      .ms_stage_o       (ms_stage),
+      .ms_more_o        (ms_more),
+      .dispatched_o     (dispatched),
+      .queued_o         (queued)
   );
 
   assign use_inc_valid_o = alloc_dispatch;
@@ -580,9 +578,9 @@ module dgn_job_engine
   `DGN_ASSERT(IdleMeansEmpty_A, idle_q |-> !fp_cmd_valid_o && !enc_cmd_valid_o && !ms_cmd_valid_o)
   `DGN_ASSERT_NEVER(EscalateWithEntry_A, escalate && alloc_dispatch && entry_ms)
   `DGN_ASSERT(EscalateFromDecoder_A, escalate |-> fp_rsp_valid_i || rsp_from_ms)
-  `DGN_ASSERT(OkFromStage_A,
-              push_valid && push_rsp.status == ST_OK |->
-              commit_valid && !commit_aborted && rsp.status == ST_OK)
+  `DGN_ASSERT(
+      OkFromStage_A,
+      push_valid && push_rsp.status == ST_OK |-> commit_valid && !commit_aborted && rsp.status == ST_OK)
   `DGN_COVER(BothResponses_C, fp_rsp_valid_i && enc_rsp_valid_i)
   `DGN_COVER(AllResponses_C, fp_rsp_valid_i && ms_rsp_valid_i && enc_rsp_valid_i)
   `DGN_COVER(AbortWithResponse_C, abort_valid_i && commit_valid)
@@ -617,17 +615,16 @@ module dgn_job_engine
     end
   end
 
-  `DGN_ASSERT(EstimateNeverOk_A,
-              push_valid && estimate_tags_q[push_rsp.tag] && !alloc_now |->
-              push_rsp.status != ST_OK)
-  `DGN_ASSERT(EstimatedOnlyEstimate_A,
-              push_valid && push_rsp.status == ST_ESTIMATED |->
-              !alloc_now && estimate_tags_q[push_rsp.tag])
+  `DGN_ASSERT(
+      EstimateNeverOk_A,
+      push_valid && estimate_tags_q[push_rsp.tag] && !alloc_now |-> push_rsp.status != ST_OK)
+  `DGN_ASSERT(
+      EstimatedOnlyEstimate_A,
+      push_valid && push_rsp.status == ST_ESTIMATED |-> !alloc_now && estimate_tags_q[push_rsp.tag])
   `DGN_ASSERT(EstimateDoneIsEstimate_A, est_done_valid |-> estimate_tags_q[est_done_tag])
-  `DGN_ASSERT(EstimatedCounts_A,
-              push_valid && push_rsp.status == ST_ESTIMATED |->
-              push_stage == STAGE_BF && push_rsp.iterations == '0 && push_rsp.corrected == '0 &&
-              push_rsp.crc == '0)
+  `DGN_ASSERT(
+      EstimatedCounts_A,
+      push_valid && push_rsp.status == ST_ESTIMATED |-> push_stage == STAGE_BF && push_rsp.iterations == '0 && push_rsp.corrected == '0 && push_rsp.crc == '0)
 `endif
 
 endmodule

@@ -17,7 +17,7 @@ module dgn_sq_fetch
     input logic          [RING_IDX_W-1:0] sq_size_i,
     input logic          [RING_IDX_W-1:0] sq_tail_i,
     input logic                           halted_i,
-    input logic                           req_hold_i,  // the image-list read takes the port
+    input logic                           req_hold_i,   // the image-list read takes the port
     input logic          [       TAG_W:0] tags_free_i,
     input dgn_slot_cfg_t [     SLOTS-1:0] slot_cfg_i,
 
@@ -51,7 +51,7 @@ module dgn_sq_fetch
     output logic [RING_IDX_W-1:0] head_o,
     output logic                  err_o,
     output logic                  busy_o,
-    output logic [   TAG_W+1:0] beats_out_o  // requested beats still to arrive
+    output logic [     TAG_W+1:0] beats_out_o  // requested beats still to arrive
 );
 
   localparam int unsigned BEATS_PER_ENTRY = SQE_BYTES / AXI_STRB_W;
@@ -124,6 +124,7 @@ module dgn_sq_fetch
   dgn_geom_t                   s1_geom;
   logic      [IMAGE_LEN_W-1:0] s1_info_len;
   logic      [IMAGE_LEN_W-1:0] s1_image_len;
+  logic      [IMAGE_LEN_W-1:0] s1_dst_len;
   logic      [      GAP_W-1:0] s1_dst_gap;  // destination less source
   logic      [      GAP_W-1:0] s1_src_gap;  // source less destination
   logic                        s2_dst_in_src;
@@ -261,6 +262,8 @@ module dgn_sq_fetch
   // as distances against lengths, so no wide sum waits on the length logic.
   assign s1_info_len = info_bytes(s1_geom);
   assign s1_image_len = image_bytes(s1_geom, slot_cfg_i[s1_q.slot].mb);
+  assign s1_dst_len = s1_encode ? s1_image_len : s1_estimate ? IMAGE_LEN_W'(RECORD_BYTES) :
+      s1_info_len;
   assign s1_dst_gap = distance(s1_q.dst[AXI_ADDR_W-1:0], s1_q.img0[AXI_ADDR_W-1:0]);
   assign s1_src_gap = distance(s1_q.img0[AXI_ADDR_W-1:0], s1_q.dst[AXI_ADDR_W-1:0]);
 
@@ -312,8 +315,7 @@ module dgn_sq_fetch
       s2_q         <= s1_q;
       s2_fmt_bad_q <= s1_fmt_bad;
       s2_src_len_q <= s1_encode ? s1_info_len : s1_image_len;
-      s2_dst_len_q <= s1_encode ? s1_image_len :
-          s1_estimate ? IMAGE_LEN_W'(RECORD_BYTES) : s1_info_len;
+      s2_dst_len_q <= s1_dst_len;
       s2_dst_gap_q <= s1_dst_gap;
       s2_src_gap_q <= s1_src_gap;
     end
@@ -338,24 +340,24 @@ module dgn_sq_fetch
   end
 
   // OUTPUTS
-  assign entry_valid_o   = s3_valid_q;
-  assign entry_cid_o     = s3_q.cid;
-  assign entry_encode_o  = s3_q.opcode == OP_ENCODE;
+  assign entry_valid_o    = s3_valid_q;
+  assign entry_cid_o      = s3_q.cid;
+  assign entry_encode_o   = s3_q.opcode == OP_ENCODE;
   assign entry_estimate_o = s3_q.opcode == OP_ESTIMATE;
-  assign entry_bad_o     = s3_bad_q;
-  assign entry_first_o   = s3_q.first;
-  assign entry_last_o    = s3_q.last;
-  assign entry_nimg_o    = s3_q.nimg;
-  assign entry_slot_o    = s3_q.slot;
-  assign entry_sched_o   = s3_q.sched;
-  assign entry_geom_o    = '{size: s3_q.size, mq: s3_q.mq, pq: s3_q.pq};
-  assign entry_img0_o    = s3_q.img0[AXI_ADDR_W-1:0];
-  assign entry_dst_o     = s3_q.dst[AXI_ADDR_W-1:0];
-  assign entry_crc_o     = s3_q.crc;
-  assign entry_imglist_o = s3_q.imglist[AXI_ADDR_W-1:0];
-  assign entry_llr_o     = s3_q.llr;
-  assign head_o          = head_q;
-  assign busy_o          = fetch_entries_q != '0;
+  assign entry_bad_o      = s3_bad_q;
+  assign entry_first_o    = s3_q.first;
+  assign entry_last_o     = s3_q.last;
+  assign entry_nimg_o     = s3_q.nimg;
+  assign entry_slot_o     = s3_q.slot;
+  assign entry_sched_o    = s3_q.sched;
+  assign entry_geom_o     = '{size: s3_q.size, mq: s3_q.mq, pq: s3_q.pq};
+  assign entry_img0_o     = s3_q.img0[AXI_ADDR_W-1:0];
+  assign entry_dst_o      = s3_q.dst[AXI_ADDR_W-1:0];
+  assign entry_crc_o      = s3_q.crc;
+  assign entry_imglist_o  = s3_q.imglist[AXI_ADDR_W-1:0];
+  assign entry_llr_o      = s3_q.llr;
+  assign head_o           = head_q;
+  assign busy_o           = fetch_entries_q != '0;
 
   // BEATS IN FLIGHT
   // Entries counted since their request and not yet in the pipeline or waiting to be
