@@ -391,6 +391,11 @@ module tb_job_engine;
     d.first = 2'($urandom_range(3));  // FIRST, LAST, SCHED, CRC and LLR are ignored
     d.last = 2'($urandom_range(3));
     d.nimg = (kind == K_EST_ONE) ? 3'd1 : 3'($urandom_range(IMAGES_MAX, 2));
+    // Whole lines at times, so an image can end exactly where the record starts
+    if ($urandom_range(2) == 0) begin
+      d.mq = 4'(4 * $urandom_range(2));
+      d.pq = $urandom_range(1) ? 6'd0 : 6'd32;
+    end
     lines = (image_len(d) + 31) / 32;
     is_est[cid] = 1'b1;
     list_done[cid] = 1'b0;
@@ -441,10 +446,12 @@ module tb_job_engine;
       end
       K_EST_BAD_NIMG: begin
         d.nimg = $urandom_range(1) ? 3'd0 : 3'($urandom_range(6, 7));
+        if ($urandom_range(3) == 0) d.slot = 2'd3;  // BAD_DESC wins over BAD_SLOT
         expected = ST_BAD_DESC;
       end
       K_EST_BAD_LIST: begin
         d.imglist[$urandom_range(1) ? $urandom_range(4) : $urandom_range(63, AXI_ADDR_W)] = 1'b1;
+        if ($urandom_range(3) == 0) d.slot = 2'd3;
         expected = ST_BAD_DESC;
       end
       K_EST_REC_IMG0: begin
