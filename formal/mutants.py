@@ -249,13 +249,15 @@ def run_mutant(mutant, out, sim_cmd):
     while proc.poll() is None:
         time.sleep(2)
         log = logfile.read_text(errors="replace") if logfile.exists() else ""
-        if sby in DEEP_UNITS and re.search(rf"Assert failed in \S+: {label}$", log, re.M):
+        if sby in DEEP_UNITS and re.search(rf"Assert failed in \S+: (?:\w+\.)*{label}$", log, re.M):
             os.killpg(proc.pid, signal.SIGTERM)
             proc.wait()
             stopped = True
     log = logfile.read_text(errors="replace") if logfile.exists() else ""
     failed = set(re.findall(r"failed assertion \S+\.(\w+) ", log))
-    failed |= set(re.findall(r"Assert failed in \S+: (\w+)$", log, re.M))
+    # The summary lists only the first traces, so the engine's own lines are read as well,
+    # with the checker's instance name in front of its properties.
+    failed |= set(re.findall(r"Assert failed in \S+: (?:\w+\.)*(\w+)$", log, re.M))
     failed = sorted(failed)
     formal_ok = ("DONE (FAIL" in log or stopped) and label in failed
 
