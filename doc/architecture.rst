@@ -287,6 +287,10 @@ the result writer.
 The list step adds 162 flops to the engine: the four list addresses (4 x 35), its state
 (3), NIMG (3), the entry index (2), the bad-entry flag (1), the beat counter (8) and the
 estimate fields of the command register (5). The descriptor store keeps the same macros.
+Synthesis of ``dgn_job_engine`` alone at the slow corner counted 28,443 bits before and
+28,605 after, with every path inside 2.5 ns (the list entry check has 294 ps to spare).
+The storage budget below was measured before the estimate job. The top was not
+synthesized again, so its margin is taken as 2,213 - 162 = 2,051 bits.
 
 AXI manager
 ===========
