@@ -53,6 +53,8 @@ module dgn_job_table_formal
       .commit_aborted_o (),
       .commit_more_o    (),
       .dispatched_i     (dispatched_i),
+      .lookup_tag_i     (watch_tag_i),
+      .lookup_aborted_o (),
       .retire_valid_i   (retire_valid_i),
       .retire_tag_i     (retire_tag_i),
       .retire_use_o     (),
