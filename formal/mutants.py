@@ -249,7 +249,7 @@ def run_mutant(mutant, out, sim_cmd):
     while proc.poll() is None:
         time.sleep(2)
         log = logfile.read_text(errors="replace") if logfile.exists() else ""
-        if sby in DEEP_UNITS and re.search(rf"Assert failed in \S+: (?:\w+\.)*{label}$", log, re.M):
+        if sby in DEEP_UNITS and re.search(rf"Assert failed in \S+: {label}$", log, re.M):
             os.killpg(proc.pid, signal.SIGTERM)
             proc.wait()
             stopped = True
