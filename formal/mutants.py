@@ -132,7 +132,8 @@ MUTANTS = [
      "push_rsp.status = ST_ABORTED;", "push_rsp.status = rsp.status;", "status_f",
      "CompletionStatus_A", "job_engine"),
     ("je_twice", "job_engine", "prove", "dgn_job_engine.sv",
-     "assign commit_valid = rsp_valid && !escalate;", "assign commit_valid = rsp_valid;",
+     "assign commit_valid = (rsp_valid && !escalate) || est_take;",
+     "assign commit_valid = rsp_valid || est_take;",
      "push_f", "CompletionOpen_A", "job_engine"),
     ("je_start", "job_engine", "prove", "dgn_job_dispatch.sv",
      "read_tag_q  <= read_tag_d;", "read_tag_q  <= ms_head_tag;", "start_f", "StartQueued_A",
@@ -143,6 +144,16 @@ MUTANTS = [
     ("je_ok", "job_engine", "prove", "dgn_job_engine.sv",
      "entry_status = ST_BAD_SLOT;", "entry_status = ST_OK;", "ok_f", "OkFromStage_A",
      "job_engine"),
+    ("je_estimated", "job_engine", "prove", "dgn_job_engine.sv",
+     "push_rsp.status      = ST_ESTIMATED;", "push_rsp.status      = ST_OK;", "estimated_f",
+     "EstimateStatus_A", "job_engine"),
+    ("je_images", "job_engine", "prove", "dgn_job_dispatch.sv",
+     "fp_cmd_q.img_idx + NIMG_W'(2) == est_nimg_q;", "fp_cmd_q.img_idx + NIMG_W'(1) == est_nimg_q;",
+     "images_f", "EstimateImages_A", "job_engine"),
+    ("je_between", "job_engine", "prove", "dgn_job_dispatch.sv",
+     "fp_valid_d  = fp_valid_q && !(fp_cmd_ready_i && !fp_next_image);",
+     "fp_valid_d  = fp_valid_q && !fp_cmd_ready_i;", "between_f", "EstimateImagesTogether_A",
+     "job_engine", 13),
     ("rw_crc", "result_writer", "prove", "dgn_result_writer.sv",
      "(result_out.crc == track.crc) ? ST_OK : ST_CRC_MISMATCH;", "ST_OK;", "ok_f",
      "OkOnlyClean_A", "result_writer", RW_DEPTH),
@@ -248,7 +259,9 @@ def run_mutant(mutant, out, sim_cmd):
             stopped = True
     log = logfile.read_text(errors="replace") if logfile.exists() else ""
     failed = set(re.findall(r"failed assertion \S+\.(\w+) ", log))
-    failed |= set(re.findall(r"Assert failed in \S+: (\w+)$", log, re.M))
+    # The summary lists only the first traces, so the engine's own lines are read as well,
+    # with the checker's instance name in front of its properties.
+    failed |= set(re.findall(r"Assert failed in \S+: (?:\w+\.)*(\w+)$", log, re.M))
     failed = sorted(failed)
     formal_ok = ("DONE (FAIL" in log or stopped) and label in failed
 
