@@ -701,9 +701,30 @@ module dgn_result_writer
 
   // Estimates leave the decode statistics unchanged, whatever their outcome.
   assign counted    = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED && !rsp_estimate_q;
-  assign ms_counted = ms_stat_valid_i && ms_stat_rsp_i.status != ST_ABORTED;
   assign fp_step    = result_step(counted, rsp_q);
-  assign ms_step    = result_step(ms_counted, ms_stat_rsp_i);
+
+  // The min-sum result reaches this unit through the engine's response arbiter and the top,
+  // so it is registered before it is counted, one cycle after the fast path's.
+  logic         ms_counted_q;
+  dgn_job_rsp_t ms_stat_q;
+
+  assign ms_counted = ms_stat_valid_i && ms_stat_rsp_i.status != ST_ABORTED;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ms_counted_q <= 1'b0;
+    end else begin
+      ms_counted_q <= ms_counted;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ms_counted) begin
+      ms_stat_q <= ms_stat_rsp_i;
+    end
+  end
+
+  assign ms_step = result_step(ms_counted_q, ms_stat_q);
 
   // Both results of a cycle are summed here and added to the counters in the next cycle,
   // which keeps the narrow sum out of the 32-bit saturating adds.
