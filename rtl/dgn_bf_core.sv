@@ -13,6 +13,7 @@ module dgn_bf_core
 
     // Job
     input  logic                          start_i,
+    input  logic                          estimate_i,    // punctured start and weight only
     input  logic                          set_i,
     input  logic      [       SLOT_W-1:0] slot_i,
     input  logic      [         MB_W-1:0] mb_i,
@@ -99,7 +100,7 @@ module dgn_bf_core
       tail_bytes_q <= COL_BYTES_W'({geom_i.mq[1:0], 3'b000});
       pq_q         <= geom_i.pq;
       thresholds_q <= thresholds_i;
-      cap_q        <= cap_i;
+      cap_q        <= estimate_i ? '0 : cap_i;
     end
   end
 
@@ -458,11 +459,13 @@ module dgn_bf_core
 
   // ASSERTIONS
   `DGN_ASSERT(StartOnlyIdle_A, start_i |-> state_q == CORE_IDLE)
-  `DGN_ASSERT(CapNonZero_A, start_i |-> cap_i != '0)
+  `DGN_ASSERT(CapNonZero_A, start_i && !estimate_i |-> cap_i != '0)
   `DGN_ASSERT(
       MbLegal_A,
       start_i |-> (mb_i == MB_W'(MB_MIN) || mb_i == MB_W'(MB_MIDDLE) || mb_i == MB_W'(MB_MAX)))
   `DGN_ASSERT(IterationInCap_A, iter_q <= cap_q || state_q == CORE_IDLE)
+  `DGN_ASSERT_NEVER(IterateWithNoCap_A,
+                    state_q == CORE_CHECK && cap_q == '0 && state_d == CORE_ITER)
   `DGN_ASSERT(ConvergedZeroWeight_A, done_o && converged_q |-> weight_q == '0)
   `DGN_ASSERT(IssueBackToBack_A, issue && !last_issue |=> issue)
   `DGN_ASSERT_KNOWN(StateKnown_A, state_q)

@@ -74,24 +74,29 @@ module dgn_bf_decoder
     logic [ITER_W-1:0]     cap;
     logic                  read_err;
     logic                  aborted;
+    logic                  estimate;
+    logic [NIMG_W-1:0]     img_idx;
+    logic                  img_last;
   } plane_job_t;
 
-  plane_state_e   [Planes-1:0] plane_state_q;
-  plane_job_t     [Planes-1:0] plane_job_q;
+  plane_state_e   [Planes-1:0]                 plane_state_q;
+  plane_job_t     [Planes-1:0]                 plane_job_q;
 
   // LOADER
-  logic                        ld_plane;
-  logic                        ld_start;
-  logic                        ld_busy;
-  logic                        ld_done;
-  logic                        ld_done_err;
-  logic                        ch_we;
-  logic           [ COL_W-1:0] ch_waddr;
-  logic           [     Z-1:0] ch_wdata;
-  logic                        syn_clear;
-  logic                        syn_ld_valid;
-  dgn_col_circs_t              syn_ld_circs;
-  logic           [     Z-1:0] syn_ld_data;
+  logic                                        ld_plane;
+  logic                                        ld_start;
+  logic                                        ld_busy;
+  logic                                        ld_done;
+  logic                                        ld_done_err;
+  logic                                        ch_we;
+  logic           [ COL_W-1:0]                 ch_waddr;
+  logic           [     Z-1:0]                 ch_wdata;
+  logic                                        syn_clear;
+  logic                                        syn_ld_valid;
+  dgn_col_circs_t                              syn_ld_circs;
+  logic           [     Z-1:0]                 syn_ld_data;
+  logic           [Planes-1:0][EST_ONES_W-1:0] ld_ones;
+  logic           [Planes-1:0]                 ld_ones_pending;
 
   dgn_bf_loader u_loader (
       .clk_i            (clk_i),
@@ -105,6 +110,9 @@ module dgn_bf_decoder
       .busy_o           (ld_busy),
       .done_o           (ld_done),
       .done_err_o       (ld_done_err),
+      .count_i          (plane_job_q[ld_plane].estimate),
+      .ones_o           (ld_ones),
+      .ones_pending_o   (ld_ones_pending),
       .rd_req_valid_o   (rd_req_valid_o),
       .rd_req_o         (rd_req_o),
       .rd_req_ready_i   (rd_req_ready_i),
@@ -162,7 +170,9 @@ module dgn_bf_decoder
   end
 
   // DISPATCH
-  // Planes are loaded and decoded in turn, so the core always takes the older job.
+  // Planes are loaded and decoded in turn, so the core always takes the older job. An estimate
+  // image also waits while a plane is held for write-out, because the core clears and writes
+  // the flip plane at its punctured start.
   logic                            core_plane_q;
   logic                            core_syn_set;
   logic                            core_busy;
@@ -176,7 +186,7 @@ module dgn_bf_decoder
   logic                            dispatch_skip;
   logic                            dispatch_decode;
   logic                            report_plane_q;
-  logic                            report_converged_q;
+  logic                            report_hold_q;
   logic                            hold_plane_q;
   logic                            wr_job_valid_q;
   dgn_wr_job_t                     wr_job_q;
@@ -221,6 +231,7 @@ module dgn_bf_decoder
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (dispatch_decode),
+      .estimate_i    (plane_job_q[core_plane_q].estimate),
       .set_i         (core_plane_q),
       .slot_i        (plane_job_q[core_plane_q].slot),
       .mb_i          (plane_job_q[core_plane_q].code.mb),
@@ -283,28 +294,34 @@ module dgn_bf_decoder
     report.result      = core_converged ? BF_CONVERGED : BF_FAILED;
     report.iterations  = core_iterations;
     report.synd_weight = core_synd_weight;
-    report.estimate    = 1'b0;
+    report.estimate    = plane_job_q[report_plane].estimate;
     report.img_idx     = '0;
     report.img_last    = 1'b1;
     report.ones        = '0;
+    if (plane_job_q[report_plane].estimate) begin
+      report.img_idx  = plane_job_q[report_plane].img_idx;
+      report.img_last = plane_job_q[report_plane].img_last;
+      report.ones     = ld_ones[report_plane];
+    end
     if (dispatch_skip) begin
       report.result      = plane_job_q[report_plane].aborted ? BF_ABORTED : BF_READ_ERR;
       report.iterations  = '0;
       report.synd_weight = '0;
+      report.ones        = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_job_valid_q     <= 1'b0;
-      wr_job_q           <= '0;
-      report_plane_q     <= 1'b0;
-      report_converged_q <= 1'b0;
+      wr_job_valid_q <= 1'b0;
+      wr_job_q       <= '0;
+      report_plane_q <= 1'b0;
+      report_hold_q  <= 1'b0;
     end else if (dispatch_skip || core_done) begin
-      wr_job_valid_q     <= 1'b1;
-      wr_job_q           <= report;
-      report_plane_q     <= report_plane;
-      report_converged_q <= !dispatch_skip && core_converged;
+      wr_job_valid_q <= 1'b1;
+      wr_job_q       <= report;
+      report_plane_q <= report_plane;
+      report_hold_q  <= !dispatch_skip && core_converged && !plane_job_q[report_plane].estimate;
     end else if (wr_job_taken) begin
       wr_job_valid_q <= 1'b0;
     end
@@ -314,6 +331,9 @@ module dgn_bf_decoder
   assign wr_job_o       = wr_job_q;
 
   // PLANE STATE
+  // A converged decode is held for its write-out until wr_done_i. A failed decode and every
+  // estimate image free their plane as the writer takes the report, so wr_done_i never
+  // follows them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plane_state_q <= {Planes{PLANE_FREE}};
@@ -333,6 +353,9 @@ module dgn_bf_decoder
           plane_job_q[p].cap        <= cmd_i.cap;
           plane_job_q[p].read_err   <= 1'b0;
           plane_job_q[p].aborted    <= abort_tag_valid_i && abort_tag_i == cmd_i.tag;
+          plane_job_q[p].estimate   <= cmd_i.estimate;
+          plane_job_q[p].img_idx    <= cmd_i.img_idx;
+          plane_job_q[p].img_last   <= cmd_i.img_last;
         end else begin
           if (abort_tag_valid_i && plane_job_q[p].tag == abort_tag_i
               && (plane_state_q[p] == PLANE_LOADING || plane_state_q[p] == PLANE_LOADED)) begin
@@ -349,14 +372,14 @@ module dgn_bf_decoder
             plane_state_q[p] <= PLANE_REPORT;
           end
           if (wr_job_taken && report_plane_q == 1'(p)) begin
-            plane_state_q[p] <= report_converged_q ? PLANE_HOLD : PLANE_FREE;
+            plane_state_q[p] <= report_hold_q ? PLANE_HOLD : PLANE_FREE;
           end
           if (wr_done_i && plane_state_q[p] == PLANE_HOLD) begin
             plane_state_q[p] <= PLANE_FREE;
           end
         end
       end
-      if (wr_job_taken && report_converged_q) begin
+      if (wr_job_taken && report_hold_q) begin
         hold_plane_q <= report_plane_q;
       end
     end
@@ -398,7 +421,7 @@ module dgn_bf_decoder
       plane_state_q[0] inside {PLANE_DECODE, PLANE_HOLD} && plane_state_q[1] inside {PLANE_DECODE, PLANE_HOLD})
   `DGN_ASSERT(WriteDoneWithHold_A, wr_done_i |-> flip_plane_held)
   `DGN_ASSERT(ColumnReadWithHold_A,
-              col_rd_valid_i |-> flip_plane_held || (wr_job_taken && report_converged_q))
+              col_rd_valid_i |-> flip_plane_held || (wr_job_taken && report_hold_q))
   `DGN_ASSERT(ColumnReadInRange_A, col_rd_valid_i |-> col_rd_col_i < COL_W'(NB_MAX))
   `DGN_ASSERT(ColumnDataKnown_A, $past(rd_valid_q) |-> !$isunknown({col_data_o, col_flips_o}))
   `DGN_ASSERT(HoldPlaneMatch_A, flip_plane_held |-> plane_state_q[hold_plane_q] == PLANE_HOLD)
@@ -409,6 +432,75 @@ module dgn_bf_decoder
   `DGN_ASSERT(WrJobKnown_A, wr_job_valid_o |-> !$isunknown(wr_job_o))
   // The flip plane keeps its own copy of the core's decide word.
   `DGN_ASSERT(WordCopy_A, !$isunknown($past(ct_bf_word_o)) |-> fp_rd_word == $past(ct_bf_word_o))
+
+  // Estimate images
+  `DGN_ASSERT(EstimateNoIteration_A,
+              core_done && plane_job_q[core_syn_set].estimate |-> core_iterations == '0)
+  `DGN_ASSERT(EstimateOnesFinal_A,
+              core_done && plane_job_q[core_syn_set].estimate |-> !ld_ones_pending[core_syn_set])
+  `DGN_ASSERT(EstimateReportNoIteration_A,
+              wr_job_valid_o && wr_job_o.estimate |-> wr_job_o.iterations == '0)
+  `DGN_ASSERT(
+      EstimateOnesBound_A,
+      wr_job_valid_o && wr_job_o.estimate |-> 32'(wr_job_o.ones) <= 32'(8) * 32'(image_bytes(
+      wr_job_o.geom, wr_job_o.mb)))
+  `DGN_ASSERT(
+      EstimateOutcome_A,
+      wr_job_valid_o && wr_job_o.estimate |-> (wr_job_o.result == BF_CONVERGED) == (wr_job_o.synd_weight == '0) || wr_job_o.result inside {BF_READ_ERR, BF_ABORTED})
+  `DGN_ASSERT(
+      EstimateReportFields_A,
+      wr_job_valid_o && wr_job_o.estimate |-> plane_job_q[report_plane_q].estimate && wr_job_o.tag == plane_job_q[report_plane_q].tag && wr_job_o.dst == plane_job_q[report_plane_q].dst && wr_job_o.img_idx == plane_job_q[report_plane_q].img_idx && wr_job_o.img_last == plane_job_q[report_plane_q].img_last)
+  `DGN_ASSERT(
+      DecodeReportFields_A,
+      wr_job_valid_o && !wr_job_o.estimate |-> wr_job_o.img_idx == '0 && wr_job_o.img_last && wr_job_o.ones == '0)
+  for (genvar p = 0; p < Planes; p++) begin : g_estimate_check
+    `DGN_ASSERT_NEVER(EstimateNeverHeld_A,
+                      plane_state_q[p] == PLANE_HOLD && plane_job_q[p].estimate)
+  end
+
+`ifndef SYNTHESIS
+  // Images of one estimate arrive in order, and nothing comes between them
+  logic [NIMG_W-1:0] cmd_image_q;
+  logic [NIMG_W-1:0] report_image_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_image_q    <= '0;
+      report_image_q <= '0;
+    end else begin
+      if (cmd_valid_i && cmd_ready_o) begin
+        cmd_image_q <= (cmd_i.estimate && !cmd_i.img_last) ? cmd_i.img_idx + NIMG_W'(1) : '0;
+      end
+      if (wr_job_taken) begin
+        report_image_q <= (wr_job_o.estimate && !wr_job_o.img_last) ?
+            wr_job_o.img_idx + NIMG_W'(1) : '0;
+      end
+    end
+  end
+
+  `DGN_ASSERT(
+      EstimateCmdOrder_A,
+      cmd_valid_i && cmd_ready_o |-> (cmd_i.estimate ? cmd_i.img_idx == cmd_image_q : cmd_image_q == '0))
+  `DGN_ASSERT(
+      EstimateReportOrder_A,
+      wr_job_valid_o |-> (wr_job_o.estimate ? wr_job_o.img_idx == report_image_q : report_image_q == '0))
+`endif
+
+  `DGN_COVER(EstimateClean_C, wr_job_taken && wr_job_o.estimate && wr_job_o.result == BF_CONVERGED)
+  `DGN_COVER(EstimateWeight_C, wr_job_taken && wr_job_o.estimate && wr_job_o.result == BF_FAILED)
+  `DGN_COVER(
+      EstimateBothPlanes_C,
+      plane_job_q[0].estimate && plane_job_q[1].estimate && plane_job_q[0].tag == plane_job_q[1].tag && plane_state_q[0] != PLANE_FREE && plane_state_q[1] != PLANE_FREE)
+  `DGN_COVER(
+      EstimateAborted_C,
+      dispatch_skip && plane_job_q[core_plane_q].estimate && plane_job_q[core_plane_q].aborted)
+  `DGN_COVER(
+      EstimateReadError_C,
+      dispatch_skip && plane_job_q[core_plane_q].estimate && plane_job_q[core_plane_q].read_err && !plane_job_q[core_plane_q].aborted)
+  `DGN_COVER(EstimateAfterDecode_C,
+             wr_job_taken && wr_job_o.estimate && wr_job_o.img_idx == '0 && flip_plane_held)
+
+  // Decodes
   `DGN_COVER(LoadWhileDecoding_C, ld_busy && core_busy)
   `DGN_COVER(LoadWhileHolding_C, ld_busy && flip_plane_held)
   `DGN_COVER(SkipReadError_C, dispatch_skip && plane_job_q[core_plane_q].read_err)

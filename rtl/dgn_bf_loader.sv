@@ -12,15 +12,18 @@ module dgn_bf_loader
     /* verilator lint_on SYNCASYNCNET */
 
     // Jobs
-    input  logic        cmd_valid_i,
-    input  dgn_fp_cmd_t cmd_i,
-    output logic        cmd_ready_o,
-    input  logic        plane_free_i,
-    output logic        plane_o,
-    output logic        start_o,
-    output logic        busy_o,
-    output logic        done_o,
-    output logic        done_err_o,
+    input logic cmd_valid_i,
+    input dgn_fp_cmd_t cmd_i,
+    output logic cmd_ready_o,
+    input logic plane_free_i,
+    output logic plane_o,
+    output logic start_o,
+    output logic busy_o,
+    output logic done_o,
+    output logic done_err_o,
+    input logic count_i,  // count the ones of the image in the loading plane
+    output logic [1:0][EST_ONES_W-1:0] ones_o,
+    output logic [1:0] ones_pending_o,  // a column count still on its way to the plane
 
     // Read client
     output logic       rd_req_valid_o,
@@ -188,6 +191,75 @@ module dgn_bf_loader
   assign syn_circs_o = stage_circs_q;
   assign syn_data_o  = stage_data_q;
 
+  // ONES OF THE STORED IMAGE
+  // Counted on the columns, where shortened and punctured bytes are already zero and bytes
+  // past the image never arrive. Each plane keeps its own count, cleared when its load starts,
+  // and the last column's quarter counts land in it one cycle after the load ends.
+  localparam int unsigned Planes = 2;
+  localparam int unsigned Quarters = 4;
+  localparam int unsigned QuarterW = Z / Quarters;
+  localparam int unsigned QuarterPopW = $clog2(QuarterW) + 1;
+  localparam int unsigned ColPopW = $clog2(Z) + 1;
+
+  logic                                 count_valid_q;
+  logic                                 count_plane_q;
+  logic [Quarters-1:0][QuarterPopW-1:0] quarter_pop_q;
+  logic [Quarters-1:0][QuarterPopW-1:0] quarter_pop_d;
+  logic [ ColPopW-1:0]                  col_pop;
+  logic [  Planes-1:0][ EST_ONES_W-1:0] ones_q;
+
+  always_comb begin
+    for (int q = 0; q < Quarters; q++) begin
+      quarter_pop_d[q] = '0;
+      for (int j = 0; j < QuarterW; j++) begin
+        quarter_pop_d[q] = quarter_pop_d[q] + QuarterPopW'(stage_data_q[q*QuarterW+j]);
+      end
+    end
+    col_pop = '0;
+    for (int q = 0; q < Quarters; q++) begin
+      col_pop = col_pop + ColPopW'(quarter_pop_q[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_valid_q <= 1'b0;
+      count_plane_q <= 1'b0;
+    end else begin
+      count_valid_q <= stage_valid_q && count_i;
+      if (stage_valid_q && count_i) begin
+        count_plane_q <= plane_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q && count_i) begin
+      quarter_pop_q <= quarter_pop_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ones_q <= '0;
+    end else begin
+      for (int p = 0; p < Planes; p++) begin
+        if (accept && plane_q == 1'(p)) begin
+          ones_q[p] <= '0;
+        end else if (count_valid_q && count_plane_q == 1'(p)) begin
+          ones_q[p] <= ones_q[p] + EST_ONES_W'(col_pop);
+        end
+      end
+    end
+  end
+
+  assign ones_o = ones_q;
+  always_comb begin
+    for (int p = 0; p < Planes; p++) begin
+      ones_pending_o[p] = count_valid_q && count_plane_q == 1'(p);
+    end
+  end
+
   // JOB STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,6 +288,7 @@ module dgn_bf_loader
   `DGN_ASSERT_NEVER(ColumnWhenIdle_A, col_valid && !busy_q)
   `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
   `DGN_ASSERT_KNOWN(ChannelWriteKnown_A, ch_we_o)
+  `DGN_ASSERT_NEVER(CountIntoStartingPlane_A, accept && count_valid_q && count_plane_q == plane_q)
   `DGN_COVER(ReadErrorColumn_C, take && col.err)
   `DGN_COVER(PartialTail_C, accept && cmd_i.geom.mq[MQ_TAIL_W-1:0] != '0)
 
