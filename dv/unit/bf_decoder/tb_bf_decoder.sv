@@ -27,6 +27,10 @@ module tb_bf_decoder;
     input int id,
     input int what
   );
+  import "DPI-C" function int tb_bf_estimate_expect(
+    input int id,
+    input int what
+  );
 
   localparam int unsigned TimeoutCycles = 2_000_000;
   localparam int unsigned AddrJobShift = 20;
@@ -52,6 +56,11 @@ module tb_bf_decoder;
     int len;
     int beats;
     logic [31:0] crc;
+    int tag;  // the first image's id for every image of an estimate
+    bit estimate;
+    int img_idx;
+    bit img_last;
+    bit estimate_aborted;  // an abort is planned on some image of this estimate
   } job_t;
 
   typedef struct {
@@ -223,21 +232,23 @@ module tb_bf_decoder;
   end
 
   // SCOREBOARD STATE
-  job_t   plan           [$];
-  job_t   sent           [$];
-  job_t   by_id          [int];
-  int     feed_ids       [$];
+  job_t   plan              [$];
+  job_t   sent              [$];
+  job_t   by_id             [int];
+  int     feed_ids          [$];
   int     next_id;
   int     results_seen;
   int     reset_epoch;
   int     plane_index;
   int     cycles;
-  abort_t queued_aborts  [$];
+  abort_t queued_aborts     [$];
   int     errors;
   int     checked;
   int     converged_jobs;
   int     failed_jobs;
   int     skipped_jobs;
+  int     estimate_images;
+  int     estimate_weighted;
   int     max_iterations;
   int     seed;
   int     gap_max;
@@ -283,6 +294,11 @@ module tb_bf_decoder;
     job.err_beat = err_beat;
     job.abort_mode = abort_mode;
     job.crc = $urandom;
+    job.tag = job.id;
+    job.estimate = 1'b0;
+    job.img_idx = 0;
+    job.img_last = 1'b0;
+    job.estimate_aborted = 1'b0;
     job.len =
         tb_bf_new_job(job.id, slot, s, m, p, kind, ber_ppm, seed, int'(schedule(sched_sel)), cap);
     job.beats = (job.len + 31) / 32;
@@ -294,6 +310,29 @@ module tb_bf_decoder;
   function automatic void add_random_job(input int ber_ppm);
     add_job(rand_range(0, 2), 512 * rand_range(1, 8), 8 * rand_range(0, 8), 8 * rand_range(0, 32),
             KindHard, ber_ppm, rand_range(0, 3), 20);
+  endfunction
+
+  // Plans the images of one estimate, read at thresholds one step apart. The error rate grows
+  // away from the middle image, as it does in a sweep across the best threshold.
+  function automatic void add_estimate(input int slot, input int s, input int m, input int p,
+                                       input int nimg, input int ber_ppm, input int kind = KindHard,
+                                       input int err_img = -1, input int err_beat = 0,
+                                       input int abort_img = -1, input int abort_mode = AbortNone);
+    int tag;
+    tag = next_id;
+    for (int k = 0; k < nimg; k++) begin
+      int distance;
+      distance = (2 * k > nimg - 1) ? 2 * k - (nimg - 1) : (nimg - 1) - 2 * k;
+      // Cap and schedule are ignored for an estimate, so they are drawn at random
+      add_job(slot, s, m, p, kind, ber_ppm * (1 + distance), rand_range(0, 5), rand_range(0, 20),
+              (k == err_img) ? err_beat : -1, (k == abort_img) ? abort_mode : AbortNone);
+      plan[$].tag = tag;
+      plan[$].estimate = 1'b1;
+      plan[$].img_idx = k;
+      plan[$].img_last = (k == nimg - 1);
+      plan[$].estimate_aborted = (abort_img >= 0 && abort_img < nimg);
+      by_id[plan[$].id] = plan[$];
+    end
   endfunction
 
   // TEST PLANS
@@ -356,6 +395,48 @@ module tb_bf_decoder;
     add_job(1, 1536, 56, 32, KindHard, 5000, 0, 20);
   endtask
 
+  task automatic plan_estimates();
+    // Single images, from the greatest shortening with 256 punctured bits to a full sector
+    for (int slot = 0; slot < 3; slot++) begin
+      add_estimate(slot, 512, 0, 256, 1, 0);
+      add_estimate(slot, 512, 0, 256, 1, 20000);
+      add_estimate(slot, 4096, 64, 0, 1, 3000);
+      add_estimate(slot, 4096, 0, 0, 1, 0);
+    end
+
+    // Sequences of one to five images between decodes
+    for (int nimg = 1; nimg <= 5; nimg++) begin
+      int ber;
+      ber = (nimg % 3 == 0) ? 0 : 2000 * nimg;
+      add_estimate(rand_range(0, 2), 512 * rand_range(1, 8), 8 * rand_range(0, 8), 8 * rand_range(
+                   0, 32), nimg, ber);
+      add_random_job(1000);
+    end
+    for (int k = 0; k < 4; k++) begin
+      add_estimate(rand_range(0, 2), 512 * rand_range(1, 8), 8 * rand_range(0, 8), 8 * rand_range(
+                   0, 32), rand_range(1, 5), 1000 * rand_range(0, 8));
+      if (rand_range(0, 1) != 0) add_random_job(500);
+    end
+
+    // Estimates back to back, a clean one, and an erased page that is all ones
+    add_estimate(0, 2048, 24, 56, 5, 5000);
+    add_estimate(1, 4096, 64, 128, 4, 20000);
+    add_estimate(2, 1024, 8, 8, 2, 0);
+    add_estimate(1, 4096, 64, 0, 3, 0, KindErased);
+    add_estimate(0, 512, 0, 256, 5, 0);
+
+    // Read errors and aborts
+    add_estimate(2, 1024, 40, 96, 3, 2000, KindHard, 1, 3);
+    add_estimate(1, 4096, 64, 0, 1, 2000, KindHard, 0, 1000);
+    add_estimate(0, 3072, 8, 8, 4, 2000, KindHard, -1, 0, 2, AbortLoading);
+    // The queued abort must reach image 0 while the decode ahead still iterates
+    add_job(2, 4096, 64, 0, KindHard, 20000, 0, 20);
+    add_estimate(1, 2048, 64, 128, 3, 2000, KindHard, -1, 0, 0, AbortQueued);
+    add_estimate(2, 512, 0, 256, 5, 5000, KindHard, 4, 0, 3, AbortLoading);
+    add_estimate(0, 4096, 64, 256, 1, 1000, KindHard, -1, 0, 0, AbortLoading);
+    add_job(0, 4096, 64, 0, KindHard, 1000, 0, 20);
+  endtask
+
   // COMMAND DRIVER
   // Every driver assigns its outputs once a cycle, after the clock edge. Two nonblocking
   // writes of one signal around a wait were seen to land out of order in Verilator.
@@ -379,17 +460,21 @@ module tb_bf_decoder;
           job_t job;
           job  = plan.pop_front();
           send = 1'b1;
-          cmd.tag        <= TAG_W'(job.id);
+          cmd.tag        <= TAG_W'(job.tag);
           cmd.slot       <= 2'(job.slot);
           cmd.code       <= slot_cfg[job.slot];
           cmd.geom.size  <= 3'(job.s / 512 - 1);
           cmd.geom.mq    <= 4'(job.m / 8);
           cmd.geom.pq    <= 6'(job.p / 8);
           cmd.img0       <= AXI_ADDR_W'(job.id) << AddrJobShift;
-          cmd.dst        <= AXI_ADDR_W'(job.id + 1) << AddrJobShift;
+          cmd.dst        <= AXI_ADDR_W'(job.tag + 1) << AddrJobShift;
           cmd.crc        <= job.crc;
           cmd.thresholds <= schedule(job.sched_sel);
           cmd.cap        <= ITER_W'(job.cap);
+          cmd.estimate   <= job.estimate;
+          // A decode's image fields are left at random, as the decoder must ignore them
+          cmd.img_idx    <= job.estimate ? NIMG_W'(job.img_idx) : NIMG_W'($urandom);
+          cmd.img_last   <= job.estimate ? job.img_last : 1'($urandom);
           sent.push_back(job);
           gap = rand_range(0, gap_max);
         end
@@ -426,7 +511,7 @@ module tb_bf_decoder;
           feed_ids.push_back(id);
           if (by_id[id].abort_mode == AbortLoading) begin
             abort_now = 1'b1;
-            abort_tag <= TAG_W'(id);
+            abort_tag <= TAG_W'(by_id[id].tag);
           end
         end
       end
@@ -435,7 +520,7 @@ module tb_bf_decoder;
         id = queued_aborts[0].id;
         void'(queued_aborts.pop_front());
         abort_now = 1'b1;
-        abort_tag <= TAG_W'(id);
+        abort_tag <= TAG_W'(by_id[id].tag);
         if (results_seen >= id) begin
           fail($sformatf("job %0d: the job ahead reported before the queued abort", id));
         end
@@ -547,27 +632,59 @@ module tb_bf_decoder;
     int exp_iterations;
     int exp_corrected;
     int exp_weight;
+    int exp_ones;
     dgn_bf_result_e exp_result;
     epoch          = reset_epoch;
     exp_converged  = tb_bf_expect(job.id, 0);
     exp_iterations = tb_bf_expect(job.id, 1);
     exp_corrected  = tb_bf_expect(job.id, 2);
     exp_weight     = tb_bf_expect(job.id, 3);
-    if (job.abort_mode != AbortNone) begin
+    exp_ones       = 0;
+    if (job.estimate) begin
+      exp_weight     = tb_bf_estimate_expect(job.id, 0);
+      exp_ones       = tb_bf_estimate_expect(job.id, 1);
+      exp_iterations = 0;
+      exp_converged  = (exp_weight == 0);
+    end
+    // An abort marks every image of its estimate that has not reached the core yet, so an image
+    // other than the one the abort was aimed at may also report it.
+    if (job.abort_mode != AbortNone || (job.estimate_aborted && result.result == BF_ABORTED)) begin
+      exp_ones = 0;
       exp_result = BF_ABORTED;
       exp_iterations = 0;
       exp_weight = 0;
     end else if (job.err_beat >= 0) begin
+      exp_ones = 0;
       exp_result = BF_READ_ERR;
       exp_iterations = 0;
       exp_weight = 0;
     end else begin
       exp_result = (exp_converged != 0) ? BF_CONVERGED : BF_FAILED;
     end
-    if (result.tag != TAG_W'(job.id) || result.dst != AXI_ADDR_W'(job.id + 1) << AddrJobShift
+    if (result.tag != TAG_W'(job.tag) || result.dst != AXI_ADDR_W'(job.tag + 1) << AddrJobShift
         || result.crc != job.crc || result.geom.size != 3'(job.s / 512 - 1)
         || result.geom.mq != 4'(job.m / 8) || result.geom.pq != 6'(job.p / 8)) begin
       fail($sformatf("job %0d: job fields not passed through (tag %0d)", job.id, result.tag));
+    end
+    if (result.estimate != job.estimate || int'(result.img_idx) != job.img_idx
+        || result.img_last != (job.img_last || !job.estimate)) begin
+      fail($sformatf(
+           "job %0d: estimate %0d image %0d last %0d reported, planned %0d %0d %0d",
+           job.id,
+           result.estimate,
+           result.img_idx,
+           result.img_last,
+           job.estimate,
+           job.img_idx,
+           job.img_last
+           ));
+    end
+    if (int'(result.ones) != exp_ones) begin
+      fail($sformatf("job %0d: %0d ones reported, expected %0d", job.id, result.ones, exp_ones));
+    end
+    if (job.estimate) begin
+      estimate_images++;
+      if (result.result == BF_FAILED) estimate_weighted++;
     end
     // Loads alternate between the two channel planes, in job order
     if (int'(result.plane) != plane_index % 2) begin
@@ -593,7 +710,8 @@ module tb_bf_decoder;
     endcase
     if (int'(result.iterations) > max_iterations) max_iterations = int'(result.iterations);
 
-    if (result.result == BF_CONVERGED) begin
+    // An estimate image is done once its report is taken, with no column read
+    if (result.result == BF_CONVERGED && !job.estimate) begin
       int n_info;
       int mb;
       int corrected;
@@ -685,17 +803,19 @@ module tb_bf_decoder;
     int random_jobs;
     int total;
     int base;
-    errors         = 0;
-    results_seen   = 0;
-    reset_epoch    = 0;
-    plane_index    = 0;
-    next_id        = 0;
-    checked        = 0;
-    converged_jobs = 0;
-    failed_jobs    = 0;
-    skipped_jobs   = 0;
-    max_iterations = 0;
-    cycles         = 0;
+    errors            = 0;
+    results_seen      = 0;
+    reset_epoch       = 0;
+    plane_index       = 0;
+    next_id           = 0;
+    checked           = 0;
+    converged_jobs    = 0;
+    failed_jobs       = 0;
+    skipped_jobs      = 0;
+    estimate_images   = 0;
+    estimate_weighted = 0;
+    max_iterations    = 0;
+    cycles            = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("gap=%d", gap_max)) gap_max = 3;
@@ -710,6 +830,7 @@ module tb_bf_decoder;
     if (test_name == "reset") begin
       // Reset in the middle of traffic, then a fresh set of jobs must pass
       for (int k = 0; k < 6; k++) add_random_job(1000);
+      add_estimate(1, 2048, 16, 64, 3, 5000);
       repeat (rand_range(100, 1500)) @(posedge clk);
       @(negedge clk);
       rst_n = 1'b0;
@@ -729,6 +850,7 @@ module tb_bf_decoder;
     if (test_name == "sizes" || test_name == "all") plan_sizes();
     if (test_name == "heavy" || test_name == "all") plan_heavy();
     if (test_name == "special" || test_name == "all") plan_special();
+    if (test_name == "estimate" || test_name == "all") plan_estimates();
     for (int k = 0; k < random_jobs; k++) add_random_job((rand_range(0, 1) != 0) ? 500 : 1000);
     base  = checked;
     total = plan.size();
@@ -738,9 +860,9 @@ module tb_bf_decoder;
     if (checked - base < total)
       fail($sformatf("time-out: %0d of %0d jobs checked", checked, total));
     $display(
-        "tb_bf_decoder %s seed %0d: %0d jobs (%0d converged, %0d failed, %0d skipped), max %0d iterations, %0d cycles, %0d errors",
-        test_name, seed, checked, converged_jobs, failed_jobs, skipped_jobs, max_iterations,
-        cycles, errors);
+        "tb_bf_decoder %s seed %0d: %0d jobs (%0d converged, %0d failed, %0d skipped), %0d estimate images (%0d with weight), max %0d iterations, %0d cycles, %0d errors",
+        test_name, seed, checked, converged_jobs, failed_jobs, skipped_jobs, estimate_images,
+        estimate_weighted, max_iterations, cycles, errors);
     if (errors != 0) $fatal(1, "FAIL tb_bf_decoder");
     $display("PASS tb_bf_decoder");
     $finish;

@@ -11,7 +11,7 @@ extern "C" {
 #define TB_JOBS 256
 
 typedef struct {
-  int s, m, p, len, n_info;
+  int slot, s, m, p, len, n_info;
   uint8_t image[DGN_IMAGE_BYTES_MAX];
   uint8_t out[DGN_INFO_BYTES];
   dgn_bf_result_t res;
@@ -31,6 +31,7 @@ int tb_bf_new_job(int id, int slot, int s, int m, int p, int kind, int ber_ppm, 
 
   dgn_code_default(slot, &code);
   dgn_rng_seed(&rng, (uint64_t)(uint32_t)seed * 0x100000001ull + (uint64_t)id);
+  job->slot = slot;
   job->s = s;
   job->m = m;
   job->p = p;
@@ -61,6 +62,20 @@ int tb_bf_expect(int id, int what) {
     case 2: return res->corrected;
     default: return res->synd_weight;
   }
+}
+
+/* Estimate of a stored image, from the model's syndrome after the punctured start and a
+   count of the 1 bits in the stored bytes. what: 0 syndrome weight, 1 ones. */
+int tb_bf_estimate_expect(int id, int what) {
+  const tb_job_t *job = &jobs[id % TB_JOBS];
+  dgn_code_t code;
+  int ones = 0;
+  if (what == 0) {
+    dgn_code_default(job->slot, &code);
+    return dgn_syndrome_weight(&code, job->s, job->m, job->p, job->image);
+  }
+  for (int b = 0; b < job->len; b++) ones += __builtin_popcount(job->image[b]);
+  return ones;
 }
 
 int tb_bf_code_mb(int slot) {
