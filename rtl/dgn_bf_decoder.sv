@@ -438,31 +438,45 @@ module dgn_bf_decoder
               core_done && plane_job_q[core_syn_set].estimate |-> core_iterations == '0)
   `DGN_ASSERT(EstimateOnesFinal_A,
               core_done && plane_job_q[core_syn_set].estimate |-> !ld_ones_pending[core_syn_set])
-  `DGN_ASSERT(EstimateReportNoIteration_A,
-              wr_job_valid_o && wr_job_o.estimate |-> wr_job_o.iterations == '0)
-  `DGN_ASSERT(
-      EstimateOnesBound_A,
-      wr_job_valid_o && wr_job_o.estimate |-> 32'(wr_job_o.ones) <= 32'(8) * 32'(image_bytes(
-      wr_job_o.geom, wr_job_o.mb)))
-  `DGN_ASSERT(
-      EstimateOutcome_A,
-      wr_job_valid_o && wr_job_o.estimate |-> (wr_job_o.result == BF_CONVERGED) == (wr_job_o.synd_weight == '0) || wr_job_o.result inside {BF_READ_ERR, BF_ABORTED})
-  `DGN_ASSERT(
-      EstimateReportFields_A,
-      wr_job_valid_o && wr_job_o.estimate |-> plane_job_q[report_plane_q].estimate && wr_job_o.tag == plane_job_q[report_plane_q].tag && wr_job_o.dst == plane_job_q[report_plane_q].dst && wr_job_o.img_idx == plane_job_q[report_plane_q].img_idx && wr_job_o.img_last == plane_job_q[report_plane_q].img_last)
-  `DGN_ASSERT(
-      DecodeReportFields_A,
-      wr_job_valid_o && !wr_job_o.estimate |-> wr_job_o.img_idx == '0 && wr_job_o.img_last && wr_job_o.ones == '0)
   for (genvar p = 0; p < Planes; p++) begin : g_estimate_check
     `DGN_ASSERT_NEVER(EstimateNeverHeld_A,
                       plane_state_q[p] == PLANE_HOLD && plane_job_q[p].estimate)
   end
 
 `ifndef SYNTHESIS
-  // Images of one estimate arrive in order, and nothing comes between them
+  logic              estimate_report;
+  logic              estimate_skipped;
+  logic              converged_on_zero;
+  logic              fields_match;
+  logic              decode_fields_clear;
+  logic              estimates_in_both;
+  logic              core_next_estimate;
+  logic [      31:0] stored_bits;
   logic [NIMG_W-1:0] cmd_image_q;
   logic [NIMG_W-1:0] report_image_q;
 
+  assign estimate_report = wr_job_valid_o && wr_job_o.estimate;
+  assign estimate_skipped = wr_job_o.result inside {BF_READ_ERR, BF_ABORTED};
+  assign converged_on_zero = (wr_job_o.result == BF_CONVERGED) == (wr_job_o.synd_weight == '0);
+  assign stored_bits = 32'(8) * 32'(image_bytes(wr_job_o.geom, wr_job_o.mb));
+  assign fields_match = plane_job_q[report_plane_q].estimate
+      && wr_job_o.tag == plane_job_q[report_plane_q].tag
+      && wr_job_o.dst == plane_job_q[report_plane_q].dst
+      && wr_job_o.img_idx == plane_job_q[report_plane_q].img_idx
+      && wr_job_o.img_last == plane_job_q[report_plane_q].img_last;
+  assign decode_fields_clear = wr_job_o.img_idx == '0 && wr_job_o.img_last && wr_job_o.ones == '0;
+  assign estimates_in_both = plane_job_q[0].estimate && plane_job_q[1].estimate
+      && plane_job_q[0].tag == plane_job_q[1].tag
+      && plane_state_q[0] != PLANE_FREE && plane_state_q[1] != PLANE_FREE;
+  assign core_next_estimate = plane_job_q[core_plane_q].estimate;
+
+  `DGN_ASSERT(EstimateReportNoIteration_A, estimate_report |-> wr_job_o.iterations == '0)
+  `DGN_ASSERT(EstimateOnesBound_A, estimate_report |-> 32'(wr_job_o.ones) <= stored_bits)
+  `DGN_ASSERT(EstimateOutcome_A, estimate_report && !estimate_skipped |-> converged_on_zero)
+  `DGN_ASSERT(EstimateReportFields_A, estimate_report |-> fields_match)
+  `DGN_ASSERT(DecodeReportFields_A, wr_job_valid_o && !wr_job_o.estimate |-> decode_fields_clear)
+
+  // Images of one estimate come in order, with nothing between them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_image_q    <= '0;
@@ -478,27 +492,24 @@ module dgn_bf_decoder
     end
   end
 
-  `DGN_ASSERT(
-      EstimateCmdOrder_A,
-      cmd_valid_i && cmd_ready_o |-> (cmd_i.estimate ? cmd_i.img_idx == cmd_image_q : cmd_image_q == '0))
-  `DGN_ASSERT(
-      EstimateReportOrder_A,
-      wr_job_valid_o |-> (wr_job_o.estimate ? wr_job_o.img_idx == report_image_q : report_image_q == '0))
-`endif
+  `DGN_ASSERT(EstimateCmdOrder_A,
+              cmd_valid_i && cmd_ready_o && cmd_i.estimate |-> cmd_i.img_idx == cmd_image_q)
+  `DGN_ASSERT(DecodeBetweenImages_A,
+              cmd_valid_i && cmd_ready_o && !cmd_i.estimate |-> cmd_image_q == '0)
+  `DGN_ASSERT(EstimateReportOrder_A, estimate_report |-> wr_job_o.img_idx == report_image_q)
+  `DGN_ASSERT(DecodeReportBetweenImages_A,
+              wr_job_valid_o && !wr_job_o.estimate |-> report_image_q == '0)
 
   `DGN_COVER(EstimateClean_C, wr_job_taken && wr_job_o.estimate && wr_job_o.result == BF_CONVERGED)
   `DGN_COVER(EstimateWeight_C, wr_job_taken && wr_job_o.estimate && wr_job_o.result == BF_FAILED)
-  `DGN_COVER(
-      EstimateBothPlanes_C,
-      plane_job_q[0].estimate && plane_job_q[1].estimate && plane_job_q[0].tag == plane_job_q[1].tag && plane_state_q[0] != PLANE_FREE && plane_state_q[1] != PLANE_FREE)
-  `DGN_COVER(
-      EstimateAborted_C,
-      dispatch_skip && plane_job_q[core_plane_q].estimate && plane_job_q[core_plane_q].aborted)
-  `DGN_COVER(
-      EstimateReadError_C,
-      dispatch_skip && plane_job_q[core_plane_q].estimate && plane_job_q[core_plane_q].read_err && !plane_job_q[core_plane_q].aborted)
-  `DGN_COVER(EstimateAfterDecode_C,
-             wr_job_taken && wr_job_o.estimate && wr_job_o.img_idx == '0 && flip_plane_held)
+  `DGN_COVER(EstimateBothPlanes_C, estimates_in_both)
+  `DGN_COVER(EstimateAborted_C,
+             dispatch_skip && core_next_estimate && plane_job_q[core_plane_q].aborted)
+  `DGN_COVER(EstimateReadError_C,
+             dispatch_skip && core_next_estimate && !plane_job_q[core_plane_q].aborted)
+  `DGN_COVER(EstimateLoadWhileHolding_C,
+             ld_busy && plane_job_q[ld_plane].estimate && flip_plane_held)
+`endif
 
   // Decodes
   `DGN_COVER(LoadWhileDecoding_C, ld_busy && core_busy)

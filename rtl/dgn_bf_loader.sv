@@ -12,18 +12,20 @@ module dgn_bf_loader
     /* verilator lint_on SYNCASYNCNET */
 
     // Jobs
-    input logic cmd_valid_i,
-    input dgn_fp_cmd_t cmd_i,
-    output logic cmd_ready_o,
-    input logic plane_free_i,
-    output logic plane_o,
-    output logic start_o,
-    output logic busy_o,
-    output logic done_o,
-    output logic done_err_o,
-    input logic count_i,  // count the ones of the image in the loading plane
+    input  logic        cmd_valid_i,
+    input  dgn_fp_cmd_t cmd_i,
+    output logic        cmd_ready_o,
+    input  logic        plane_free_i,
+    output logic        plane_o,
+    output logic        start_o,
+    output logic        busy_o,
+    output logic        done_o,
+    output logic        done_err_o,
+
+    // Ones of the stored image, per plane
+    input  logic                       count_i,
     output logic [1:0][EST_ONES_W-1:0] ones_o,
-    output logic [1:0] ones_pending_o,  // a column count still on its way to the plane
+    output logic [1:0]                 ones_pending_o, // a column count still to be added
 
     // Read client
     output logic       rd_req_valid_o,
