@@ -87,7 +87,6 @@ module dgn_result_writer
     logic                   first;
     logic                   last_info;
     logic                   last;           // final read of the job
-    logic                   release_plane;  // estimate image taken, nothing to read
     logic [2:0]             qwords;
     logic [COL_BYTES_W-1:0] punctured;      // bytes to mask at the top of this column
   } read_tag_t;
@@ -228,7 +227,6 @@ module dgn_result_writer
     issue_tag.qwords = (issue_col_q == issue_last_q && issue_tail_q != 2'd0)
                      ? {1'b0, issue_tail_q} : 3'(QWORDS);
     issue_tag.punctured = issue_tag.last ? issue_pq_q : '0;
-    issue_tag.release_plane = est_accept && converged;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,14 +278,13 @@ module dgn_result_writer
 
   assign buf_pop = buf_out_valid && out_col_ready;
 
-  // The plane is free once its last column has come back. A converged estimate image holds
-  // its plane like a decode, and its release goes down the read pipeline, so it stays in
-  // order with the releases of the decodes before it.
+  // The plane is free once its last column has come back. The decoder frees an estimate
+  // image's plane as the image is taken, so it gets no release here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_o <= 1'b0;
     end else begin
-      done_o <= (ret.valid && ret.last) || ret.release_plane;
+      done_o <= ret.valid && ret.last;
     end
   end
 
@@ -794,7 +791,7 @@ module dgn_result_writer
     if (!rst_ni) begin
       done_owed_q <= '0;
     end else begin
-      done_owed_q <= done_owed_q + 2'(accept && converged) - 2'(done_o);
+      done_owed_q <= done_owed_q + 2'(decode_accept && converged) - 2'(done_o);
     end
   end
   `DGN_ASSERT(DoneOncePerJob_A, done_o |-> done_owed_q != '0)

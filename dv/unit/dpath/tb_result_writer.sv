@@ -99,9 +99,8 @@ module tb_result_writer;
   // Converged jobs in the order the writer reads them
   int         read_queue [$];
   int reads_done, done_seen;
-  // Plane releases in order: the job, or -1 for an estimate image, and the cycle it was taken
-  int release_job  [$];
-  int release_cycle[$];
+  // Plane releases in order, by job
+  int release_job[$];
   // Converged jobs in the order the writer writes them
   int write_queue[$];
   int beats_done;
@@ -260,15 +259,15 @@ module tb_result_writer;
   endtask
 
   // DECODER MODEL: intake
-  // A converged report holds its plane until done, a decode's after its column reads.
+  // A converged decode holds its plane until done, after its column reads. The decoder frees
+  // an estimate image's plane as the image is taken, so it is never owed a done.
   task automatic send_report(dgn_wr_job_t report);
     while ($urandom_range(99) < job_gap) @(negedge clk);
     job_valid = 1'b1;
     job = report;
     do @(posedge clk); while (!job_ready);
-    if (report.result == BF_CONVERGED) begin
-      release_job.push_back(report.estimate ? -1 : n_sent);
-      release_cycle.push_back(cycle);
+    if (report.result == BF_CONVERGED && !report.estimate) begin
+      release_job.push_back(n_sent);
       dones_due++;
     end
     @(negedge clk);
@@ -357,8 +356,7 @@ module tb_result_writer;
     end
   end
 
-  // done follows the return of the last column of a converged decode, and for a converged
-  // estimate image, which has nothing to read, comes within the read latency of its report.
+  // done follows the return of the last column of a converged decode
   int last_return_cycle;
   always @(posedge clk) begin
     if (rst_n && rd_valid_pipe[BF_RD_LAT-1] &&
@@ -371,18 +369,12 @@ module tb_result_writer;
         $error("done at cycle %0d with no plane held", cycle);
         errors++;
       end else begin
-        if (release_job[0] >= 0 && cycle != last_return_cycle + 1) begin
+        if (cycle != last_return_cycle + 1) begin
           $error("done at cycle %0d, last column of job %0d returned at %0d", cycle,
                  release_job[0], last_return_cycle);
           errors++;
         end
-        if (release_job[0] < 0 && cycle > release_cycle[0] + BF_RD_LAT + 1) begin
-          $error("done at cycle %0d for an estimate image taken at %0d", cycle,
-                 release_cycle[0]);
-          errors++;
-        end
         void'(release_job.pop_front());
-        void'(release_cycle.pop_front());
       end
     end
   end
@@ -702,7 +694,9 @@ module tb_result_writer;
     end
 
     // Statistics, then a clear
-    repeat (2) @(negedge clk);
+    // A min-sum result is registered once before it is counted, and then takes the same two
+    // cycles as a fast-path result.
+    repeat (3) @(negedge clk);
     if (stats !== want_stats) begin
       $error("statistics %p, want %p", stats, want_stats);
       errors++;
