@@ -210,7 +210,7 @@ model-tests: test-model test-bp test-ms-model test-reg-header
 test-model:
 	@mkdir -p $(BUILD)/model
 	$(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/model_selftest $(MODEL_DIR)/model_selftest.c \
-	  $(MODEL_DIR)/dgn_model.c -lm
+	  $(MODEL_DIR)/dgn_model.c $(MODEL_DIR)/dgn_tlm.c $(MODEL_DIR)/dgn_ms_model.c -lm
 	$(BUILD)/model/model_selftest --frames $(MODEL_FRAMES) --dump $(BUILD)/model/encoder_cases.jsonl
 	$(PYTHON) $(MODEL_DIR)/check_encoder.py $(BUILD)/model/encoder_cases.jsonl
 

@@ -333,6 +333,97 @@ void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *i
   }
 }
 
+/* READ-THRESHOLD ESTIMATE */
+int dgn_ones(const uint8_t *image, int len) {
+  int n = 0;
+  for (int b = 0; b < len; b++)
+    for (uint8_t v = image[b]; v; v &= (uint8_t)(v - 1)) n++;
+  return n;
+}
+
+void dgn_estimate(const dgn_code_t *code, int s, int m, int p, int nimg,
+                  const uint8_t *const images[], dgn_est_t *est) {
+  int len = dgn_image_bytes(code, s, m, p);
+  memset(est, 0, sizeof(*est));
+  est->nimg = nimg;
+  est->mb = code->mb;
+  est->stored = 8 * len;
+  for (int k = 0; k < nimg && k < DGN_EST_IMAGES; k++) {
+    est->weight[k] = dgn_syndrome_weight(code, s, m, p, images[k]);
+    est->ones[k] = dgn_ones(images[k], len);
+  }
+  dgn_est_decide(est);
+}
+
+static int est_takes_part(const dgn_est_t *est, int k) {
+  return k >= 0 && k < est->nimg && ((est->part >> k) & 1);
+}
+
+void dgn_est_decide(dgn_est_t *est) {
+  int b = est->stored;
+
+  /* images outside the job read as zero */
+  for (int k = est->nimg; k < DGN_EST_IMAGES; k++) est->weight[k] = est->ones[k] = 0;
+
+  /* ones band and weight limit */
+  est->part = 0;
+  est->count = 0;
+  for (int k = 0; k < est->nimg; k++) {
+    int ones8 = 8 * est->ones[k];
+    if (3 * b <= ones8 && ones8 <= 5 * b && est->weight[k] < DGN_EST_WEIGHT_PER_ROW * est->mb) {
+      est->part |= 1 << k;
+      est->count++;
+    }
+  }
+  est->few = est->count < 3;
+  est->first = est->last = est->edge_lo = est->edge_hi = est->offset = 0;
+  est->least = DGN_EST_NO_WEIGHT;
+  if (est->count == 0) return;
+
+  /* run of least weights */
+  for (int k = 0; k < est->nimg; k++)
+    if (est_takes_part(est, k) && est->weight[k] < est->least) est->least = est->weight[k];
+  est->first = -1;
+  for (int k = 0; k < est->nimg && est->first < 0; k++)
+    if (est_takes_part(est, k) && est->weight[k] == est->least) est->first = k;
+  est->last = est->first;
+  while (est_takes_part(est, est->last + 1) && est->weight[est->last + 1] == est->least)
+    est->last++;
+  est->edge_lo = est->first == 0 || !est_takes_part(est, est->first - 1);
+  est->edge_hi = est->last == est->nimg - 1 || !est_takes_part(est, est->last + 1);
+
+  /* vertex of the parabola through the least weight and its neighbours, in eighths */
+  if (est->first == est->last && !est->edge_lo && !est->edge_hi) {
+    int a = est->weight[est->first - 1], c = est->weight[est->first + 1];
+    int d = a - 2 * est->least + c, n = 4 * (a - c);
+    int mag = (2 * (n < 0 ? -n : n) + d) / (2 * d);
+    est->offset = n < 0 ? -mag : mag;
+  }
+}
+
+void dgn_est_pack(const dgn_est_t *est, uint8_t record[DGN_EST_RECORD_BYTES]) {
+  uint32_t dw[8];
+  memset(dw, 0, sizeof(dw));
+  for (int k = 0; k < DGN_EST_IMAGES; k++)
+    dw[k] = ((uint32_t)est->weight[k] & 0x1FFFu) | ((uint32_t)est->ones[k] & 0xFFFFu) << 16;
+  dw[5] = (uint32_t)est->first & 7u;
+  dw[5] |= ((uint32_t)est->last & 7u) << 4;
+  dw[5] |= (uint32_t)est->edge_lo << 8;
+  dw[5] |= (uint32_t)est->edge_hi << 9;
+  dw[5] |= (uint32_t)est->few << 10;
+  dw[5] |= ((uint32_t)est->count & 7u) << 12;
+  dw[5] |= ((uint32_t)est->part & 0x1Fu) << 16;
+  dw[5] |= ((uint32_t)est->offset & 0xFFu) << 24;
+  dw[6] = ((uint32_t)est->stored & 0xFFFFu) | ((uint32_t)est->least & 0x1FFFu) << 16;
+  for (int k = 0; k < 8; k++)
+    for (int j = 0; j < 4; j++) record[4 * k + j] = (uint8_t)(dw[k] >> (8 * j));
+}
+
+double dgn_est_position(const dgn_est_t *est) {
+  if (est->first == est->last && !est->edge_lo && !est->edge_hi) return est->first + est->offset / 8.0;
+  return (est->first + est->last) / 2.0;
+}
+
 /* CHANNEL MODEL */
 void dgn_rng_seed(dgn_rng_t *rng, uint64_t seed) { rng->state = seed ^ 0x9E3779B97F4A7C15ull; }
 

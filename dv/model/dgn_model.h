@@ -53,6 +53,36 @@ void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *i
 /* Weight of H*y after the punctured start (zero for every encoded image) */
 int dgn_syndrome_weight(const dgn_code_t *code, int s, int m, int p, const uint8_t *image);
 
+/* READ-THRESHOLD ESTIMATE */
+#define DGN_EST_IMAGES 5
+#define DGN_EST_WEIGHT_PER_ROW 112 /* weight limit per block row, 7/16 of the checks */
+#define DGN_EST_NO_WEIGHT 0x1FFF   /* LEAST when no image takes part */
+#define DGN_EST_RECORD_BYTES 32
+
+typedef struct {
+  /* inputs */
+  int nimg, mb, stored;
+  int weight[DGN_EST_IMAGES], ones[DGN_EST_IMAGES];
+  /* decision */
+  int part, count, few, least, first, last, edge_lo, edge_hi, offset;
+} dgn_est_t;
+
+/* Ones among the len stored bytes of an image */
+int dgn_ones(const uint8_t *image, int len);
+
+/* Weights and ones of nimg images, then the decision */
+void dgn_estimate(const dgn_code_t *code, int s, int m, int p, int nimg,
+                  const uint8_t *const images[], dgn_est_t *est);
+
+/* Decision from nimg, mb, stored, weight and ones alone */
+void dgn_est_decide(dgn_est_t *est);
+
+/* The 32-byte record, dword 0 first, little-endian */
+void dgn_est_pack(const dgn_est_t *est, uint8_t record[DGN_EST_RECORD_BYTES]);
+
+/* Estimated best threshold in steps from image 0 */
+double dgn_est_position(const dgn_est_t *est);
+
 /* BF_SCHEDn register value to the eight thresholds (entry t-1 in bits 3t-1:3t-3) */
 void dgn_sched_unpack(uint32_t reg, uint8_t thresholds[8]);
 

@@ -216,7 +216,7 @@ static int descriptor_bad(const uint8_t *e, int *slot_out) {
   uint64_t img0 = get64(e + 16), list = get64(e + 24), dst = get64(e + 32);
   int s = 512 * (size + 1), m = 8 * mq, p = 8 * pq;
   *slot_out = slot;
-  if (opcode != 1 && opcode != 2) return 1;
+  if (opcode != DGN_OP_ENCODE && opcode != DGN_OP_DECODE && opcode != DGN_OP_ESTIMATE) return 1;
   if (mq > 8 || pq > 32) return 1;
   if ((img0 & 31) || (dst & 31) || (img0 >> 40) || (dst >> 40)) return 1;
   if (opcode == 2) {
@@ -226,6 +226,12 @@ static int descriptor_bad(const uint8_t *e, int *slot_out) {
     if (last == 2 && nimg == 1) return 1;
     if (nimg > 1 && ((list & 31) || (list >> 40))) return 1;
     if (overlap(dst, s + m, img0, l)) return 1;
+  } else if (opcode == DGN_OP_ESTIMATE) {
+    int l = dgn_image_bytes(dgn_tlm_code(slot), s, m, p);
+    if (nimg == 0 || nimg > 5) return 1;
+    if (nimg > 1 && ((list & 31) || (list >> 40))) return 1;
+    if (overlap(dst, DGN_EST_RECORD_BYTES, img0, l)) return 1;
+    if (nimg > 1 && overlap(dst, DGN_EST_RECORD_BYTES, list, 32)) return 1;
   } else {
     int l = dgn_image_bytes(dgn_tlm_code(slot), s, m, p);
     if (overlap(dst, l, img0, s + m)) return 1;
@@ -366,6 +372,55 @@ static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int 
   for (int k = 0; k < IMAGES; k++) free(images[k]);
 }
 
+/* Estimate: the list when NIMG > 1, every image, then the record. FIRST, LAST, SCHED, CRC and
+   LLR are ignored, and nothing reaches the statistics. */
+static void estimate_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int s, int m,
+                          int p) {
+  int len = dgn_image_bytes(code, s, m, p);
+  uint8_t *images[IMAGES];
+  dgn_est_t est;
+
+  j->nimg = (get32(e + 4) >> 12) & 7;
+  j->list = get64(e + 24);
+  j->src_len = len;
+  j->dst_len = DGN_EST_RECORD_BYTES;
+  j->image[0] = j->src;
+  j->images = 1;
+
+  if (j->nimg > 1) {
+    j->list_used = 1;
+    if (range_hits_error(j->list, 32, 0)) {
+      j->status = DGN_ST_READ_ERROR;
+      j->images = 0;
+      return;
+    }
+    if (image_list_read(j, len)) {
+      j->status = DGN_ST_BAD_DESC;
+      j->images = 0;
+      return;
+    }
+  }
+  for (int k = 0; k < j->nimg; k++)
+    if (range_hits_error(j->image[k], len, 0)) {
+      j->status = DGN_ST_READ_ERROR;
+      return;
+    }
+
+  memset(images, 0, sizeof(images));
+  for (int k = 0; k < j->nimg; k++) {
+    images[k] = (uint8_t *)malloc((size_t)len);
+    dgn_tlm_mem_read(j->image[k], images[k], len);
+  }
+  dgn_estimate(code, s, m, p, j->nimg, (const uint8_t *const *)images, &est);
+  for (int k = 0; k < IMAGES; k++) free(images[k]);
+  j->expect = (uint8_t *)malloc(DGN_EST_RECORD_BYTES);
+  dgn_est_pack(&est, j->expect);
+  j->synd_weight = est.least;
+  j->writes = 1;
+  j->status = range_hits_error(j->dst, DGN_EST_RECORD_BYTES, 1) ? DGN_ST_WRITE_ERROR
+                                                                : DGN_ST_ESTIMATED;
+}
+
 /* Expected outcome of the entry at addr, as the block sees it at fetch */
 static void job_eval(job_t *j, uint64_t addr, int index) {
   uint8_t e[64];
@@ -408,6 +463,8 @@ static void job_eval(job_t *j, uint64_t addr, int index) {
     } else if (range_hits_error(j->dst, j->dst_len, 1)) {
       j->status = DGN_ST_WRITE_ERROR;
     }
+  } else if (j->opcode == DGN_OP_ESTIMATE) {
+    estimate_eval(j, e, code, s, m, p);
   } else {
     decode_eval(j, e, code, s, m, p);
   }
@@ -454,7 +511,7 @@ int dgn_tlm_write_allowed(uint64_t addr) {
     job_t *j = &jobs[i];
     if (j->done || !(j->writes || j->abort_may)) continue;
     if (j->status == DGN_ST_BAD_DESC || j->status == DGN_ST_BAD_SLOT) continue;
-    if (j->status == DGN_ST_READ_ERROR && j->opcode == 2) continue;
+    if (j->status == DGN_ST_READ_ERROR && j->opcode != DGN_OP_ENCODE) continue;
     if (addr >= j->dst && addr < j->dst + (uint64_t)j->dst_len) return 1;
   }
   return 0;
@@ -515,7 +572,7 @@ int dgn_tlm_job_reads(int cid, int k, uint64_t *addr, int *len) {
   job_t *j = job_by_cid(cid);
   *addr = 0;
   *len = 0;
-  if (!j || j->opcode != 2 || j->src_len == 0) return 0;
+  if (!j || j->opcode == DGN_OP_ENCODE || j->src_len == 0) return 0;
   if (k < j->images) {
     *addr = j->image[k];
     *len = j->src_len;
@@ -553,6 +610,13 @@ int dgn_tlm_job_ranges(int cid, int n, long long *src, int *src_len, long long *
 int dgn_tlm_expected_status(int cid) {
   job_t *j = job_by_cid(cid);
   return j ? j->status : -1;
+}
+
+int dgn_tlm_expected_record(int cid, uint8_t record[DGN_EST_RECORD_BYTES]) {
+  job_t *j = job_by_cid(cid);
+  if (!j || j->opcode != DGN_OP_ESTIMATE || j->status != DGN_ST_ESTIMATED) return 0;
+  memcpy(record, j->expect, DGN_EST_RECORD_BYTES);
+  return 1;
 }
 
 #define FIELD(name, got, want)                                                          \
@@ -649,6 +713,12 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
         FIELD("corrected", corrected, 0);
         FIELD("crc", dw2, 0);
         break;
+      case DGN_ST_ESTIMATED:
+        FIELD("iterations", iterations, 0);
+        FIELD("corrected", corrected, 0);
+        FIELD("syndrome weight (LEAST)", synd, j->synd_weight);
+        FIELD("crc", dw2, 0);
+        break;
       case DGN_ST_CRC_MISMATCH:
         FIELD("iterations", iterations, j->iterations);
         FIELD("corrected", corrected, j->corrected);
@@ -675,10 +745,12 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
   /* destination bytes */
   if (dst && dst_len >= j->dst_len && j->dst_len > 0) {
     const uint8_t *want = NULL;
-    if ((status == DGN_ST_OK || status == DGN_ST_CRC_MISMATCH) && status == j->status)
+    if ((status == DGN_ST_OK || status == DGN_ST_CRC_MISMATCH || status == DGN_ST_ESTIMATED) &&
+        status == j->status)
       want = j->expect;
     else if (status == DGN_ST_UNCORRECTABLE || status == DGN_ST_BAD_DESC ||
-             status == DGN_ST_BAD_SLOT || (status == DGN_ST_READ_ERROR && j->opcode == 2))
+             status == DGN_ST_BAD_SLOT ||
+             (status == DGN_ST_READ_ERROR && j->opcode != DGN_OP_ENCODE))
       want = j->before;
     if (want) {
       int bad = 0, first = -1;
@@ -690,6 +762,10 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
       if (bad) {
         printf("TLM: CID %d status %d: %d destination bytes differ, first at +%d (0x%02x, expected 0x%02x)\n",
                cid, status, bad, first, dst[first], want[first]);
+        if (j->opcode == DGN_OP_ESTIMATE)
+          for (int k = 0; k < DGN_EST_RECORD_BYTES / 4; k++)
+            printf("TLM: CID %d record dword %d is %08x, expected %08x\n", cid, k, get32(dst + 4 * k),
+                   get32(want + 4 * k));
         fails++;
       }
     }

@@ -18,8 +18,12 @@ enum {
   DGN_ST_READ_ERROR = 4,
   DGN_ST_WRITE_ERROR = 5,
   DGN_ST_BAD_DESC = 6,
-  DGN_ST_BAD_SLOT = 7
+  DGN_ST_BAD_SLOT = 7,
+  DGN_ST_ESTIMATED = 8
 };
+
+/* Opcodes */
+enum { DGN_OP_ENCODE = 1, DGN_OP_DECODE = 2, DGN_OP_ESTIMATE = 3 };
 
 /* Forget every job, error range and byte placed in memory */
 void dgn_tlm_reset(void);
@@ -66,8 +70,8 @@ int dgn_tlm_cpl_dst(const uint8_t cqe[16], uint64_t *addr, int *len);
 /* Source (image 0 or encode input) of the oldest unfinished job with this CID */
 int dgn_tlm_job_src(int cid, uint64_t *addr, int *len);
 
-/* Read k of the oldest unfinished decode with this CID: images 0 to 4 as far as its stages
-   read them, 5 the image list. 0 when there is no such read. */
+/* Read k of the oldest unfinished decode or estimate with this CID: images 0 to 4 as far as
+   its stages read them, 5 the image list. 0 when there is no such read. */
 int dgn_tlm_job_reads(int cid, int k, uint64_t *addr, int *len);
 
 /* Unfinished jobs with this CID; several only when software reuses a CID */
@@ -87,6 +91,10 @@ int dgn_tlm_outstanding(void);
 
 /* Expected status of the oldest unfinished job with this CID, or -1 */
 int dgn_tlm_expected_status(int cid);
+
+/* Expected record of the oldest unfinished estimate with this CID that completes as
+   ESTIMATED; 0 when there is none */
+int dgn_tlm_expected_record(int cid, uint8_t record[DGN_EST_RECORD_BYTES]);
 
 /* Statistics registers in address order, as bounds: an ABORTED completion may or may not
    count the results of its stages */

@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "dgn_model.h"
+#include "dgn_tlm.h"
 
 static int failures;
 
@@ -207,6 +208,336 @@ static void run_ber(dgn_rng_t *rng, int slot, const char *sched, int frames, dou
          conv ? (double)it_sum / conv : 0.0, it_max, (double)err_sum / frames, miscorrect);
 }
 
+/* ESTIMATE RECORD */
+static uint32_t record_dw(const uint8_t *record, int k) {
+  const uint8_t *b = record + 4 * k;
+  return (uint32_t)b[0] | (uint32_t)b[1] << 8 | (uint32_t)b[2] << 16 | (uint32_t)b[3] << 24;
+}
+
+/* Decision from given weights, every image with ones half the stored bits unless told */
+static dgn_est_t est_given(int nimg, const int weight[5], const int ones[5]) {
+  dgn_est_t est;
+  memset(&est, 0, sizeof(est));
+  est.nimg = nimg;
+  est.mb = 16;
+  est.stored = 8 * 4672;
+  for (int k = 0; k < nimg; k++) {
+    est.weight[k] = weight[k];
+    est.ones[k] = ones ? ones[k] : est.stored / 2;
+  }
+  dgn_est_decide(&est);
+  return est;
+}
+
+static void est_expect(const char *name, const dgn_est_t *est, int first, int last, int edge_lo,
+                       int edge_hi, int few, int count, int part, int offset, int least) {
+  CHECK(est->first == first && est->last == last && est->edge_lo == edge_lo &&
+            est->edge_hi == edge_hi && est->few == few && est->count == count &&
+            est->part == part && est->offset == offset && est->least == least,
+        "%s: first %d last %d edges %d %d few %d count %d part %x offset %d least %d", name,
+        est->first, est->last, est->edge_lo, est->edge_hi, est->few, est->count, est->part,
+        est->offset, est->least);
+}
+
+static void test_estimate_decide(void) {
+  static const int flat[5] = {0, 0, 0, 0, 0}, falling[5] = {9, 3, 0, 0, 0};
+  static const int down[5] = {50, 20, 10, 30, 60}, up[5] = {60, 30, 10, 20, 50};
+  static const int half_up[5] = {90, 14, 1, 4, 70}, half_down[5] = {70, 4, 1, 14, 90};
+  static const int steep[5] = {300, 100, 10, 12, 40}, tie[5] = {40, 7, 7, 9, 30};
+  dgn_est_t est;
+  uint8_t record[32];
+  int ones[5];
+
+  /* E2 */
+  est = est_given(5, flat, NULL);
+  est_expect("E2 0,0,0,0,0", &est, 0, 4, 1, 1, 0, 5, 0x1F, 0, 0);
+  CHECK(dgn_est_position(&est) == 2.0, "E2 flat position %g", dgn_est_position(&est));
+  est = est_given(5, falling, NULL);
+  est_expect("E2 9,3,0,0,0", &est, 2, 4, 0, 1, 0, 5, 0x1F, 0, 0);
+
+  /* parabola at both signs, and halves rounded away from zero */
+  est = est_given(5, down, NULL);
+  est_expect("parabola 50,20,10,30,60", &est, 2, 2, 0, 0, 0, 5, 0x1F, -1, 10);
+  CHECK(dgn_est_position(&est) == 1.875, "negative offset position %g", dgn_est_position(&est));
+  est = est_given(5, up, NULL);
+  est_expect("parabola 60,30,10,20,50", &est, 2, 2, 0, 0, 0, 5, 0x1F, 1, 10);
+  est = est_given(5, half_up, NULL);
+  est_expect("parabola N/D = +2.5", &est, 2, 2, 0, 0, 0, 5, 0x1F, 3, 1);
+  est = est_given(5, half_down, NULL);
+  est_expect("parabola N/D = -2.5", &est, 2, 2, 0, 0, 0, 5, 0x1F, -3, 1);
+  est = est_given(5, steep, NULL);
+  est_expect("parabola near +4", &est, 2, 2, 0, 0, 0, 5, 0x1F, 4, 10);
+  est = est_given(5, tie, NULL);
+  est_expect("tie 40,7,7,9,30", &est, 1, 2, 0, 0, 0, 5, 0x1F, 0, 7);
+  CHECK(dgn_est_position(&est) == 1.5, "tie position %g", dgn_est_position(&est));
+
+  /* COUNT 0: every image outside the ones band */
+  for (int k = 0; k < 5; k++) ones[k] = 0;
+  est = est_given(5, down, ones);
+  est_expect("COUNT 0", &est, 0, 0, 0, 0, 1, 0, 0, 0, DGN_EST_NO_WEIGHT);
+
+  /* one image */
+  est = est_given(1, down, NULL);
+  est_expect("one image", &est, 0, 0, 1, 1, 1, 1, 0x01, 0, 50);
+
+  /* E1: images 3 and 4 read almost all zero, with weight 0 */
+  {
+    int w[5] = {40, 20, 10, 0, 0};
+    for (int k = 0; k < 5; k++) ones[k] = k < 3 ? 8 * 4672 / 2 : 5;
+    est = est_given(5, w, ones);
+    est_expect("E1 sweep past a level", &est, 2, 2, 0, 1, 0, 3, 0x07, 0, 10);
+  }
+
+  /* band and weight limit at their bounds: 3/8 and 5/8 of B in, one past out, 112 MB out */
+  {
+    int b = 8 * 4672;
+    int o[5] = {3 * b / 8, 3 * b / 8 - 1, 5 * b / 8, 5 * b / 8 + 1, b / 2};
+    int w[5] = {100, 100, 100, 100, 112 * 16};
+    est = est_given(5, w, o);
+    CHECK(est.part == 0x05 && est.count == 2 && est.few == 1, "band bounds: part %x", est.part);
+    w[4] = 112 * 16 - 1;
+    est = est_given(5, w, o);
+    CHECK(est.part == 0x15, "weight limit minus one: part %x", est.part);
+  }
+
+  /* images past NIMG never take part and read as zero */
+  est = est_given(3, down, NULL);
+  est_expect("three images", &est, 2, 2, 0, 1, 0, 3, 0x07, 0, 10);
+
+  /* record layout, dword by dword */
+  est = est_given(5, down, NULL);
+  dgn_est_pack(&est, record);
+  for (int k = 0; k < 5; k++)
+    CHECK(record_dw(record, k) == ((uint32_t)down[k] | (uint32_t)(8 * 4672 / 2) << 16),
+          "record dword %d %08x", k, record_dw(record, k));
+  CHECK(record_dw(record, 5) == (2u | 2u << 4 | 5u << 12 | 0x1Fu << 16 | 0xFFu << 24),
+        "record dword 5 %08x", record_dw(record, 5));
+  CHECK(record_dw(record, 6) == (37376u | 10u << 16), "record dword 6 %08x", record_dw(record, 6));
+  CHECK(record_dw(record, 7) == 0, "record dword 7 %08x", record_dw(record, 7));
+  est = est_given(5, flat, NULL);
+  dgn_est_pack(&est, record);
+  CHECK(record_dw(record, 5) == (4u << 4 | 1u << 8 | 1u << 9 | 5u << 12 | 0x1Fu << 16),
+        "E2 record dword 5 %08x", record_dw(record, 5));
+  est = est_given(1, down, NULL);
+  dgn_est_pack(&est, record);
+  CHECK(record_dw(record, 1) == 0 && record_dw(record, 4) == 0 &&
+            record_dw(record, 5) == (1u << 8 | 1u << 9 | 1u << 10 | 1u << 12 | 1u << 16),
+        "one-image record dwords 1 %08x 5 %08x", record_dw(record, 1), record_dw(record, 5));
+  for (int k = 0; k < 5; k++) ones[k] = 0;
+  est = est_given(5, down, ones);
+  dgn_est_pack(&est, record);
+  CHECK(record_dw(record, 5) == 1u << 10 && record_dw(record, 6) == (37376u | 0x1FFFu << 16),
+        "COUNT 0 record dwords 5 %08x 6 %08x", record_dw(record, 5), record_dw(record, 6));
+  printf("estimate: decision cases checked\n");
+}
+
+/* Weight added to a clean image by one flipped bit: 4 in a data column, 3 in the first parity
+   column and 2 in the others. A flip whose checks meet earlier ones is undone and the next bit
+   is tried. */
+static void flip_pieces(const dgn_code_t *code, int s, int m, int p, uint8_t *image,
+                        const int *pieces, int count) {
+  int len = dgn_image_bytes(code, s, m, p);
+  for (int n = 0; n < count; n++) {
+    int before = dgn_syndrome_weight(code, s, m, p, image);
+    for (int tries = 0; tries < 64; tries++) {
+      int byte = pieces[n] == 4 ? 37 * (tries + n) : s + m + (pieces[n] == 3 ? 0 : 64) + tries;
+      uint8_t bit = (uint8_t)(1u << ((tries + 3 * n) % 8));
+      if (byte >= len) break;
+      image[byte] ^= bit;
+      if (dgn_syndrome_weight(code, s, m, p, image) == before + pieces[n]) break;
+      image[byte] ^= bit;
+    }
+  }
+}
+
+static void test_estimate_images(dgn_rng_t *rng) {
+  static uint8_t info[DGN_INFO_BYTES], store[5][DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  const uint8_t *images[5];
+  uint8_t thr[8];
+  dgn_code_t code;
+  dgn_est_t est;
+  dgn_bf_result_t res;
+  dgn_sched_unpack(0x6DB6E4u, thr);
+  for (int k = 0; k < 5; k++) images[k] = store[k];
+
+  for (int slot = 0; slot < 3; slot++) {
+    int s = 4096, m = 64, p = slot == 1 ? 256 : 0;
+    int len;
+    dgn_code_default(slot, &code);
+    len = dgn_image_bytes(&code, s, m, p);
+    random_bytes(rng, info, s + m);
+    dgn_encode(&code, s, m, p, info, store[0]);
+    for (int k = 1; k < 5; k++) memcpy(store[k], store[0], (size_t)len);
+
+    /* E2 from images: clean reads, then weights 9 and 3 by flipped bits */
+    dgn_estimate(&code, s, m, p, 5, images, &est);
+    est_expect("E2 clean images", &est, 0, 4, 1, 1, 0, 5, 0x1F, 0, 0);
+    CHECK(est.stored == 8 * len && est.ones[0] == dgn_ones(store[0], len), "stored bits %d", est.stored);
+    {
+      static const int nine[3] = {4, 3, 2}, three[1] = {3};
+      flip_pieces(&code, s, m, p, store[0], nine, 3);
+      flip_pieces(&code, s, m, p, store[1], three, 1);
+    }
+    dgn_estimate(&code, s, m, p, 5, images, &est);
+    CHECK(est.weight[0] == 9 && est.weight[1] == 3, "slot %d flipped weights %d %d", slot,
+          est.weight[0], est.weight[1]);
+    est_expect("E2 9,3,0,0,0 images", &est, 2, 4, 0, 1, 0, 5, 0x1F, 0, 0);
+
+    /* the weight is the one a bit-flipping stage starts from */
+    dgn_channel_hard(store[2], len, 2e-3, rng);
+    dgn_bf_decode(&code, s, m, p, store[2], thr, 0, out, &res);
+    dgn_estimate(&code, s, m, p, 5, images, &est);
+    CHECK(est.weight[2] == res.synd_weight && res.iterations == 0,
+          "slot %d weight %d, bit flipping starts from %d", slot, est.weight[2], res.synd_weight);
+
+    /* E1: an all-zero read weighs 0 and must not win */
+    memcpy(store[2], store[3], (size_t)len);
+    memset(store[3], 0, (size_t)len);
+    memset(store[4], 0, (size_t)len);
+    dgn_estimate(&code, s, m, p, 5, images, &est);
+    CHECK(est.weight[3] == 0 && est.ones[3] == 0, "all-zero image weight %d", est.weight[3]);
+    est_expect("E1 all-zero reads", &est, 2, 2, 0, 1, 0, 3, 0x07, 0, 0);
+  }
+  printf("estimate: images of three codes checked\n");
+}
+
+/* Estimates through the transaction-level model: descriptor checks, the list, completions */
+static void put64(uint8_t *b, uint64_t v) {
+  for (int k = 0; k < 8; k++) b[k] = (uint8_t)(v >> (8 * k));
+}
+
+static void est_entry(uint8_t e[64], int cid, int slot, int nimg, int size, int mq, int pq,
+                      uint64_t img0, uint64_t list, uint64_t dst) {
+  memset(e, 0, 64);
+  e[0] = 3;
+  e[2] = (uint8_t)cid;
+  e[3] = (uint8_t)(cid >> 8);
+  e[4] = (uint8_t)slot;
+  e[5] = (uint8_t)(nimg << 4);
+  e[8] = (uint8_t)(size | mq << 4);
+  e[9] = (uint8_t)pq;
+  put64(e + 16, img0);
+  put64(e + 24, list);
+  put64(e + 32, dst);
+}
+
+static int tlm_predict_entry(const uint8_t e[64]) {
+  int stage, iterations;
+  dgn_tlm_mem_write(0x100000, e, 64);
+  return dgn_tlm_predict(0x100000, &stage, &iterations);
+}
+
+static void test_estimate_tlm(dgn_rng_t *rng) {
+  static uint8_t info[DGN_INFO_BYTES], image[DGN_IMAGE_BYTES_MAX];
+  uint64_t img[5], list = 0x300000, dst = 0x400000;
+  uint8_t e[64], entry[32], record[32], cqe[16];
+  dgn_code_t *code;
+  dgn_est_t est;
+  const uint8_t *images[5];
+  static uint8_t store[5][DGN_IMAGE_BYTES_MAX];
+  int s = 2048, m = 16, p = 64, len, st;
+
+  dgn_tlm_reset();
+  for (int slot = 0; slot < 4; slot++) dgn_tlm_slot_enable(slot, slot < 3);
+  code = dgn_tlm_code(1);
+  len = dgn_image_bytes(code, s, m, p);
+  random_bytes(rng, info, s + m);
+  dgn_encode(code, s, m, p, info, image);
+  memset(entry, 0xEE, sizeof(entry));
+  for (int k = 0; k < 5; k++) {
+    img[k] = 0x200000 + 0x2000 * (uint64_t)k;
+    memcpy(store[k], image, (size_t)len);
+    dgn_channel_hard(store[k], len, 1e-3 * (k + 1), rng);
+    dgn_tlm_mem_write(img[k], store[k], len);
+    images[k] = store[k];
+    if (k) put64(entry + 8 * (k - 1), img[k]);
+  }
+  dgn_tlm_mem_write(list, entry, 32);
+
+  /* a good estimate and its completion */
+  est_entry(e, 7, 1, 5, 3, 2, 8, img[0], list, dst);
+  dgn_tlm_mem_write(0x100000, e, 64);
+  CHECK(dgn_tlm_submit(0x100000, 0) == 0, "submit");
+  CHECK(dgn_tlm_expected_record(7, record), "no expected record");
+  dgn_estimate(code, s, m, p, 5, images, &est);
+  {
+    uint8_t want[32];
+    dgn_est_pack(&est, want);
+    CHECK(memcmp(want, record, 32) == 0, "TLM record differs from the model's");
+  }
+  memset(cqe, 0, sizeof(cqe));
+  cqe[0] = 7;
+  cqe[2] = 8;
+  cqe[3] = 0x80;
+  cqe[6] = (uint8_t)est.least;
+  cqe[7] = (uint8_t)(est.least >> 8);
+  cqe[12] = 1;
+  CHECK(dgn_tlm_complete(cqe, record, 32, 1, 16) == 0, "good estimate completion refused");
+  /* the same completion with one record bit wrong, and with OK, must be refused */
+  printf("estimate: two refused completions follow\n");
+  CHECK(dgn_tlm_submit(0x100000, 1) == 1, "submit again");
+  record[20] ^= 0x01;
+  cqe[12] = 2;
+  CHECK(dgn_tlm_complete(cqe, record, 32, 2, 16) != 0, "wrong record accepted");
+  record[20] ^= 0x01;
+  CHECK(dgn_tlm_submit(0x100000, 2) == 2, "submit a third time");
+  cqe[2] = 0;
+  cqe[12] = 3;
+  CHECK(dgn_tlm_complete(cqe, record, 32, 3, 16) != 0, "estimate completing OK accepted");
+
+  /* descriptor checks at fetch */
+  est_entry(e, 8, 1, 0, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "NIMG 0");
+  est_entry(e, 8, 1, 6, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "NIMG 6");
+  est_entry(e, 8, 1, 5, 3, 9, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "MQ 9");
+  est_entry(e, 8, 1, 5, 3, 2, 33, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "PQ 33");
+  est_entry(e, 8, 1, 5, 3, 2, 8, img[0], list + 8, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "list unaligned");
+  est_entry(e, 8, 1, 1, 3, 2, 8, img[0], list + 8, dst);
+  st = tlm_predict_entry(e);
+  CHECK(st == DGN_ST_ESTIMATED, "one image ignores the list: %d", st);
+  est_entry(e, 8, 1, 5, 3, 2, 8, img[0], list, img[0] + (uint64_t)len - 32);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "record overlaps image 0");
+  est_entry(e, 8, 1, 5, 3, 2, 8, img[0], list, img[0] + 32 * (uint64_t)((len + 31) / 32));
+  CHECK(tlm_predict_entry(e) == DGN_ST_ESTIMATED, "record just past image 0");
+  est_entry(e, 8, 1, 5, 3, 2, 8, img[0], list, list);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "record on the list");
+  est_entry(e, 8, 1, 1, 3, 2, 8, img[0], dst, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_ESTIMATED, "record on an unused list");
+  est_entry(e, 8, 3, 5, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_SLOT, "disabled slot");
+  est_entry(e, 8, 3, 0, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "BAD_DESC before BAD_SLOT");
+
+  /* list entries: the record inside image 2, then an entry past NIMG that is ignored */
+  put64(entry + 8, dst - 64);
+  dgn_tlm_mem_write(list, entry, 32);
+  est_entry(e, 8, 1, 5, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_BAD_DESC, "record inside image 2");
+  est_entry(e, 8, 1, 2, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_ESTIMATED, "entry past NIMG checked");
+  put64(entry + 8, img[2]);
+  dgn_tlm_mem_write(list, entry, 32);
+
+  /* error responses: the list, image 3, the record */
+  dgn_tlm_error_range(list, list + 32, 0);
+  est_entry(e, 8, 1, 5, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_READ_ERROR, "list read error");
+  dgn_tlm_error_clear();
+  dgn_tlm_error_range(img[3] + 64, img[3] + 96, 0);
+  CHECK(tlm_predict_entry(e) == DGN_ST_READ_ERROR, "image 3 read error");
+  est_entry(e, 8, 1, 3, 3, 2, 8, img[0], list, dst);
+  CHECK(tlm_predict_entry(e) == DGN_ST_ESTIMATED, "image 3 unused");
+  dgn_tlm_error_clear();
+  dgn_tlm_error_range(dst, dst + 32, 1);
+  CHECK(tlm_predict_entry(e) == DGN_ST_WRITE_ERROR, "record write error");
+  dgn_tlm_reset();
+  printf("estimate: transaction-level cases checked\n");
+}
+
 int main(int argc, char **argv) {
   dgn_rng_t rng;
   FILE *dump = NULL;
@@ -227,6 +558,9 @@ int main(int argc, char **argv) {
   test_crc();
   test_encode(dump, &rng);
   test_decode_edges(&rng);
+  test_estimate_decide();
+  test_estimate_images(&rng);
+  test_estimate_tlm(&rng);
 
   /* default schedule 0, then the others at rate 0.890 */
   /* reset schedules, thresholds of iterations 1..8 */
