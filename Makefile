@@ -202,9 +202,10 @@ BP_TABLE_FRAMES ?= 2
 MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
-.PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target
+.PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target \
+  est-track est-track-full
 
-model-tests: test-model test-bp test-ms-model test-reg-header
+model-tests: test-model test-bp test-ms-model test-reg-header est-track
 
 # Encoder and decoder model self-test, then an independent check of its codewords and CRCs
 test-model:
@@ -251,6 +252,21 @@ ms-sweep: $(BUILD)/model/ms_sweep
 
 soft-target: $(BUILD)/model/ms_sweep
 	$< target 3000
+
+# Read-threshold estimate on a channel whose levels drifted, against the exact best threshold.
+# CI runs a few frames a point; est-track-full runs the figures of the README.
+EST_SRC := $(MODEL_DIR)/est_track.c $(MODEL_DIR)/dgn_channel.c $(MODEL_DIR)/dgn_model.c
+EST_TRACK_FRAMES ?= 1000
+
+$(BUILD)/model/est_track: $(EST_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(EST_SRC) -lm
+
+est-track: $(BUILD)/model/est_track
+	$< check
+
+est-track-full: $(BUILD)/model/est_track
+	$< sweep $(EST_TRACK_FRAMES)
 
 test-reg-header:
 	$(PYTHON) scripts/check_reg_header.py --build-dir $(BUILD)/reg_header

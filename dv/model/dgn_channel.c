@@ -93,6 +93,28 @@ void dgn_vt_channel_llr(const dgn_vt_t *vt, const uint8_t *region, int len, doub
   for (int i = 0; i < 8 * len; i++) llr[i] = table[region[i]];
 }
 
+/* DRIFTED LEVELS */
+void dgn_levels_read(const dgn_levels_t *lv, const double *threshold, int reads,
+                     const uint8_t *image, int len, dgn_rng_t *rng, uint8_t *const images[]) {
+  for (int b = 0; b < len; b++) {
+    uint8_t byte[DGN_READS_MAX] = {0};
+    for (int j = 0; j < 8; j++) {
+      double cell = ((image[b] >> j) & 1 ? -1.0 + lv->d1 : 1.0 + lv->d0) + lv->sigma * dgn_gauss(rng);
+      for (int k = 0; k < reads; k++)
+        if (cell < threshold[k]) byte[k] |= (uint8_t)(1u << j);
+    }
+    for (int k = 0; k < reads; k++) images[k][b] = byte[k];
+  }
+}
+
+double dgn_levels_ber(const dgn_levels_t *lv, double t) {
+  return 0.5 * tail((1.0 + lv->d0 - t) / lv->sigma) + 0.5 * tail((t + 1.0 - lv->d1) / lv->sigma);
+}
+
+/* The derivative of the error rate is the difference of the two level densities, which are
+   equal exactly halfway between the levels when both have the same sigma. */
+double dgn_levels_best(const dgn_levels_t *lv) { return 0.5 * ((1.0 + lv->d0) + (-1.0 + lv->d1)); }
+
 /* NOISE LEVELS */
 void dgn_vt_init(dgn_vt_t *vt, double sigma, int reads) {
   vt->sigma = sigma;

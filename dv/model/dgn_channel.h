@@ -42,6 +42,22 @@ void dgn_vt_regions(const uint8_t *const images[], int count, int len, uint8_t *
 /* Channel LLR of every stored bit from its region */
 void dgn_vt_channel_llr(const dgn_vt_t *vt, const uint8_t *region, int len, double *llr);
 
+/* DRIFTED LEVELS */
+/* Cells storing 0 sit at +1 + d0 and cells storing 1 at -1 + d1, with noise sigma. Read k
+   compares every cell with threshold[k], and a cell below it reads 1. */
+typedef struct {
+  double sigma, d0, d1;
+} dgn_levels_t;
+
+void dgn_levels_read(const dgn_levels_t *lv, const double *threshold, int reads,
+                     const uint8_t *image, int len, dgn_rng_t *rng, uint8_t *const images[]);
+
+/* Raw bit error rate of one read at threshold t, zeros and ones equally likely */
+double dgn_levels_ber(const dgn_levels_t *lv, double t);
+
+/* Threshold of least raw bit error rate */
+double dgn_levels_best(const dgn_levels_t *lv);
+
 /* Channel of a noise level with the threshold step at DGN_VT_STEP_PER_SIGMA */
 void dgn_vt_init(dgn_vt_t *vt, double sigma, int reads);
 
