@@ -173,6 +173,39 @@ void dgn_dpi_channel_vt_image(int read, const svOpenArrayHandle image, int len) 
   array_out(image, vt_reads[read % DGN_READS_MAX], len);
 }
 
+/* Reads of a stored image by a channel whose levels drifted: cells storing 0 at +1 + d0 and
+   cells storing 1 at -1 + d1, read at thresholds t0 + k * step for k = 0 to reads - 1. Values
+   are in thousandths, and the reads stay here for dgn_dpi_channel_vt_image. */
+void dgn_dpi_channel_levels(const svOpenArrayHandle image, int len, int sigma_milli, int d0_milli,
+                            int d1_milli, int t0_milli, int step_milli, int reads) {
+  static uint8_t page[DGN_IMAGE_BYTES_MAX];
+  uint8_t *out[DGN_READS_MAX];
+  double threshold[DGN_READS_MAX];
+  dgn_levels_t lv;
+  codes_init();
+  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  if (reads < 1) reads = 1;
+  if (reads > DGN_READS_MAX) reads = DGN_READS_MAX;
+  lv.sigma = sigma_milli * 1e-3;
+  lv.d0 = d0_milli * 1e-3;
+  lv.d1 = d1_milli * 1e-3;
+  for (int k = 0; k < DGN_READS_MAX; k++) {
+    out[k] = vt_reads[k];
+    threshold[k] = (t0_milli + k * step_milli) * 1e-3;
+  }
+  array_in(image, page, len);
+  dgn_levels_read(&lv, threshold, reads, page, len, &channel_rng, out);
+}
+
+/* Best threshold of a drifted channel, in thousandths */
+int dgn_dpi_levels_best(int sigma_milli, int d0_milli, int d1_milli) {
+  dgn_levels_t lv;
+  lv.sigma = sigma_milli * 1e-3;
+  lv.d0 = d0_milli * 1e-3;
+  lv.d1 = d1_milli * 1e-3;
+  return (int)lround(1e3 * dgn_levels_best(&lv));
+}
+
 /* Nearest channel code of a value in APP units, with the sign toward a stored 1 in bit 3 */
 static unsigned llr_code(double app) {
   static const int mag[DGN_MS_LLR_ENTRIES] = {1, 3, 5, 8, 10, 13, 18, 27};
@@ -289,6 +322,13 @@ void dgn_dpi_tlm_stat_bounds(int which, int *lo, int *hi) {
   *hi = (int)b;
 }
 int dgn_dpi_tlm_expected_status(int cid) { return dgn_tlm_expected_status(cid); }
+
+int dgn_dpi_tlm_expected_record(int cid, const svOpenArrayHandle record) {
+  uint8_t bytes[DGN_EST_RECORD_BYTES];
+  if (!dgn_tlm_expected_record(cid, bytes)) return 0;
+  array_out(record, bytes, DGN_EST_RECORD_BYTES);
+  return 1;
+}
 int dgn_dpi_tlm_checked(void) { return dgn_tlm_checked(); }
 int dgn_dpi_tlm_errors(void) { return dgn_tlm_errors(); }
 

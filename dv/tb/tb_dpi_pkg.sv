@@ -79,6 +79,21 @@ package tb_dpi_pkg;
     output byte unsigned image[],
     input int len
   );
+  import "DPI-C" function void dgn_dpi_channel_levels(
+    input byte unsigned image[],
+    input int len,
+    input int sigma_milli,
+    input int d0_milli,
+    input int d1_milli,
+    input int t0_milli,
+    input int step_milli,
+    input int reads
+  );
+  import "DPI-C" function int dgn_dpi_levels_best(
+    input int sigma_milli,
+    input int d0_milli,
+    input int d1_milli
+  );
   import "DPI-C" function int dgn_dpi_channel_llr(
     input int sigma_milli,
     input int step_milli,
@@ -174,6 +189,10 @@ package tb_dpi_pkg;
     output int hi
   );
   import "DPI-C" function int dgn_dpi_tlm_expected_status(input int cid);
+  import "DPI-C" function int dgn_dpi_tlm_expected_record(
+    input int cid,
+    output byte unsigned record[]
+  );
   import "DPI-C" function int dgn_dpi_tlm_checked();
   import "DPI-C" function int dgn_dpi_tlm_errors();
 

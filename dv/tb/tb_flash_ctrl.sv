@@ -66,6 +66,18 @@ module tb_flash_ctrl;
     pages_read++;
   endfunction
 
+  // Reads at thresholds t0 + k * step of cells whose levels drifted by d0 (storing 0) and d1
+  // (storing 1), all in thousandths of the cell distance to threshold 0
+  function automatic void read_levels(int sigma, int d0, int d1, int t0, int step, int count);
+    dgn_dpi_channel_levels(page, page_len, sigma, d0, d1, t0, step, count);
+    for (int k = 0; k < count; k++) begin
+      dgn_dpi_channel_vt_image(k, scratch, page_len);
+      reads[k] = scratch;
+    end
+    read_count = count;
+    pages_read++;
+  endfunction
+
   // LLR table of the latest noise level in the descriptor layout, scaled so that a single read
   // is worth hard_app APP units
   int hard_app = 8;

@@ -1,5 +1,7 @@
 // Register reads and completion entries are checked field by field, so parts of them stay unused.
 /* verilator lint_off UNUSEDSIGNAL */
+`include "dgn_assert.svh"
+
 module tb_top;
   import dgn_pkg::*;
   import tb_dpi_pkg::*;
@@ -539,7 +541,7 @@ module tb_top;
   bit consumer_pause = 1'b0;
   bit consumer_doorbell = 1'b1;
   longint unsigned last_cpl_cycle = 0;
-  int status_count[8];
+  int status_count[16];
   int cpl_status[int];  // latest completion status by CID
   int cpl_stage[int];
   longint unsigned cpl_cycle[int];
@@ -547,6 +549,21 @@ module tb_top;
   int desc_opcode[int];
   int stage_count[3];  // decodes completed at each stage, other than ABORTED
   int corrected_checked = 0;  // OK decodes whose syndrome and CRC were checked
+
+  // Estimate records and outcomes seen in completions, for the cover points at the end
+  typedef enum int {
+    EST_COV_EDGE_LO,
+    EST_COV_EDGE_HI,
+    EST_COV_FEW,
+    EST_COV_TIE,
+    EST_COV_OFFSET_POS,
+    EST_COV_OFFSET_NEG,
+    EST_COV_LIST_ERROR,
+    EST_COVS
+  } est_cov_e;
+  int unsigned est_cov[EST_COVS];
+  bit est_list_error[int];  // estimates given an error response on their image list
+  int est_records_checked = 0;
 
   // Entry placed at the tail and checked by the model; the doorbell is separate
   function automatic int queue_entry(sqe_t e);
@@ -665,7 +682,8 @@ module tb_top;
     if (dgn_dpi_tlm_complete(cqe_buf, out_buf, dst_len, sq_tail, sq_entries) != 0)
       fail($sformatf("completion of CID %0d at CQ index %0d disagrees with the model", cid,
                      cq_head));
-    status_count[status & 7]++;
+    if (desc_opcode.exists(cid) && desc_opcode[cid] == int'(OP_ESTIMATE)) est_cover(status);
+    status_count[status & 15]++;
     cpl_status[cid] = status;
     cpl_stage[cid] = int'(dw0[21:20]);
     cpl_cycle[cid] = cycle;
@@ -677,6 +695,22 @@ module tb_top;
     cq_head = (cq_head + 1) % cq_entries;
     if (cq_head == 0) cq_phase = ~cq_phase;
   endtask
+
+  // Flags of an estimate record that the model has just checked, read back from memory
+  function automatic void est_cover(int status);
+    dgn_est_record_t record;
+    int cid = int'({cqe_buf[1], cqe_buf[0]});
+    if (status == int'(ST_READ_ERROR) && est_list_error.exists(cid)) est_cov[EST_COV_LIST_ERROR]++;
+    if (status != int'(ST_ESTIMATED)) return;
+    for (int b = 0; b < 32; b++) record[8*b+:8] = out_buf[b];
+    est_records_checked++;
+    if (record.edge_lo) est_cov[EST_COV_EDGE_LO]++;
+    if (record.edge_hi) est_cov[EST_COV_EDGE_HI]++;
+    if (record.few) est_cov[EST_COV_FEW]++;
+    if (record.count != 0 && record.last > record.first) est_cov[EST_COV_TIE]++;
+    if ($signed(record.offset) > 0) est_cov[EST_COV_OFFSET_POS]++;
+    if ($signed(record.offset) < 0) est_cov[EST_COV_OFFSET_NEG]++;
+  endfunction
 
   initial begin
     forever begin
@@ -841,9 +875,10 @@ module tb_top;
       fail($sformatf("%0d completions for %0d submissions after the drain", completed, submitted));
     $display("tb: decodes ending at stages 0, 1, 2: %0d %0d %0d, %0d OK decodes checked for syndrome and CRC",
              stage_count[0], stage_count[1], stage_count[2], corrected_checked);
-    $display("tb: %0d jobs, %0d completions checked, status counts OK %0d UNC %0d CRC %0d ABT %0d RD %0d WR %0d BAD %0d SLOT %0d",
+    $display("tb: %0d jobs, %0d completions checked, status counts OK %0d UNC %0d CRC %0d ABT %0d RD %0d WR %0d BAD %0d SLOT %0d EST %0d",
              submitted, dgn_dpi_tlm_checked(), status_count[0], status_count[1], status_count[2],
-             status_count[3], status_count[4], status_count[5], status_count[6], status_count[7]);
+             status_count[3], status_count[4], status_count[5], status_count[6], status_count[7],
+             status_count[8]);
   endtask
 
   // Every job has released its slot once the block is idle, whatever the test did to it
@@ -866,6 +901,7 @@ module tb_top;
   `include "tb_tests_spec.svh"
   `include "tb_tests_ms.svh"
   `include "tb_tests_gate.svh"
+  `include "tb_tests_est.svh"
 
   // TEST SELECTION
   // Each test runs in an initial block of its own. Verilator inlines every task, and one block
@@ -904,7 +940,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_geometry", "test_est_mix", "test_est_throughput"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -950,6 +986,24 @@ module tb_top;
   // Static processes of the window test, placed last for the same reason
   `include "tb_tests_ct.svh"
   `TB_TEST(test_gate_mix, "test_gate_mix")
+  `TB_TEST(test_est_sweep, "test_est_sweep")
+  `TB_TEST(test_est_past_level, "test_est_past_level")
+  `TB_TEST(test_est_clean, "test_est_clean")
+  `TB_TEST(test_est_one, "test_est_one")
+  `TB_TEST(test_est_errors, "test_est_errors")
+  `TB_TEST(test_est_geometry, "test_est_geometry")
+  `TB_TEST(test_est_mix, "test_est_mix")
+  `TB_TEST(test_est_throughput, "test_est_throughput")
+
+  // ESTIMATE COVER POINTS
+  // Each fires in the cycle after take_completion counted a record or outcome.
+  `DGN_COVER(EstEdgeLo_C, est_cov[EST_COV_EDGE_LO] != $past(est_cov[EST_COV_EDGE_LO]))
+  `DGN_COVER(EstEdgeHi_C, est_cov[EST_COV_EDGE_HI] != $past(est_cov[EST_COV_EDGE_HI]))
+  `DGN_COVER(EstFew_C, est_cov[EST_COV_FEW] != $past(est_cov[EST_COV_FEW]))
+  `DGN_COVER(EstTieRun_C, est_cov[EST_COV_TIE] != $past(est_cov[EST_COV_TIE]))
+  `DGN_COVER(EstOffsetPositive_C, est_cov[EST_COV_OFFSET_POS] != $past(est_cov[EST_COV_OFFSET_POS]))
+  `DGN_COVER(EstOffsetNegative_C, est_cov[EST_COV_OFFSET_NEG] != $past(est_cov[EST_COV_OFFSET_NEG]))
+  `DGN_COVER(EstListReadError_C, est_cov[EST_COV_LIST_ERROR] != $past(est_cov[EST_COV_LIST_ERROR]))
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
