@@ -8,6 +8,8 @@ from collections import defaultdict
 from pathlib import Path
 
 FILELIST = "rtl/dgn_top.f"
+# Testbench files whose DGN_COVER points count with the RTL's
+TB_COVER_FILES = ["dv/tb/tb_top.sv"]
 BRANCH_LINE_KINDS = {"case", "elsif", "if", "else"}
 POINT_KINDS = {"line": BRANCH_LINE_KINDS | {"block"}, "branch": {"if", "else", "cond_then", "cond_else"}}
 OTHER_TYPES = {"user", "toggle", "expr", "fsm_state", "fsm_arc"}
@@ -146,6 +148,7 @@ def main():
             rtl_files = [item for item in (line.split("//")[0].strip() for line in fh)
                          if item.startswith("rtl/") and not item.startswith("rtl/macros/")]
         sources = {f: Path(f).read_text(encoding="utf-8") for f in rtl_files}
+        cover_sources = dict(sources, **{f: Path(f).read_text(encoding="utf-8") for f in TB_COVER_FILES})
     except (OSError, UnicodeDecodeError) as error:
         fail(str(error))
 
@@ -215,12 +218,12 @@ def main():
                 print(f"  {f}:{p['line']} {p['type']} {p['kind']} (lines {where})")
         print()
 
-    # Cover points, every DGN_COVER in the RTL
-    declared = [(f, text.count("\n", 0, m.start()) + 1, m.group(1)) for f, text in sources.items()
+    # Cover points, every DGN_COVER in the RTL and the top-level testbench
+    declared = [(f, text.count("\n", 0, m.start()) + 1, m.group(1)) for f, text in cover_sources.items()
                 for m in re.finditer(r"`DGN_COVER\s*\(\s*([A-Za-z_]\w*)", text)]
     counts = defaultdict(int)
     for p in points:
-        if p["file"] in sources and p["type"] == "user":
+        if p["file"] in cover_sources and p["type"] == "user":
             counts[(p["file"], p["kind"])] += p["count"]
     unmeasured = [d for d in declared if (d[0], d[2]) not in counts]
     unhit = [d for d in declared if not counts.get((d[0], d[2]))]

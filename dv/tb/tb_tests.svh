@@ -862,7 +862,7 @@ task automatic test_bad_desc();
                 axi_events[EV_AW][WR_FAST] + axi_events[EV_AW][WR_ENC] + axi_events[EV_AW][WR_MS];
 
   e = good; e.opcode = 0; e.cid = new_cid(); submit(e);
-  e = good; e.opcode = 3; e.cid = new_cid(); submit(e);
+  e = good; e.opcode = 4; e.cid = new_cid(); submit(e);
   e = good; e.opcode = 32'hFF; e.cid = new_cid(); submit(e);
   e = good; e.mq = 9; e.cid = new_cid(); submit(e);
   e = good; e.pq = 33; e.cid = new_cid(); submit(e);

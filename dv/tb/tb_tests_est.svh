@@ -74,21 +74,38 @@ function automatic int record_threshold(dgn_est_record_t r, int t0, int step);
   return t0 + step * (int'(r.first) + int'(r.last)) / 2;
 endfunction
 
-// Fields of a completed estimate's record, read from memory. The model checks every bit as
-// well; this repeats the cases that the interface states outright.
-task automatic est_expect(sqe_t e, int first, int last, bit edge_lo, bit edge_hi, int offset,
-                          string what);
-  dgn_est_record_t r;
-  if (!cpl_status.exists(e.cid) || cpl_status[e.cid] != int'(ST_ESTIMATED)) begin
-    fail($sformatf("%s: CID %0d did not complete as ESTIMATED", what, e.cid));
-    return;
-  end
-  r = record_read(e.dst);
+// Records the model expects, kept at submission so that a test can check that its reads give
+// the case it was written for
+dgn_est_record_t est_model[int];
+
+task automatic est_submit(sqe_t e);
+  byte unsigned record[32];
+  void'(queue_entry(e));
+  if (dgn_dpi_tlm_expected_record(e.cid, record) != 0)
+    for (int b = 0; b < 32; b++) est_model[e.cid][8*b+:8] = record[b];
+  ring_doorbell();
+endtask
+
+function automatic void record_expect(dgn_est_record_t r, int first, int last, bit edge_lo,
+                                      bit edge_hi, int offset, string what);
   if (int'(r.first) != first || int'(r.last) != last || r.edge_lo != edge_lo ||
       r.edge_hi != edge_hi || int'($signed(r.offset)) != offset)
     fail($sformatf("%s: FIRST %0d LAST %0d EDGE_LO %0d EDGE_HI %0d OFFSET %0d, expected %0d %0d %0d %0d %0d",
                    what, r.first, r.last, r.edge_lo, r.edge_hi, $signed(r.offset), first, last,
                    edge_lo, edge_hi, offset));
+endfunction
+
+// Fields of a completed estimate's record, read from memory, and of the model's record. The
+// model checks every bit as well; this repeats the cases that the interface states outright.
+task automatic est_expect(sqe_t e, int first, int last, bit edge_lo, bit edge_hi, int offset,
+                          string what);
+  if (!est_model.exists(e.cid)) fail($sformatf("%s: the model expects no record of CID %0d", what, e.cid));
+  else record_expect(est_model[e.cid], first, last, edge_lo, edge_hi, offset, {what, " (model)"});
+  if (!cpl_status.exists(e.cid) || cpl_status[e.cid] != int'(ST_ESTIMATED)) begin
+    fail($sformatf("%s: CID %0d did not complete as ESTIMATED", what, e.cid));
+    return;
+  end
+  record_expect(record_read(e.dst), first, last, edge_lo, edge_hi, offset, what);
 endtask
 
 // Bits of read k flipped until the model gives it the wanted syndrome weight. One bit adds 4 in
@@ -129,6 +146,7 @@ task automatic test_est_sweep();
   int placed;
   real error_sum = 0.0;
   real error_worst = 0.0;
+  real model_sum = 0.0;
   standard_setup();
   memory_profile(60, 80, 80);
   for (int slot = 0; slot < 3; slot++) begin
@@ -136,7 +154,7 @@ task automatic test_est_sweep();
       sqe_t e = make_sweep(slot, 7, 8, 0, 5, EST_DRIFT0[d], EST_DRIFT1[d]);
       sweeps.push_back(e);
       best.push_back(dgn_dpi_levels_best(EST_SIGMA, EST_DRIFT0[d], EST_DRIFT1[d]));
-      submit(e);
+      est_submit(e);
     end
     // random drifts, fewer reads and other geometries
     for (int n = 0; n < 3; n++)
@@ -148,34 +166,52 @@ task automatic test_est_sweep();
   foreach (sweeps[i]) begin
     dgn_est_record_t r = record_read(sweeps[i].dst);
     real error = real'(record_threshold(r, EST_T0, EST_STEP) - best[i]) / real'(EST_STEP);
+    real model_error = real'(record_threshold(est_model[sweeps[i].cid], EST_T0, EST_STEP) - best[i]) /
+                       real'(EST_STEP);
     if (error < 0) error = -error;
+    if (model_error < 0) model_error = -model_error;
     error_sum += error;
+    model_sum += model_error;
     if (error > error_worst) error_worst = error;
   end
-  $display("tb: %0d sweeps of five reads, estimate against the best threshold: mean %0.3f steps, worst %0.3f",
-           sweeps.size(), error_sum / real'(sweeps.size()), error_worst);
+  $display("tb: %0d sweeps of five reads, estimate against the best threshold: mean %0.3f steps, worst %0.3f (model: mean %0.3f)",
+           sweeps.size(), error_sum / real'(sweeps.size()), error_worst, model_sum / real'(sweeps.size()));
   finish_checks();
   if (placed != 27) fail($sformatf("%0d of 27 sweeps completed as ESTIMATED", placed));
 endtask
 
 // A SWEEP PAST A LEVEL
-// Reads at -2.0 to 0.0 step 0.5 pass below the level of cells storing 1, so read 0 comes back
+// Reads at -2.4 to 0.0 step 0.6 pass below the level of cells storing 1, so read 0 comes back
 // almost all zero, with a syndrome weight near 0. It must stay out of the run by its ones.
 task automatic test_est_past_level();
   sqe_t low[$];
   sqe_t high[$];
+  int bites = 0;
   standard_setup();
   memory_profile(40, 80, 80);
   for (int slot = 0; slot < 3; slot++) begin
     for (int n = 0; n < 2; n++) begin
-      low.push_back(make_sweep(slot, 7, 8, 0, 5, 0, 0, 250, -2000, 500));
-      submit(low[low.size() - 1]);
+      low.push_back(make_sweep(slot, 7, 8, 0, 5, 0, 0, 300, -2400, 600));
+      est_submit(low[low.size() - 1]);
       // the mirror image, past the level of cells storing 0: the last read is almost all one
-      high.push_back(make_sweep(slot, 7, 8, 0, 5, 0, 0, 250, 0, 500));
-      submit(high[high.size() - 1]);
+      high.push_back(make_sweep(slot, 7, 8, 0, 5, 0, 0, 300, 0, 600));
+      est_submit(high[high.size() - 1]);
     end
   end
   wait_all();
+
+  // in the model, read 0 must stay out, and must have been lighter than every read that takes
+  // part in at least one sweep, or the test does not show the hazard
+  foreach (low[i]) begin
+    dgn_est_record_t m = est_model[low[i].cid];
+    if (m.part[0] || m.first == 0)
+      fail($sformatf("model: image 0 of CID %0d takes part (PART %b)", low[i].cid, m.part));
+    if (m.image[0].weight < m.least) bites++;
+  end
+  if (bites == 0) fail("no sweep gave its almost all-zero read the least weight");
+  $display("tb: %0d of %0d sweeps past the low level gave read 0 a weight below LEAST", bites,
+           low.size());
+
   foreach (low[i]) begin
     dgn_est_record_t r = record_read(low[i].dst);
     if (cpl_status[low[i].cid] != int'(ST_ESTIMATED) || r.part[0] || r.first == 0 ||
@@ -201,7 +237,7 @@ task automatic test_est_clean();
   for (int slot = 0; slot < 3; slot++) begin
     int pq = slot == 1 ? 32 : 0;
     flat.push_back(make_est_clean(slot, 7, 8, pq, 5));
-    submit(flat[flat.size() - 1]);
+    est_submit(flat[flat.size() - 1]);
 
     // weights 9, 3, 0, 0, 0
     est_page(slot, 7, 8, pq);
@@ -209,7 +245,7 @@ task automatic test_est_clean();
     flip_read(slot, 7, 8, pq, 0, 9);
     flip_read(slot, 7, 8, pq, 1, 3);
     falling.push_back(make_estimate(slot, 7, 8, pq));
-    submit(falling[falling.size() - 1]);
+    est_submit(falling[falling.size() - 1]);
   end
   // clean reads of a short punctured sector, with fewer images
   for (int nimg = 2; nimg <= 4; nimg++) submit(make_est_clean(nimg - 2, 0, 1, 32, nimg));
@@ -228,7 +264,7 @@ task automatic test_est_one();
   memory_profile(40, 80, 80);
   for (int slot = 0; slot < 3; slot++) begin
     clean = make_est_clean(slot, 7, 8, 0, 1);
-    submit(clean);
+    est_submit(clean);
     submit(make_sweep(slot, $urandom_range(7), $urandom_range(8), $urandom_range(32), 1,
                       -int'($urandom_range(100)), int'($urandom_range(100))));
     e = make_sweep(slot, 3, 2, 8, 1, 0, 0);

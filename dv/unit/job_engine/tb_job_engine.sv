@@ -293,7 +293,7 @@ module tb_job_engine;
       K_ENC, K_DEC, K_MIN_SUM: ;
       K_DEC_ADJACENT: d.dst = d.img0 + 64'(((image_len(d) + 31) / 32) * 32);
       K_BAD_OPCODE: begin
-        d.opcode = 8'($urandom_range(3, 255));
+        d.opcode = 8'($urandom_range(4, 255));  // 3 is the estimate
         expected   = ST_BAD_DESC;
       end
       K_BAD_MQ: begin
