@@ -561,7 +561,7 @@ module tb_top;
     EST_COV_LIST_ERROR,
     EST_COVS
   } est_cov_e;
-  int unsigned est_cov[EST_COVS];
+  logic [EST_COVS-1:0][31:0] est_cov = '0;  // packed, so that the cover points can take $past
   bit est_list_error[int];  // estimates given an error response on their image list
   int est_records_checked = 0;
 
@@ -700,16 +700,16 @@ module tb_top;
   function automatic void est_cover(int status);
     dgn_est_record_t record;
     int cid = int'({cqe_buf[1], cqe_buf[0]});
-    if (status == int'(ST_READ_ERROR) && est_list_error.exists(cid)) est_cov[EST_COV_LIST_ERROR]++;
+    if (status == int'(ST_READ_ERROR) && est_list_error.exists(cid)) est_cov[EST_COV_LIST_ERROR] += 1;
     if (status != int'(ST_ESTIMATED)) return;
     for (int b = 0; b < 32; b++) record[8*b+:8] = out_buf[b];
     est_records_checked++;
-    if (record.edge_lo) est_cov[EST_COV_EDGE_LO]++;
-    if (record.edge_hi) est_cov[EST_COV_EDGE_HI]++;
-    if (record.few) est_cov[EST_COV_FEW]++;
-    if (record.count != 0 && record.last > record.first) est_cov[EST_COV_TIE]++;
-    if ($signed(record.offset) > 0) est_cov[EST_COV_OFFSET_POS]++;
-    if ($signed(record.offset) < 0) est_cov[EST_COV_OFFSET_NEG]++;
+    if (record.edge_lo) est_cov[EST_COV_EDGE_LO] += 1;
+    if (record.edge_hi) est_cov[EST_COV_EDGE_HI] += 1;
+    if (record.few) est_cov[EST_COV_FEW] += 1;
+    if (record.count != 0 && record.last > record.first) est_cov[EST_COV_TIE] += 1;
+    if ($signed(record.offset) > 0) est_cov[EST_COV_OFFSET_POS] += 1;
+    if ($signed(record.offset) < 0) est_cov[EST_COV_OFFSET_NEG] += 1;
   endfunction
 
   initial begin
