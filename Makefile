@@ -29,6 +29,8 @@ help:
 	@echo "make pnr        layout of every unit of syn/pnr/units.mk at 2.5 ns, then the table (outside CI)"
 	@echo "make gate-sim   reset from X and the job mix on the netlist of make synth (outside CI)"
 	@echo "make pnr-equiv  every routed unit of the layout status file against its RTL (outside CI)"
+	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
+	@echo "               est-track-full runs 1,000 frames a point (outside CI)"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top tests:  $(TOP_TESTS)"

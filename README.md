@@ -129,6 +129,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_core` misses setup by 115 ps at WC, and `bf_decoder`, `ms_datapath` and `ms_cnu` leave DRC violations at their 128 x 64 register files (see *Layout*) | `make pnr` |
 | Equivalence of every routed unit to its RTL | every unit proved | 13 of 14 proved; `ms_datapath` has no routed netlist (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on | `make gate-sim` |
+| Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof (`make formal-mutants`) | `make formal` |
@@ -488,10 +489,16 @@ proofs keep such an x free, so the netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes. The layout misses its criteria in four units, as listed
-below, and every other target is met.
+Every test of `make test` passes except the top-level estimate tests, which wait for the
+estimate job in the RTL. The layout misses its criteria in four units, as listed below, and
+every other target is met.
 
 Features not built yet, weaknesses and open checks:
+
+- The estimate job (opcode 3) is in the model, the interface's types and the tests, but not
+  yet in the RTL, which completes it as `BAD_DESC`. The eight `top_est_*` tests and the
+  testbench's seven estimate cover points therefore fail on the current RTL, each only where
+  an estimate completes or a record is read. They were run once on seed 1 in the simulator.
 
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
