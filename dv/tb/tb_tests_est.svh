@@ -496,9 +496,10 @@ endtask
 // estimate may cost the fast path five sector loads and its list latency, no more, and the
 // loads together must still reach 3.0 GB/s.
 task automatic est_throughput_run(ref sqe_t fast[$], ref sqe_t est[$], input int every,
-                                  output longint unsigned total);
+                                  output longint unsigned total, output int unsigned loads);
   longint unsigned start;
   int e_next = 0;
+  int unsigned loads_before;
   engine_drain();
   wait_all();
   engine_enable();
@@ -511,10 +512,12 @@ task automatic est_throughput_run(ref sqe_t fast[$], ref sqe_t est[$], input int
       e_next++;
     end
   end
+  loads_before = axi_events[EV_AR][RD_LOAD];
   start = cycle;
   ring_doorbell();
   wait_all();
   total = last_cpl_cycle - start;
+  loads = axi_events[EV_AR][RD_LOAD] - loads_before;
 endtask
 
 task automatic test_est_throughput();
@@ -523,6 +526,9 @@ task automatic test_est_throughput();
   sqe_t fast[$];
   sqe_t est[$];
   longint unsigned total[2];
+  int unsigned loads[2];
+  int image_loads = 0;
+  int len = dgn_dpi_image_bytes(1, 4096, 64, 0);
   real sector_cycles;
   real bound;
   real gbps;
@@ -536,8 +542,15 @@ task automatic test_est_throughput();
   memory_profile(80, 100, 100);
   u_mem.in_order = 1'b1;
   u_mem.aw_wait_percent = 0;
-  est_throughput_run(fast, est, 0, total[0]);
-  est_throughput_run(fast, est, jobs / estimates, total[1]);
+  est_throughput_run(fast, est, 0, total[0], loads[0]);
+  est_throughput_run(fast, est, jobs / estimates, total[1], loads[1]);
+  foreach (est[i]) begin
+    image_loads += image_bursts(est[i].img0, len);
+    for (int k = 1; k < 5; k++) image_loads += image_bursts(list_entry(est[i].imglist, k), len);
+  end
+  if (int'(loads[1] - loads[0]) != image_loads)
+    fail($sformatf("the estimates added %0d load bursts, their images take %0d", loads[1] - loads[0],
+                   image_loads));
   sector_cycles = real'(total[0]) / real'(jobs);
   bound = real'(total[0]) + real'(estimates) * (5.0 * sector_cycles + real'(u_mem.read_latency) +
                                                 real'(EST_LIST_PATH_CYCLES));
