@@ -140,7 +140,6 @@ endfunction
 
 // SWEEPS OF A DRIFTED CHANNEL
 task automatic test_est_sweep();
-  int jobs[$];
   sqe_t sweeps[$];
   int best[$];
   int placed;
@@ -328,7 +327,6 @@ task automatic test_est_errors();
 
   // abort while images load, and right behind the list read
   e = make_sweep(1, 7, 8, 0, 5, 0, 0);
-  loads = axi_events[EV_AR][RD_LOAD];
   submit(e);
   wait_axi(EV_AR, RD_LOAD, 2 * image_bursts(e.img0, dgn_dpi_image_bytes(1, 4096, 64, 0)));
   dgn_dpi_tlm_abort(e.cid, 1);
