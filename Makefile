@@ -29,6 +29,8 @@ help:
 	@echo "make pnr        layout of every unit of syn/pnr/units.mk at 2.5 ns, then the table (outside CI)"
 	@echo "make gate-sim   reset from X and the job mix on the netlist of make synth (outside CI)"
 	@echo "make pnr-equiv  every routed unit of the layout status file against its RTL (outside CI)"
+	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
+	@echo "               est-track-full runs 1,000 frames a point (outside CI)"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top tests:  $(TOP_TESTS)"
@@ -146,7 +148,8 @@ formal_sva_TOP := formal_sim_tb
 # Top-level tests share one testbench and one Verilator build.
 TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob ct_ram \
   crc_mismatch reset bad_desc throughput random spec ms_hard ms_soft escalate ms_layer_share \
-  ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft ct_window_wait gate_mix
+  ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft ct_window_wait gate_mix \
+  est_sweep est_past_level est_clean est_one est_errors est_geometry est_mix est_throughput
 
 define top_test
 TOP_TESTS += top_$(1)
@@ -208,15 +211,16 @@ BP_TABLE_FRAMES ?= 2
 MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
-.PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target
+.PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target \
+  est-track est-track-full
 
-model-tests: test-model test-bp test-ms-model test-reg-header
+model-tests: test-model test-bp test-ms-model test-reg-header est-track
 
 # Encoder and decoder model self-test, then an independent check of its codewords and CRCs
 test-model:
 	@mkdir -p $(BUILD)/model
 	$(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/model_selftest $(MODEL_DIR)/model_selftest.c \
-	  $(MODEL_DIR)/dgn_model.c -lm
+	  $(MODEL_DIR)/dgn_model.c $(MODEL_DIR)/dgn_tlm.c $(MODEL_DIR)/dgn_ms_model.c -lm
 	$(BUILD)/model/model_selftest --frames $(MODEL_FRAMES) --dump $(BUILD)/model/encoder_cases.jsonl
 	$(PYTHON) $(MODEL_DIR)/check_encoder.py $(BUILD)/model/encoder_cases.jsonl
 
@@ -257,6 +261,21 @@ ms-sweep: $(BUILD)/model/ms_sweep
 
 soft-target: $(BUILD)/model/ms_sweep
 	$< target 3000
+
+# Read-threshold estimate on a channel whose levels drifted, against the exact best threshold.
+# CI runs a few frames a point; est-track-full runs the figures of the README.
+EST_SRC := $(MODEL_DIR)/est_track.c $(MODEL_DIR)/dgn_channel.c $(MODEL_DIR)/dgn_model.c
+EST_TRACK_FRAMES ?= 1000
+
+$(BUILD)/model/est_track: $(EST_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(EST_SRC) -lm
+
+est-track: $(BUILD)/model/est_track
+	$< check
+
+est-track-full: $(BUILD)/model/est_track
+	$< sweep $(EST_TRACK_FRAMES)
 
 test-reg-header:
 	$(PYTHON) scripts/check_reg_header.py --build-dir $(BUILD)/reg_header
