@@ -9,7 +9,9 @@ looked at ordinary operation, limits, errors and mode changes, and the budgets. 
 to 20 come from a second round on the fixed plan. Rows 21 to 25 come from a review of the
 later change that moved the code table into a RAM without reset image. Row 26 comes from a
 review of the table's read port. Rows 27 and 28 come from a review of the bounded read
-port.
+port. Rows 29 to 33 come from a review of the layout budget and the read-threshold
+estimate in the plan, and rows 34 to 41 from a review of the estimate job's design, the
+partition of the bit-flipping decoder and the port budget.
 
 .. list-table::
    :header-rows: 1
@@ -220,3 +222,109 @@ port.
        the forced cycle to the waiting side.
      - regs_ct (test_walk_cancel, with a lone walk and lone window reads under load),
        ForcedGrantTaken_A and LoaderHeldOnlyByForce_A in ``dgn_code_table``
+   * - 29
+     - A sweep of five reads at -2 to +2 steps with levels at plus and minus 1 and sigma
+       0.3. The read at -2 is nearly all zeros, which is a codeword, and weighs about 30,
+       while the best read weighs about 64, so the least weight picked the worst read
+     - Serious
+     - The loader counts the ones of every image, and only an image with 3/8 to 5/8 of its
+       stored bits set and a weight under 7/16 of the checks takes part. FEW is set when
+       fewer than three take part.
+     - top_est_past_level (sweeps past either level, the near all-zero read lighter than
+       LEAST in the model and kept out), model self-test (``make test-model``)
+   * - 30
+     - Clean reads with weights 0, 0, 0, 0, 0 reported image 0 and the end flag, and
+       weights 9, 3, 0, 0, 0 reported image 2 with a refinement of +4/8
+     - Minor
+     - The record gives the first and last image of the run of least weights, an edge flag
+       for each end, and no refinement for a run longer than one image.
+     - top_est_clean, estimator unit test, model self-test
+   * - 31
+     - An estimate with weights 140, 90, 120 completed as ``OK`` with 90 in SYNDROME, which
+       broke the rule that ``OK`` means a zero syndrome and a matching CRC
+     - Serious
+     - Estimates complete as ``ESTIMATED`` (status 8), and the corrected-only-when-clean
+       rule and its proof cover decodes.
+     - ``make formal-job_engine`` and ``make formal-result_writer`` (an estimate never
+       answers or completes ``OK``, and only an estimate ``ESTIMATED``), EstimateNeverOk_A,
+       top_est_mix
+   * - 32
+     - A registered output of a layout unit with a small clock tree into a flop of a unit
+       with a large one passed both unit runs and failed hold once assembled, because the
+       skew between the units' clock ports was in neither sum
+     - Serious
+     - Every crossing has a minimum-delay budget. The driver holds its outputs 25 ps after
+       its clock-port edge, under the fastest clock-to-output at BC, and the receiver takes
+       its inputs at 25 ps less the 50 ps skew allowance and pads them against its own
+       insertion and hold time. The assembly keeps the clock ports within 50 ps.
+     - The sums in ``syn/pnr/unit.sdc`` and the README's *Port budget*, the hold criterion
+       at BC of every unit in ``make pnr``
+   * - 33
+     - A register stage added at layout on the flips into the syndrome sets lengthened the
+       flipping loop, so heavy shortening padded one more cycle and decisions no longer
+       matched the model
+     - Serious
+     - No stage was added. The syndrome sets moved into the flipping core's layout unit,
+       so both loops of the core lie inside one unit and the cycle behaviour is unchanged.
+     - bf_decoder unit test and the top-level fast-path tests, bit for bit with the model
+       and with logs equal to those before the move, ``make formal-m30``
+   * - 34
+     - An abort of an estimate whose image commands were still queued, or that arrived in
+       the cycle of its last image report, or after only some images were handed over,
+       could leave the estimate to complete normally or leave an image report unanswered
+     - Serious
+     - The engine's abort rule decides: a tag aborted before the engine accepts its answer
+       completes as ``ABORTED``. Once the list passes its checks, every image is handed to
+       the fast path, which answers once, on the last image.
+     - top_est_errors (aborts while images load and right after the list read), job engine
+       unit test (aborts at each step of an estimate)
+   * - 35
+     - A bad list entry, a list read error or an abort during the list read left the slot
+       use count taken at fetch
+     - Serious
+     - The use count is returned with every completion of the tag.
+     - Every top-level test ends by reading USE of every slot, top_est_errors, job engine
+       unit test
+   * - 36
+     - An abort followed by a bad list entry, or an abort after the record's B response,
+       could be reported by either outcome
+     - Minor
+     - The specification states that the abort rule decides over the order of outcomes.
+     - top_est_errors, job engine unit test
+   * - 37
+     - The list is read through the ring client, and an error on a ring access halted the
+       engine, so one bad list would stall every tag
+     - Serious
+     - A read error on an estimate's list fails only that estimate as ``READ_ERROR``. Only
+       submission fetches and completion writes halt the engine.
+     - top_est_errors (read error on the list), EstListReadError_C, job engine unit test
+   * - 38
+     - With NIMG = 4 and a bad address in the fourth list entry, one reading checked the
+       entry and the other ignored it
+     - Minor
+     - List entry j holds image j + 1, and entries at or past NIMG - 1 are ignored.
+     - top_est_one and top_est_errors (entries past NIMG)
+   * - 39
+     - At 512 B with 256 punctured bits each image takes 35 beats and the core 32 cycles,
+       so a single ones counter was cleared by the next load before the previous image was
+       reported
+     - Serious
+     - The loader keeps the ones count of each plane and reports from that copy.
+     - bf_decoder unit test (sequences of one to five images at maximum shortening),
+       top_est_geometry
+   * - 40
+     - A record driven from the estimator's registers while its W beat waited could take
+       the first image of the next estimate, and holding the output context until B would
+       stall the next decode's write-out
+     - Minor
+     - The estimator takes no report while its record has not gone out, and the output
+       context is busy only for the record's request and beat. The answer still follows B.
+     - result writer unit test (estimates among decodes with write backpressure),
+       top_est_mix
+   * - 41
+     - With every unit's clock port aligned, a receiving unit with a larger clock tree must
+       pad every input bit of a crossing by about the difference of the two insertions
+     - Minor
+     - Accepted. Registered outputs need no padding, and the receiver pads only against its
+       own insertion and hold, which its hold repair does at BC.
+     - The hold criterion at BC of every unit in ``make pnr``
