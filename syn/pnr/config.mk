@@ -26,7 +26,7 @@ export CORE_AREA = 2 2 28 28
 else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
 # Its 67 register files fill most of a core at half use, and the router cannot pass over
 # them below M5, so the core is given more room.
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 else
@@ -38,6 +38,9 @@ endif
 # PINS
 # The flipping core has about 15,000 ports, more than every second track of its edge holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# TIMING
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/unit_report.tcl

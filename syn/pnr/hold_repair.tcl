@@ -1,0 +1,9 @@
+# HOLD REPAIR PAST THE DEFAULT BUFFER CAP
+# Inputs are timed to arrive 5% of the period after the edge at the clock port, while the
+# registers and register files of a large unit see the clock 200 to 650 ps later. Units
+# with thousands of input bits need more hold buffers than the 20% of their instances that
+# repair_timing adds by default, so the repair after the clock tree is run again with a
+# higher cap.
+repair_timing -hold -hold_margin 0 -max_buffer_percent 60
+detailed_placement
+check_placement -verbose
