@@ -10,6 +10,22 @@ set m5 [[ord::get_db_tech] findLayer M5]
 set outside [expr {round(0.05 * $dbu)}]
 set inside [expr {round(0.2 * $dbu)}]
 
+# Supply stripes on M5, which block the layer already
+set stripes {}
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {POWER GROUND}} {
+    continue
+  }
+  foreach swire [$net getSWires] {
+    foreach wire [$swire getWires] {
+      if {[$wire isVia] || [$wire getTechLayer] ne $m5} {
+        continue
+      }
+      lappend stripes [list [$wire xMin] [$wire yMin] [$wire xMax] [$wire yMax]]
+    }
+  }
+}
+
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -36,12 +52,39 @@ foreach inst [$block getInsts] {
 
   # Keepout from just outside the pin edge to a little inside the macro
   set box [$inst getBBox]
+  set y0 [$box yMin]
+  set y1 [$box yMax]
   if {$left - [$box xMin] < [$box xMax] - $right} {
-    set x0 [expr {$left - $outside}]
-    set x1 [expr {$right + $inside}]
+    set spans [list [list [expr {$left - $outside}] [expr {$right + $inside}]]]
   } else {
-    set x0 [expr {$left - $inside}]
-    set x1 [expr {$right + $outside}]
+    set spans [list [list [expr {$left - $inside}] [expr {$right + $outside}]]]
   }
-  odb::dbObstruction_create $block $m5 $x0 [$box yMin] $x1 [$box yMax]
+
+  # Stripes that cross the keepout are cut out of it, so it never overlaps supply metal.
+  foreach stripe $stripes {
+    lassign $stripe sx0 sy0 sx1 sy1
+    if {$sy1 <= $y0 || $sy0 >= $y1} {
+      continue
+    }
+    set kept {}
+    foreach span $spans {
+      lassign $span x0 x1
+      if {$sx1 <= $x0 || $sx0 >= $x1} {
+        lappend kept $span
+        continue
+      }
+      if {$sx0 > $x0} {
+        lappend kept [list $x0 $sx0]
+      }
+      if {$sx1 < $x1} {
+        lappend kept [list $sx1 $x1]
+      }
+    }
+    set spans $kept
+  }
+
+  foreach span $spans {
+    lassign $span x0 x1
+    odb::dbObstruction_create $block $m5 $x0 $y0 $x1 $y1
+  }
 }
