@@ -24,8 +24,7 @@ ifeq ($(DESIGN_NAME),dgn_top)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
 else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
-# Its 67 register files fill most of a core at half use, and the router cannot pass over
-# them below M5, so the core is given more room.
+# Its 67 register files and their halos take about half of the core at this use.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
