@@ -28,6 +28,12 @@ else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+else ifeq ($(DESIGN_NAME),dgn_ms_cnu)
+# Hold repair pads its many input paths and must leave setup slack for the routed wires.
+export CORE_UTILIZATION = 55
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export SETUP_SLACK_MARGIN = 50
 else
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
