@@ -308,8 +308,10 @@ meet them (`scripts/pnr_ports.py`), and wires that run from one box to another o
 straight to a block port belong to no unit.
 
 The settings are in `syn/pnr/`: the unit list (`units.mk`), the flow configuration
-(`config.mk`), one constraints file for every unit (`unit.sdc`) and the report hook of the
-last step (`unit_report.tcl`). `scripts/pnr_table.py` reads each unit's reports and prints
+(`config.mk`), one constraints file for every unit (`unit.sdc`), the pin keepout of the
+register files (`macro_pin_keepout.tcl`, before global routing), a second hold repair
+(`hold_repair.tcl`, after the clock tree) and the report hook of the last step
+(`unit_report.tcl`). `scripts/pnr_table.py` reads each unit's reports and prints
 the table below. It fails on a missing report or section and on a line it cannot read,
 and `make pnr` exits non-zero when any unit misses a criterion: every net routed, no
 router DRC violation, no negative setup slack at the WC corner and no negative hold slack
@@ -361,6 +363,42 @@ row state and message units work lane by lane, so it can only be split into lane
 which takes a change of `dgn_ms_cnu` into slice modules. The pass modules of
 `dgn_ms_decoder` are flattened into its shell, so a new pass module changes no setting.
 
+### Register file pins
+
+The register files of the platform carry their signal pins along one long edge, as 24 nm
+squares on M4, and block M1 to M4 over the rest of the macro. In the 128 x 64 file the
+M4 supply rails, 96 nm wide, start 24 nm inside the pin edge, and the technology asks for
+72 nm between such wide metal and any other. Router metal that reaches past a pin into
+the macro therefore violates spacing, and 105 of the 210 pins lie level with a rail or
+within 24 nm of one. The 32 x 46 and 64 x 64 files keep their rails 72 nm from the pins,
+which is why the 32 x 46 files of `code_table` and `job_engine` routed cleanly.
+
+The router enters a pin from M5 wherever an M5 track crosses the pin column. The M4
+enclosure of that via, and the patch that the router adds for the M4 minimum area, then
+extend past the pin onto or beside the rails. On a test layout of six 128 x 64 files with
+registers on every pin, every fault lay within half a micron of a pin edge, as in the
+earlier unit runs. They were shorts, spacing and end-of-line violations against VDD and
+VSS, and shorts between neighbouring pins that took the one M5 track over the column. How
+many a macro got followed where its pin column fell on the 48 nm grid of M5 tracks. With
+the same 2 um halo and the platform's power grid, the keepout below removed them all.
+
+`macro_pin_keepout.tcl` puts a routing obstruction on M5 over the pin column of every
+macro, from 50 nm outside the pin edge to 200 nm inside the macro, with the supply
+stripes that cross it cut out. The router then reaches each pin along its own M4 track
+from outside the macro, and the wire ends within the pin. The halo stays at the
+platform's 2 um, and the macros keep the places and orientations of the macro placer.
+
+| Unit | Register files | DRC before | DRC with the keepout |
+|---|---|---|---|
+| `bf_decoder` | 8 of 128 x 64 | 468 | 0 |
+| `ms_datapath` | 28 of 128 x 64, 39 of 32 x 46 | 1,439 at 30% core use, nets unrouted | 0 at 40% and at 45% |
+| `ms_cnu` | 16 of 128 x 64 | 2,205 | 0 |
+
+The counts are the router's DRC violations at the end of `make pnr-<unit>`. Note that
+`drt::check_drc` on a routed unit also lists the places where the keepout comes closer to
+a supply stripe than metal spacing (17 in `ms_datapath`). The keepout is no metal and
+is not written to GDS, so these are no faults.
+
 ### Results
 
 The table comes from `scripts/pnr_table.py` after the route. Cells and area are those of
@@ -368,11 +406,17 @@ the routed unit, with its buffers, clock tree and tie cells and without taps and
 Time is synthesis and layout of the unit in seconds, on 4 of 8 cores that other jobs
 shared. `code_table` and `ms_decoder` were laid out again on the current RTL, after the
 bounded read port of the code table and the split of the min-sum shell into its passes.
+`bf_decoder`, `ms_datapath` and `ms_cnu` ran with the pin keepout, `bf_decoder` and
+`ms_cnu` with its first form, which did not yet cut the supply stripes out. `bf_decoder`
+was laid out on the RTL in which the syndrome sets still sit in the decoder.
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bf_core | 347,256 | 0 | 65,322 | 39,766 | 61 | -114.6 | -234990.0 | 30.1 | 0 | 0 | 0 | 2043 | miss |
 | bf_flip_plane | 225,280 | 0 | 60,156 | 32,874 | 55 | 227.3 | 0.0 | 43.9 | 0 | 0 | 0 | 480 | met |
+| bf_decoder | 211,236 | 8 | 39,543 | 27,929 | 71 | 13.3 | 0.0 | 40.5 | 0 | 0 | 0 | 4378 | met |
+| ms_cnu | 583,302 | 16 | 131,760 | 79,945 | 61 | -50.2 | -3622.7 | 34.6 | 0 | 0 | 0 | 6167 | miss |
+| ms_datapath | 126,152 | 67 | 42,174 | 25,511 | 60 | 430.0 | 0.0 | 23.1 | 0 | 0 | 0 | 1506 | met |
 | ms_seq | 53,454 | 0 | 14,657 | 7,723 | 53 | 990.0 | 0.0 | 33.6 | 0 | 0 | 0 | 140 | met |
 | ms_decoder | 49,514 | 0 | 9,996 | 5,550 | 56 | 56.6 | 0.0 | 11.6 | 0 | 0 | 0 | 102 | met |
 | axi_mgr | 105,052 | 0 | 26,534 | 14,740 | 56 | 676.5 | 0.0 | 34.8 | 0 | 0 | 0 | 230 | met |
@@ -390,29 +434,40 @@ cycle, so the core's 60% of the period is not enough for it, and a register stag
 would add a word to the lag of the decision rule. Its first run was stopped after the
 clock tree at 38 ps short, and the second gave the row above.
 
-Three units have no row, because their route left DRC violations and the final report
-stopped at extraction:
+`ms_cnu` routes without a DRC violation and meets hold, but misses setup by 50.2 ps at WC
+on 118 endpoints. All of them are row-state registers (`min1_q`, `min2_q`, `acc_min1_q`,
+`acc_min2_q`) reached from the update inputs (`upd_q_i`). After global routing the worst
+end was 12.1 ps short at the message outputs (`wr_mag_o`), and the routed wires took the
+rest from the row-state paths.
 
-- `bf_decoder` routes with 468 DRC violations (673 before its syndrome-set fix and 489
-  before the port script stopped turning its output `ct_bf_plane_o` into an input). All
-  lie at the pin edges of its 128 x 64 register files, where the router finds the pins
-  hemmed in by obstructions or supply wires. Timing met after global routing (WNS +12 ps
-  at WC in the second run).
-- `ms_datapath` routes with 1,439 DRC violations at 30% core use and 4,389 at 50%, at the
-  same register files, and nets are left unrouted. The 32 x 46 register files of
-  `code_table` and `job_engine` route cleanly with the same 2 um halo.
-- `ms_cnu` routes with 2,205 DRC violations, again at the pin edges of its 128 x 64
-  register files (the edge signs). Setup missed by 41 ps at WC after global routing
-  (`old_mag_o`), and by 590 ps after the clock tree of its first run, which was stopped for
-  time. Its 421,147 cells make a core of about 360 um, and the message outputs leave from
-  registers spread over all of it.
+Hold decides much of the cell count of the three units with register files. Inputs are
+timed to arrive 5% of the period after the edge at the clock port, while the clock trees
+reach the registers and register files 207 to 470 ps (`bf_decoder`), 269 to 558 ps
+(`ms_datapath`) and 302 to 665 ps (`ms_cnu`) after it, so hold repair pads every input
+path by the difference. Where an input net feeds both short and long paths, part of the
+padding sits on the shared wire and delays the long path as well, which is what the
+failing paths of `ms_cnu` carry. Hold repair also stops at a buffer count of 20% of the
+instances. The first `ms_datapath` run, at 40% core use, stopped there after the clock
+tree and again after global routing, and its routed layout missed hold by 49.3 ps at BC on
+2,360 endpoints, mostly write data pins of the register files. `hold_repair.tcl` therefore
+runs the repair after the clock tree once more with a cap of 60%. In the second run, at
+45%, the three repairs added 50,813 hold buffers, 40% of its routed cells, and hold met.
+`bf_decoder` (62,758 hold buffers) and `ms_cnu` ran before this script was added.
 
-The eleven units in the table add up to 124,882 um2 of routed cell area, macros included.
-By synthesis in `make pnr`, all fourteen units gave 213,988 um2 against 210,676 um2 for
-the whole block by `make synth` on the same RTL (the current RTL gives 210,456 um2). The
-units ran as separate make targets, two at a time, while other jobs loaded the machine
-(load 10 to 30 on 8 cores). Their rows add up to 3,913 s, and `make pnr` as one call has
-not been timed.
+Both shares of the port budget are timed against an ideal clock at the port, so a unit
+with a deep clock tree pays its whole insertion delay in hold padding on its inputs. A
+budget that counts the insertion delay of the driving unit would remove most of that
+padding, and with it the setup loss of `ms_cnu`. Splitting `dgn_ms_cnu` into lane slices
+would shorten its clock tree as well.
+
+The fourteen units in the table add up to 258,267 um2 of routed cell area, macros
+included, and 435,389 um2 of core. By synthesis in `make pnr`, all fourteen units gave
+213,988 um2 against 210,676 um2 for the whole block by `make synth` on the same RTL (the
+current RTL gives 210,456 um2). The three units with register files grew by 29,646 um2
+from synthesis to the route, mostly in hold buffers. The units ran as separate make
+targets, two or three at a time, while other jobs loaded the machine (load 10 to 30 on 8
+cores), and `bf_decoder` had 2 cores. Their rows add up to 15,964 s, and `make pnr` as one
+call has not been timed.
 
 ## Gate-level runs and equivalence
 
