@@ -9,6 +9,7 @@ set dbu [$block getDbUnitsPerMicron]
 set m5 [[ord::get_db_tech] findLayer M5]
 set outside [expr {round(0.05 * $dbu)}]
 set inside [expr {round(0.2 * $dbu)}]
+set stripe_space [expr {round(0.072 * $dbu)}]
 
 # Supply stripes on M5, which block the layer already
 set stripes {}
@@ -60,9 +61,12 @@ foreach inst [$block getInsts] {
     set spans [list [list [expr {$left - $inside}] [expr {$right + $outside}]]]
   }
 
-  # Stripes that cross the keepout are cut out of it, so it never overlaps supply metal.
+  # Stripes that cross the keepout are cut out of it with the spacing of wide metal, as no
+  # wire could use that room anyway.
   foreach stripe $stripes {
     lassign $stripe sx0 sy0 sx1 sy1
+    set sx0 [expr {$sx0 - $stripe_space}]
+    set sx1 [expr {$sx1 + $stripe_space}]
     if {$sy1 <= $y0 || $sy0 >= $y1} {
       continue
     }
