@@ -383,8 +383,8 @@ many a macro got followed where its pin column fell on the 48 nm grid of M5 trac
 the same 2 um halo and the platform's power grid, the keepout below removed them all.
 
 `macro_pin_keepout.tcl` puts a routing obstruction on M5 over the pin column of every
-macro, from 50 nm outside the pin edge to 200 nm inside the macro, with the supply
-stripes that cross it cut out. The router then reaches each pin along its own M4 track
+macro, from 50 nm outside the pin edge to 200 nm inside the macro. Supply stripes that
+cross it are cut out of it with the 72 nm of wide metal around them. The router then reaches each pin along its own M4 track
 from outside the macro, and the wire ends within the pin. The halo stays at the
 platform's 2 um, and the macros keep the places and orientations of the macro placer.
 
@@ -394,10 +394,11 @@ platform's 2 um, and the macros keep the places and orientations of the macro pl
 | `ms_datapath` | 28 of 128 x 64, 39 of 32 x 46 | 1,439 at 30% core use, nets unrouted | 0 at 40% and at 45% |
 | `ms_cnu` | 16 of 128 x 64 | 2,205 | 0 |
 
-The counts are the router's DRC violations at the end of `make pnr-<unit>`. Note that
-`drt::check_drc` on a routed unit also lists the places where the keepout comes closer to
-a supply stripe than metal spacing (17 in `ms_datapath`). The keepout is no metal and
-is not written to GDS, so these are no faults.
+The counts are the router's DRC violations at the end of `make pnr-<unit>`. The rows of
+the table below were routed with earlier forms of the keepout, which overlapped the
+stripes or came closer to them than metal spacing. `drt::check_drc` lists those places on
+the routed units (2 in `bf_decoder`, 17 in `ms_datapath`), although the keepout is no metal
+and is not written to GDS. The router leaves them out of its count.
 
 ### Results
 
