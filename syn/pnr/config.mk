@@ -8,6 +8,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export MACRO_PLACE_HALO = 2 2
+export PRE_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/macro_pin_keepout.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -23,11 +24,16 @@ ifeq ($(DESIGN_NAME),dgn_top)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
 else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
-# Its 67 register files fill most of a core at half use, and the router cannot pass over
-# them below M5, so the core is given more room.
-export CORE_UTILIZATION = 30
+# Its 67 register files and their halos take about half of the core at this use.
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+else ifeq ($(DESIGN_NAME),dgn_ms_cnu)
+# Hold repair pads its many input paths and must leave setup slack for the routed wires.
+export CORE_UTILIZATION = 55
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export SETUP_SLACK_MARGIN = 50
 else
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
@@ -37,6 +43,9 @@ endif
 # PINS
 # The flipping core has about 15,000 ports, more than every second track of its edge holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# TIMING
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/unit_report.tcl
