@@ -1,8 +1,9 @@
 # UNITS OF THE LAYOUT
 # Each unit is a top module with the children that are laid out apart kept as black boxes.
 # Every other module below it is flattened into it.
-PNR_UNITS = bf_core bf_flip_plane bf_decoder ms_cnu ms_datapath ms_seq ms_decoder \
-  axi_mgr code_table encoder job_engine result_writer regs top
+# The longest layouts come first, so the parallel jobs of make pnr end close together.
+PNR_UNITS = ms_cnu bf_core ms_datapath bf_decoder bf_flip_plane axi_mgr ms_seq ms_decoder \
+  code_table encoder job_engine result_writer regs top
 
 PNR_TOP_top = dgn_top
 PNR_BOXES_top = dgn_regs dgn_code_table dgn_job_engine dgn_axi_mgr dgn_bf_decoder \
