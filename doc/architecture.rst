@@ -145,6 +145,18 @@ Punctured bits are the only unknown bits of their checks in the last parity row.
 the load, one step sets their flip bits from row MB-1 of the syndrome and removes them
 from rows MB-1 and MB-2, so the iterations start from values that satisfy the last row.
 
+Estimate images
+---------------
+
+An estimate image loads like a sector and takes its plane in turn, so the core weighs one
+image while the next loads. The loader also counts the ones of the column stream, which
+already holds zeros at the shortened and punctured positions, in four registered 64-bit
+quarters and then one 16-bit count per plane. Each plane keeps its own count because the
+next image starts to load before the previous one is reported. For an estimate the core
+takes a cap of 0, so it runs the punctured start and the syndrome weight and no
+iteration. The image is reported with its weight, its ones and its index, and its plane
+is freed when the writer takes the report, as for a failed decode. These add 92 flops.
+
 Stop rule
 ---------
 
@@ -176,9 +188,8 @@ Estimates
 ~~~~~~~~~
 
 An estimate reaches the writer as one report per image, back to back from image 0. The
-writer takes each report at once and reads no columns. The plane of a converged image
-is released through done, sent down the read-tag pipeline so that it stays in order with
-the releases of the decodes before it, three cycles after the report was taken. Two
+writer takes each report at once and reads no columns, and sends no done, because the
+decoder frees an estimate image's plane when the report is taken. Two
 flags gather over the images of the job (an image aborted, an image with a read error).
 On the last image the writer queues the response, and when neither flag is set it also
 queues a record write in the output queue.
@@ -215,9 +226,7 @@ dword, because a single select drove all 289 data and strobe bits through a buff
 that took most of the output's share of the period. Synthesis of the writer alone
 (``make pnr-syn-result_writer``) counts 2,573 flop bits, 298 more than without estimates
 (242 in the estimator, 56 in the writer), and meets 2.5 ns with 263 ps to spare, the
-estimator's latest path being the divider set-up. ``make synth`` of the whole block does
-not see them yet, because the flipping decoder never reports an estimate image and the
-estimate path is removed as constant.
+estimator's latest path being the divider set-up.
 
 Encoder
 =======
@@ -341,8 +350,6 @@ The list step adds 162 flops to the engine: the four list addresses (4 x 35), it
 estimate fields of the command register (5). The descriptor store keeps the same macros.
 Synthesis of ``dgn_job_engine`` alone at the slow corner counted 28,443 bits before and
 28,605 after, with every path inside 2.5 ns (the list entry check has 294 ps to spare).
-The storage budget below was measured before the estimate job. The top was not
-synthesized again, so its margin is taken as 2,213 - 162 = 2,051 bits.
 
 AXI manager
 ===========
@@ -488,8 +495,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 765,787 bits (235,291 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 2,213 under the limit. The stores as built:
+``make synth`` counts 766,391 bits (235,895 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 1,609 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -510,7 +517,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
    * - Other min-sum flops
      - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell and
        decision FIFO
-     - 28,698
+     - 28,699
    * - Channel planes
      - 2 x 150 x 256: 8 register files of 128 x 64 and two 22-row flop tails
      - 76,800
@@ -525,17 +532,18 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
        flipping-core copies
      - 37,073
    * - Job engine
-     - descriptor and completion stores in 16 register files of 32 x 46, job table
-     - 28,407
+     - descriptor and completion stores in 16 register files of 32 x 46, job table, list
+       step of estimates
+     - 28,569
    * - AXI manager
      - four 16 x 288 write buffers (18,432), issue queues and slices
-     - 23,372
-   * - Encoder, result writer, registers and the rest of the fast path
+     - 23,389
+   * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
-     - 15,085
+     - 15,509
    * - Total
      - 
-     - 765,787
+     - 766,391
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -543,7 +551,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 2,213 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 1,609 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -565,47 +573,47 @@ units of the top kept as modules):
      - Macros um2
      - Logic um2
    * - ``dgn_ms_decoder``
-     - 118,042
-     - 34,544
+     - 118,043
+     - 34,545
      - 83
      - 15,322
-     - 45,661
+     - 45,724
    * - ``dgn_bf_decoder``
-     - 65,804
-     - 19,246
+     - 65,901
+     - 19,280
      - 8
      - 2,202
-     - 59,394
+     - 59,574
    * - ``dgn_axi_mgr``
-     - 23,372
-     - 6,886
+     - 23,389
+     - 6,891
      - 0
      - 0
-     - 5,563
+     - 5,548
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,323
+     - 3,379
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,482
+     - 4,475
    * - ``dgn_job_engine``
-     - 4,855
-     - 1,469
+     - 5,017
+     - 1,517
      - 16
      - 1,319
-     - 1,481
+     - 1,596
    * - ``dgn_result_writer``
-     - 2,248
-     - 700
+     - 2,575
+     - 805
      - 0
      - 0
-     - 1,037
+     - 1,186
    * - ``dgn_regs``
      - 424
      - 161
@@ -613,7 +621,7 @@ units of the top kept as modules):
      - 0
      - 143
 
-The block's cell area is 210,456 um2. Moving the code table from 22,880 reset flops with
+The block's cell area is 211,189 um2. Moving the code table from 22,880 reset flops with
 four read ports into register files, before the min-sum engine was added, changed the
 block from 121,406 to 110,239 um2 and from 204,283 to 218,121 counted bits: the 16 new
 macros count at full capacity and the flipping core keeps two copies in flops, while the

@@ -453,11 +453,11 @@ module dgn_regs
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
 
   // ERROR LOG
-  logic err_ring;
+  logic err_cpl;
 
-  // Ring fetch reads and completion writes log the engine's halt CID.
-  assign err_ring = axi_err_i.write ? (axi_err_i.client == 2'(WR_CPL))
-                                    : (axi_err_i.client == 2'(RD_RING));
+  // Only a failed completion write logs the engine's halt CID. Ring reads carry no CID, and
+  // an estimate's list read goes through the ring client without halting the engine.
+  assign err_cpl = axi_err_i.write && axi_err_i.client == 2'(WR_CPL);
 
   always_comb begin
     err_valid_d  = err_valid_q;
@@ -484,13 +484,13 @@ module dgn_regs
       err_resp_d   = axi_err_i.resp;
       err_write_d  = axi_err_i.write;
       err_client_d = axi_err_i.client;
-      err_cid_d    = err_ring ? eng_status_i.halt_cid : '0;
+      err_cid_d    = err_cpl ? eng_status_i.halt_cid : '0;
       if (err_count_d != '1) begin
         err_count_d = err_count_d + 1'b1;
       end
     end else if (err_valid_d && eng_status_i.halted) begin
       // The engine sets its halt CID after the error response, so follow it while halted.
-      if (err_write_d ? (err_client_d == 2'(WR_CPL)) : (err_client_d == 2'(RD_RING))) begin
+      if (err_write_d && err_client_d == 2'(WR_CPL)) begin
         err_cid_d = eng_status_i.halt_cid;
       end
     end
