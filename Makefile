@@ -557,6 +557,32 @@ formal-m39-m41:
 	done
 	@echo "formal-m39-m41: M39 and M41 proved, planted changes caught"
 
+# Estimator against M54, with a planted change that the harness must catch. The free task drops
+# the image index rule and must fail, because M54 is equivalent only under it. Outside CI with the
+# other mutant proofs.
+M54_OUT := $(BUILD)/formal/m54
+M54_SBY = M54_MUTANTS=$(abspath $(M54_OUT))/mutants $(SBY) -f --prefix $(M54_OUT)/m54 formal/m54_equiv.sby
+.PHONY: formal-m54
+formal-m54:
+	@rm -rf $(M54_OUT) && mkdir -p $(M54_OUT)
+	$(PYTHON) formal/equiv_mutant.py --id M54 --out $(M54_OUT)/mutants/m54/dgn_estimator_mutant.sv
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_estimator.sv --line 157 \
+	  --old "    for (int k = 0; k < IMAGES_MAX; k++) begin" --new "    for (int k = 0; k < IMAGES_MAX - 1; k++) begin" \
+	  --out $(M54_OUT)/mutants/m54_check/dgn_estimator_mutant.sv
+	@log=$(M54_OUT)/equiv.log; \
+	$(M54_SBY) equiv > $$log 2>&1 \
+	  || { grep -E 'failed assertion|ERROR|DONE' $$log; echo "FAIL formal-m54 equiv"; exit 1; }; \
+	grep -E '\] DONE \(' $$log
+	@log=$(M54_OUT)/check.log; \
+	$(M54_SBY) check > $$log 2>&1; \
+	grep -q 'DONE (FAIL' $$log && grep -q 'failed assertion' $$log \
+	  || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m54: planted change not caught"; exit 1; }
+	@log=$(M54_OUT)/free.log; \
+	$(M54_SBY) free > $$log 2>&1; \
+	grep -q 'DONE (FAIL' $$log && grep -q 'failed assertion.*outputs_f' $$log \
+	  || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m54: M54 equal with an image index past the last image"; exit 1; }
+	@echo "formal-m54: M54 proved for image indices up to 4, planted change caught, free index caught"
+
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
 MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder
