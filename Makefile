@@ -585,7 +585,7 @@ formal-m54:
 
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
-MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder
+MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder estimator
 # Rows of the min-sum units and the soft combiner. M39 is listed but not simulated: its
 # Verilator model runs too slowly for the script's time limit, and waivers.csv names the
 # proof that replaces the run (dv/mutants/README.rst).
