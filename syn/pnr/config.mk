@@ -28,12 +28,8 @@ else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-else ifeq ($(DESIGN_NAME),dgn_ms_cnu)
-# Hold repair pads its many input paths and must leave setup slack for the routed wires.
-export CORE_UTILIZATION = 55
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export SETUP_SLACK_MARGIN = 50
+# Its input paths need more hold buffers than the first repair may add.
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 else
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
@@ -43,9 +39,6 @@ endif
 # PINS
 # The flipping core has about 15,000 ports, more than every second track of its edge holds.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
-# TIMING
-export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/unit_report.tcl
