@@ -439,7 +439,11 @@ clock tree at 38 ps short, and the second gave the row above.
 on 118 endpoints. All of them are row-state registers (`min1_q`, `min2_q`, `acc_min1_q`,
 `acc_min2_q`) reached from the update inputs (`upd_q_i`). After global routing the worst
 end was 12.1 ps short at the message outputs (`wr_mag_o`), and the routed wires took the
-rest from the row-state paths.
+rest from the row-state paths. A second run at 55% core use, with a 50 ps setup margin for
+the repairs after the clock tree and global routing and the second hold repair below,
+added half as many hold buffers again and ended 165.9 ps short on 645 endpoints, mostly the
+message outputs (`old_mag_o`, `wr_mag_o`), in a core of 119,738 um2. The row is the first
+run, at 50%, and the settings are back to it.
 
 Hold decides much of the cell count of the three units with register files. Inputs are
 timed to arrive 5% of the period after the edge at the clock port, while the clock trees
@@ -451,9 +455,10 @@ failing paths of `ms_cnu` carry. Hold repair also stops at a buffer count of 20%
 instances. The first `ms_datapath` run, at 40% core use, stopped there after the clock
 tree and again after global routing, and its routed layout missed hold by 49.3 ps at BC on
 2,360 endpoints, mostly write data pins of the register files. `hold_repair.tcl` therefore
-runs the repair after the clock tree once more with a cap of 60%. In the second run, at
-45%, the three repairs added 50,813 hold buffers, 40% of its routed cells, and hold met.
-`bf_decoder` (62,758 hold buffers) and `ms_cnu` ran before this script was added.
+runs the repair after the clock tree once more with a cap of 60%, for `ms_datapath` alone.
+In its second run, at 45%, the three repairs added 50,813 hold buffers, 40% of its routed
+cells, and hold met. `bf_decoder` met hold without the script (62,758 hold buffers), and in
+`ms_cnu` the extra padding cost setup.
 
 Both shares of the port budget are timed against an ideal clock at the port, so a unit
 with a deep clock tree pays its whole insertion delay in hold padding on its inputs. A
