@@ -441,9 +441,10 @@ on 118 endpoints. All of them are row-state registers (`min1_q`, `min2_q`, `acc_
 end was 12.1 ps short at the message outputs (`wr_mag_o`), and the routed wires took the
 rest from the row-state paths. A second run at 55% core use, with a 50 ps setup margin for
 the repairs after the clock tree and global routing and the second hold repair below,
-added half as many hold buffers again and ended 165.9 ps short on 645 endpoints, mostly the
-message outputs (`old_mag_o`, `wr_mag_o`), in a core of 119,738 um2. The row is the first
-run, at 50%, and the settings are back to it.
+added 149,429 hold buffers against 105,540 and ended 165.9 ps short on 645 endpoints,
+mostly the message outputs (`old_mag_o`, `wr_mag_o`), in a core of 119,738 um2 (1,818 s,
+with the machine less loaded). The row is the first run, at 50%, and the settings are back
+to it.
 
 Hold decides much of the cell count of the three units with register files. Inputs are
 timed to arrive 5% of the period after the edge at the clock port, while the clock trees
