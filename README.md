@@ -371,7 +371,7 @@ M4 supply rails, 96 nm wide, start 24 nm inside the pin edge, and the technology
 72 nm between such wide metal and any other. Router metal that reaches past a pin into
 the macro therefore violates spacing, and 105 of the 210 pins lie level with a rail or
 within 24 nm of one. The 32 x 46 and 64 x 64 files keep their rails 72 nm from the pins,
-which is why the 32 x 46 files of `code_table` and `job_engine` routed cleanly.
+and the 32 x 46 files of `code_table` and `job_engine` routed cleanly with the same halo.
 
 The router enters a pin from M5 wherever an M5 track crosses the pin column. The M4
 enclosure of that via, and the patch that the router adds for the M4 minimum area, then
@@ -384,9 +384,10 @@ the same 2 um halo and the platform's power grid, the keepout below removed them
 
 `macro_pin_keepout.tcl` puts a routing obstruction on M5 over the pin column of every
 macro, from 50 nm outside the pin edge to 200 nm inside the macro. Supply stripes that
-cross it are cut out of it with the 72 nm of wide metal around them. The router then reaches each pin along its own M4 track
-from outside the macro, and the wire ends within the pin. The halo stays at the
-platform's 2 um, and the macros keep the places and orientations of the macro placer.
+cross it are cut out of it with the 72 nm of wide metal around them. The router then
+reaches each pin along its own M4 track from outside the macro, and the wire ends within
+the pin. The halo stays at the platform's 2 um, and the macros keep the places and
+orientations of the macro placer.
 
 | Unit | Register files | DRC before | DRC with the keepout |
 |---|---|---|---|
