@@ -470,7 +470,7 @@ M4 supply rails, 96 nm wide, start 24 nm inside the pin edge, and the technology
 72 nm between such wide metal and any other. Router metal that reaches past a pin into
 the macro therefore violates spacing, and 105 of the 210 pins lie level with a rail or
 within 24 nm of one. The 32 x 46 and 64 x 64 files keep their rails 72 nm from the pins,
-which is why the 32 x 46 files of `code_table` and `job_engine` routed cleanly.
+and the 32 x 46 files of `code_table` and `job_engine` routed cleanly with the same halo.
 
 The router enters a pin from M5 wherever an M5 track crosses the pin column. The M4
 enclosure of that via, and the patch that the router adds for the M4 minimum area, then
@@ -483,9 +483,10 @@ the same 2 um halo and the platform's power grid, the keepout below removed them
 
 `macro_pin_keepout.tcl` puts a routing obstruction on M5 over the pin column of every
 macro, from 50 nm outside the pin edge to 200 nm inside the macro. Supply stripes that
-cross it are cut out of it with the 72 nm of wide metal around them. The router then reaches each pin along its own M4 track
-from outside the macro, and the wire ends within the pin. The halo stays at the
-platform's 2 um, and the macros keep the places and orientations of the macro placer.
+cross it are cut out of it with the 72 nm of wide metal around them. The router then
+reaches each pin along its own M4 track from outside the macro, and the wire ends within
+the pin. The halo stays at the platform's 2 um, and the macros keep the places and
+orientations of the macro placer.
 
 | Unit | Register files | DRC before | DRC with the keepout |
 |---|---|---|---|
@@ -538,7 +539,12 @@ clock tree at 38 ps short, and the second gave the row above.
 on 118 endpoints. All of them are row-state registers (`min1_q`, `min2_q`, `acc_min1_q`,
 `acc_min2_q`) reached from the update inputs (`upd_q_i`). After global routing the worst
 end was 12.1 ps short at the message outputs (`wr_mag_o`), and the routed wires took the
-rest from the row-state paths.
+rest from the row-state paths. A second run at 55% core use, with a 50 ps setup margin for
+the repairs after the clock tree and global routing and the second hold repair below,
+added 149,429 hold buffers against 105,540 and ended 165.9 ps short on 645 endpoints,
+mostly the message outputs (`old_mag_o`, `wr_mag_o`), in a core of 119,738 um2 (1,818 s,
+with the machine less loaded). The row is the first run, at 50%, and the settings are back
+to it.
 
 Hold decides much of the cell count of the three units with register files. Inputs are
 timed to arrive 5% of the period after the edge at the clock port, while the clock trees
@@ -550,9 +556,10 @@ failing paths of `ms_cnu` carry. Hold repair also stops at a buffer count of 20%
 instances. The first `ms_datapath` run, at 40% core use, stopped there after the clock
 tree and again after global routing, and its routed layout missed hold by 49.3 ps at BC on
 2,360 endpoints, mostly write data pins of the register files. `hold_repair.tcl` therefore
-runs the repair after the clock tree once more with a cap of 60%. In the second run, at
-45%, the three repairs added 50,813 hold buffers, 40% of its routed cells, and hold met.
-`bf_decoder` (62,758 hold buffers) and `ms_cnu` ran before this script was added.
+runs the repair after the clock tree once more with a cap of 60%, for `ms_datapath` alone.
+In its second run, at 45%, the three repairs added 50,813 hold buffers, 40% of its routed
+cells, and hold met. `bf_decoder` met hold without the script (62,758 hold buffers), and in
+`ms_cnu` the extra padding cost setup.
 
 Both shares of the port budget are timed against an ideal clock at the port, so a unit
 with a deep clock tree pays its whole insertion delay in hold padding on its inputs. A
