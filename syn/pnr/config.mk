@@ -28,8 +28,6 @@ else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-# Its input paths need more hold buffers than the first repair may add.
-export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 else
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
@@ -37,8 +35,12 @@ export CORE_MARGIN = 2
 endif
 
 # PINS
-# The flipping core has about 15,000 ports, more than every second track of its edge holds.
+# The flipping core has about 5,000 ports, and its core edge holds them only at one-track spacing.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# TIMING
+# Input paths of the large units need more hold buffers than the first repair may add.
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/unit_report.tcl
