@@ -55,6 +55,9 @@ start.
 - Escalation from bit flipping to hard and soft min-sum by the job's first and last stage,
   with statistics of every stage
 - AXI4 manager with 16 read and 16 write bursts outstanding and error handling
+- Read-threshold estimate job: the syndrome weight and ones count of up to five reads
+  taken a threshold step apart, weighed on the fast path without decoding, with the run
+  of least weights and a parabola-refined offset in a 32-byte record
 
 The interface is specified in `doc/interface.rst`, the implementation is described in
 `doc/architecture.rst`, and `doc/design_review.rst` lists the review findings and the
@@ -134,6 +137,44 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after 6 listed exclusions (98.3% and 99.3% before), 132 of 132 cover points | `make coverage` |
+
+### Read-threshold estimate
+
+An estimate job (opcode 3) names up to five reads of one sector at thresholds one step
+apart. The fast path weighs each read after the punctured start, without iterating, and
+the loader counts its ones, so a read far from the valley (nearly all zeros or all ones)
+is kept out of the search. The record gives every read's weight and ones count, the run
+of least weights with its edge flags, and a refined offset in eighths of a step from the
+parabola through the least weight and its neighbours. The rules and the record are in
+*Dungun-LDPC interface specification*, section *Estimate jobs*.
+
+`make est-track-full` (outside CI, 1,000 frames a point) runs the bit-exact model on a
+two-level channel whose levels have drifted (cells storing 0 at +1 + d0, cells storing 1
+at -1 + d1, sigma 0.35), with five reads at -0.2 + 0.1 k and scrambled data. The estimate
+(FIRST + OFFSET / 8 steps for a refined run, the run's centre otherwise) is compared with
+the threshold of least raw BER of the Gaussian model, (d0 + d1) / 2. Mean error in steps:
+
+| d0, d1 | Best threshold, steps from read 0 | Rate 0.915 | Rate 0.890 | Rate 0.867 |
+|---|---|---|---|---|
+| 0, 0 | 2.00 | 0.091 | 0.086 | 0.080 |
+| -0.06, -0.02 | 1.60 | 0.107 | 0.098 | 0.103 |
+| +0.05, +0.08 | 2.65 | 0.101 | 0.101 | 0.098 |
+| -0.15, -0.05 | 1.00 | 0.073 | 0.074 | 0.072 |
+| +0.12, +0.18 | 3.50 | 0.297 | 0.298 | 0.304 |
+| -0.20, +0.04 | 1.20 | 0.088 | 0.086 | 0.083 |
+
+The worst error of any frame was 0.500 steps, and the mean over all 18,000 frames 0.124
+steps. The bounds, a mean under half a step and a worst under one step, come from the
+sampling: the least read alone is within half a step of the valley, and the refinement
+moves it by at most half a step. `make est-track` checks the same bounds at 20 frames a
+point in CI. At the point whose valley lies half a step inside the last read, about half
+the frames set EDGE_HI, which stops the refinement, and the mean error is largest there.
+
+On the fast path an estimate costs a sector load per read. In `make test-top_est_throughput`
+64 sectors took 15,798 cycles alone and 24,920 with eight five-read estimates among them
+(seed 1, simulator). The test's bound of 26,568 cycles takes the specification's cost,
+five sector times and the list read's latency for each estimate, with the sector time of
+the run alone. The estimates added exactly the load bursts of their reads.
 
 ### Min-sum defaults
 
