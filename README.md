@@ -63,33 +63,43 @@ The interface is specified in `doc/interface.rst`, the implementation is describ
 `doc/architecture.rst`, and `doc/design_review.rst` lists the review findings and the
 tests that cover them. Software uses `sw/dgn_regs.h` and `sw/dgn_default_codes.h`.
 
-## Release 1.0
+## Release status
 
-Release 1.0 contains every unit of the requirements: the APB registers and interrupt,
-the code table with four protected slots, the job engine with 64 tags, abort and
-escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the soft combiner,
-the bit-flipping decoder, and the layered min-sum decoder with its check-node unit, APP
-memory, circulant network and layer sequencer, with the statistics of every stage. No
-feature is left unbuilt, and no data corruption or hang is known. The layout misses its
-criteria in four of its fourteen units after two attempts each, and the equivalence of
-the routed netlists lacks one unit that has no routed netlist. Both are listed under
-*Known issues*, with the best figures reached.
+Release 1.1 adds the read-threshold estimate job to the units of release 1.0: the APB
+registers and interrupt, the code table with four protected slots, the job engine with 64
+tags, abort and escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the
+soft combiner, the bit-flipping decoder, and the layered min-sum decoder with its
+check-node unit, APP memory, circulant network and layer sequencer, with the statistics of
+every stage. No data corruption or hang is known. The other later work of the
+requirements is not built (*Known issues*).
+
+Release 1.1 is not signed off, because `make pnr` fails. The criteria of a release stand
+as follows:
+
+| Criterion | Status | Measured by |
+|---|---|---|
+| Self-checking unit and top-level tests, the model's checks | pass | `make test` |
+| Line and branch coverage of 90% and every cover point | pass | `make coverage` |
+| Formal proofs | pass | `make formal` |
+| Mutants, every row killed or proved equivalent, at most two waived | pass | `make mutants` |
+| Lint and elaboration | pass | `make lint`, `make elab` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass | `make synth` |
+| Every unit routed with every net, no DRC violation, setup met at WC and hold at BC | fails (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | not run on the current layout | `make pnr-equiv` |
+| The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
 
 | Target of the requirements | Figure | Measured by |
 |---|---|---|
 | Fast path at least 3.0 GB/s per instance | 5.36 and 5.39 GB/s (seeds 1 and 2) | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | 13,757 and 13,732 cycles with and without soft jobs | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 765,787 bits, 19.9 per bit | `make synth` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 766,391 bits, 19.96 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 26 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
-| Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test | `make formal`, `make test` |
+| Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK` | `make formal`, `make test` |
 | Exactly one completion a job, under abort | proved at 4 tags, and checked in every top-level test | `make formal`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by synthesis with 286 ps to spare; after the route, met in 10 of 14 units, `bf_core` 115 ps short | `make synth`, `make pnr` |
-| Every routed unit equal to its RTL | 13 of 14 units proved, `ms_datapath` has no routed netlist | `make pnr-equiv` |
-| The synthesized netlist passes a top-level test, and leaves reset from X with every control output known | passes (job mix of encode, bit flipping and min-sum, seeds 1 and 2), every control output known | `make gate-sim` |
-| Line and branch coverage of 90% and every cover point | 99.9% of lines, 99.7% of branches, 132 of 132 cover points | `make coverage` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 251 ps to spare; not met by every routed unit (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -125,14 +135,16 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 286 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +121.3 ps, total negative slack 0 | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 765,787 bits (235,291 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.9 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 210,456 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 251 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | -707.4 ps, total negative slack -16,713 ps, on the read enables and read region of the APP memory, nets to 67 register files that synthesis left unbuffered (see *Known issues*) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,391 bits (235,895 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 211,189 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_core` misses setup by 115 ps at WC, and `bf_decoder`, `ms_datapath` and `ms_cnu` leave DRC violations at their 128 x 64 register files (see *Layout*) | `make pnr` |
 | Equivalence of every routed unit to its RTL | every unit proved | 13 of 14 proved; `ms_datapath` has no routed netlist (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
+| Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,920 cycles against a bound of 26,568 (15,798 alone); the loads alone at 6.84 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
+| Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 50 rows: 45 killed, M32 and M41 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived; 984 s with `MUTANT_FLAGS="--jobs 3"` | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
@@ -435,7 +447,7 @@ cover them:
 | Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 900 to 1,430 ps of logic on the receiving side |
 | Circulants of the flipping core | `code_table` `bf_circs_o` by 600 | `bf_core` `ct_bf_circs_i` at 850, leaving 1,650 | 1,430 ps into the flips of the lanes |
 | Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
-| Syndrome update | `bf_core` `syn_update_o` by 1,650, `bf_decoder` row flags by 1,100 | `bf_decoder` at 1,900, `bf_core` row flags at 1,350 | Rotate-back and XOR of the eight lanes, 1,615 ps in the last layout |
+| Syndrome update | `bf_core` `syn_update_o` by 1,650, `bf_decoder` row flags by 1,100 | `bf_decoder` at 1,900, `bf_core` row flags at 1,350 | Rotate-back and XOR of the eight lanes. The ports are gone since the sets moved into `bf_core`, so the entries match nothing |
 | Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_decoder` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
 | Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,750, `ms_datapath` `app_wdata_i` at 2,000 | Soft combining and passes turn the read word into the write word in 625 ps |
 | Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
@@ -451,20 +463,20 @@ outputs that it reaches combinationally and its slack. It is run with the timer 
 flow and takes its inputs from the environment (`UNIT_TOP`, `UNIT_NETLIST`, `UNIT_LIBS`,
 `UNIT_SDC`, `UNIT_OUT`). We used it at WC to find the ports above.
 
-Three crossings do not fit one period with room for the layout, and need a register
-stage in the RTL:
+Three crossings did not fit one period with room for the layout:
 
 - The statistics of min-sum completions in `result_writer`. The completion valid of the
   min-sum shell passes the arbiter of the job engine and the glue gate of the top, and
-  `ms_stat_valid_i` then has 950 ps for 950 ps of counting. A register on
-  `ms_stat_valid_i` and `ms_stat_rsp_i` delays the statistics by one cycle and changes
-  nothing else.
+  left 950 ps for 950 ps of counting. `result_writer` now registers `ms_stat_valid_i`
+  and `ms_stat_rsp_i` before it counts them, which delays the statistics by one cycle and
+  changes nothing else. The special budget of that input is kept.
+- The syndrome update of `bf_core` into the syndrome sets. The sets now lie in
+  `bf_core`, and the entries of the old ports match no port.
 - The messages of `ms_cnu` into `ms_datapath`. The last layout of `ms_cnu` needed about
   1,540 ps to present `old_mag_o`, and the datapath has 700 ps of logic behind it, so
   the two sides and one hop come to about 2,490 ps. A stage here lengthens the pipeline
-  of the min-sum engine, so the specification and the model take it first.
-- The syndrome update of `bf_core` into the syndrome sets of `bf_decoder`. It leaves the
-  budget when the syndrome sets move into the flipping core.
+  of the min-sum engine, so the specification and the model must take it first. It is
+  not built.
 
 ### Partition
 
@@ -541,9 +553,11 @@ stripes or came closer to them than metal spacing. `drt::check_drc` lists those 
 the routed units (2 in `bf_decoder`, 17 in `ms_datapath`), although the keepout is no metal
 and is not written to GDS. The router leaves them out of its count.
 
-### Results
+### Results under the previous budget
 
-The table comes from `scripts/pnr_table.py` after the route. Cells and area are those of
+The rows below were laid out under the previous port budget, in which outputs left by 60%
+of the period and inputs arrived at 40%, with minimum delays of 5% on both sides. They
+show what the pin keepout and the hold repair do. The table comes from `scripts/pnr_table.py` after the route. Cells and area are those of
 the routed unit, with its buffers, clock tree and tie cells and without taps and fillers.
 Time is synthesis and layout of the unit in seconds, on 4 of 8 cores that other jobs
 shared. `code_table` and `ms_decoder` were laid out again on the current RTL, after the
@@ -597,7 +611,7 @@ failing paths of `ms_cnu` carry. Hold repair also stops at a buffer count of 20%
 instances. The first `ms_datapath` run, at 40% core use, stopped there after the clock
 tree and again after global routing, and its routed layout missed hold by 49.3 ps at BC on
 2,360 endpoints, mostly write data pins of the register files. `hold_repair.tcl` therefore
-runs the repair after the clock tree once more with a cap of 60%, for `ms_datapath` alone.
+runs the repair after the clock tree once more with a cap of 60%, for every unit now.
 In its second run, at 45%, the three repairs added 50,813 hold buffers, 40% of its routed
 cells, and hold met. `bf_decoder` met hold without the script (62,758 hold buffers), and in
 `ms_cnu` the extra padding cost setup.
@@ -609,13 +623,38 @@ padding, and with it the setup loss of `ms_cnu`. Splitting `dgn_ms_cnu` into lan
 would shorten its clock tree as well.
 
 The fourteen units in the table add up to 258,267 um2 of routed cell area, macros
-included, and 435,389 um2 of core. By synthesis in `make pnr`, all fourteen units gave
+included, and 435,389 um2 of core (`make synth` gives 211,189 um2 of cell area for the
+current RTL). By synthesis in `make pnr`, all fourteen units gave
 213,988 um2 against 210,676 um2 for the whole block by `make synth` on the same RTL (the
 current RTL gives 210,456 um2). The three units with register files grew by 29,646 um2
 from synthesis to the route, mostly in hold buffers. The units ran as separate make
 targets, two or three at a time, while other jobs loaded the machine (load 10 to 30 on 8
-cores), and `bf_decoder` had 2 cores. Their rows add up to 15,964 s, and `make pnr` as one
-call has not been timed.
+cores), and `bf_decoder` had 2 cores. Their rows add up to 15,964 s.
+
+### Under the additive budget
+
+`make pnr` was started as one call on the current RTL and settings, three units at a
+time on three cores each, beside a CI run. The units that reached the clock tree show
+that the budget does not yet fit units with deep clock trees:
+
+- `ms_datapath` stopped in the clock tree step. Before any hold repair its worst setup
+  path ran from the read region register of the APP memory to `app_rdata_o` with
+  -434.1 ps, against the early output time of 650 ps. Hold repair found 6,974 endpoints
+  short by up to 568.4 ps, added 62,469 buffers (27.4% of the area) and stopped at its
+  buffer cap with -236.9 ps left.
+- `bf_decoder` met hold after 11,535 buffers and had -97.9 ps of setup after the clock
+  tree. It was stopped there.
+- `ms_cnu` found 96,971 endpoints short of hold after the clock tree. It was stopped there.
+
+The IO delays count from the edge at the unit's clock port, so a unit's own clock
+insertion lies inside both of its shares. In the units with register files the tree
+reaches the registers 200 to 670 ps after the port. An output then has 750 ps (650 for an
+early output) of which the tree already takes a third or more, and every input path must
+be padded for hold by the whole insertion, 150 ps more than under the previous budget,
+whose inputs could not change before 125 ps. A budget that counts from the registers'
+clock instead, with a target insertion for each unit that the assembly's clock tree
+balances, would remove most of both losses. That change and the runs behind it are open
+(*Known issues*). `make pnr` as one call has not been timed to its end.
 
 ## Gate-level runs and equivalence
 
