@@ -730,17 +730,38 @@ proofs keep such an x free, so the netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes except the top-level estimate tests, which wait for the
-estimate job in the RTL. The layout misses its criteria in four units, as listed below, and
-every other target is met.
+Every test of `make test` passes. The layout fails under the additive port budget, as
+listed below, and every other target is met.
 
 Features not built yet, weaknesses and open checks:
 
-- The estimate job (opcode 3) is in the model, the interface's types and the tests, but not
-  yet in the RTL, which completes it as `BAD_DESC`. The eight `top_est_*` tests and the
-  testbench's seven estimate cover points therefore fail on the current RTL, each only where
-  an estimate completes or a record is read. They were run once on seed 1 in the simulator.
-
+- The later work of the requirements other than the read-threshold estimate is not built:
+  two sectors interleaved in the min-sum pipeline, XOR parity recovery across dies, an
+  error-floor post-processor and an 8 KiB codeword.
+- `make pnr` fails under the additive port budget (*Layout*, *Under the additive
+  budget*). Its shares count from each unit's clock port, so a unit with a deep clock tree
+  loses its insertion delay from both shares: `ms_datapath` stops in the clock tree step
+  (setup -434.1 ps at `app_rdata_o`, hold repair at its buffer cap with -236.9 ps),
+  `bf_decoder` had -97.9 ps of setup after the clock tree, and `ms_cnu` found 96,971
+  endpoints short of hold. A budget that counts from the registers' clock, with a target
+  insertion per unit, is the next step. The other units were not laid out under this
+  budget, so `bf_core` with its syndrome sets has no routed figure yet. The best figures of
+  each unit under the previous budget are in *Results under the previous budget*: 12 of 14
+  units met every criterion there, `ms_cnu` missed setup by 50.2 ps and `bf_core`, on the
+  RTL before the syndrome sets moved into it, by 114.6 ps. The pin keepout cleared every
+  DRC violation at the 128 x 64 register files.
+- `make pnr-equiv` was not run on the current RTL, and `make pnr` has not been timed as one
+  call to its end.
+- `ms_cnu` stays above the size we aim at for one layout. A split into lane slices is not
+  done.
+- The units with black boxes still need `scripts/pnr_ports.py` and
+  `scripts/netlist_rebox.py`, because `dgn_bf_decoder`, `dgn_ms_decoder` and
+  `dgn_ms_datapath` hold logic beside their laid-out children.
+- `make synth` reports a worst slack of -707.4 ps before placement (total -16,713 ps), on
+  the read enables and the read region of the APP memory, whose nets reach 67 register
+  files and were left unbuffered. The same min-sum RTL gave +121.3 ps in the synthesis
+  before the estimate job, and the synthesis estimate of the layout, which counts those
+  buffers, meets the clock with 251 ps to spare in both.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
   again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
@@ -748,7 +769,7 @@ Features not built yet, weaknesses and open checks:
   a min-sum write burst is on W, or a memory that returns bursts out of order. Only the
   in-order case at a fixed latency is measured. The min-sum engine waits without bound
   while the fast path leaves no gaps on a channel.
-- The storage count is 765,787 bits, 2,213 under the limit, so no store can move from
+- The storage count is 766,391 bits, 1,609 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
@@ -782,18 +803,11 @@ Features not built yet, weaknesses and open checks:
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
-- `make pnr` misses its criteria in four units (*Layout*, *Results*). The 128 x 64
-  register files leave DRC violations at their pin edges in `bf_decoder`, `ms_datapath`
-  and `ms_cnu`, `bf_core` misses setup by 115 ps at its syndrome update ports, and
-  `ms_cnu` stays above the size we aim at for one layout.
-- The port budget of the layout overlaps by a fifth of the period, so the unit layouts do
-  not show that a path between units fits one period when both sides use their whole
-  share. Only `make synth` times the block as a whole.
 - In the routed netlist of a unit with black boxes, the box pins are ports named
   `<instance>__<pin>__<bit>`, and a wire from a box straight to another box or to a block
   port belongs to no unit.
-- `make pnr-equiv` fails on `ms_datapath`, whose route left nets unrouted and wrote no
-  final netlist. The gate-level runs simulate the netlist before placement, without delays.
+- The gate-level runs simulate the netlist before placement, without delays, and their
+  job mix holds no estimate.
 - The job engine's proof covers safety only: nothing is lost, doubled or answered without
   a job, but that every job completes is not proved. The completion writer's rule (retire
   only after the completion is queued) is assumed there and checked in simulation, and its
@@ -814,3 +828,16 @@ Features not built yet, weaknesses and open checks:
   first beats can still hold the shared read data path for that long.
 - The top-level memory model takes a burst's last W beat only after its AW. W bursts that
   finish before their AW are exercised in the AXI manager's unit test only.
+- An estimate aborted after the job engine has decided to hand over its first image still
+  loads all its images, because the fast path answers an estimate on its last image only.
+  It completes as `ABORTED`.
+- Mutant M54 (the default of the estimator's image select) is proved equivalent only for
+  image indices up to 4, which the job engine guarantees and the estimator asserts
+  (`make formal-m54`).
+- A failed completion write alone logs the halt CID in `ERR_INFO`, so an estimate's list
+  read error after a halt logs CID 0. No test drives that order, and the change was checked
+  by reading and by the existing error tests.
+- `syn/pnr/unit.sdc` keeps the special budgets of the syndrome ports that moved into
+  `bf_core`. They match no port.
+- The popcounts of the loader, the flipping core and the min-sum datapath are written
+  out in each module rather than shared.
