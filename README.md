@@ -645,6 +645,13 @@ that the budget does not yet fit units with deep clock trees:
 - `bf_decoder` met hold after 11,535 buffers and had -97.9 ps of setup after the clock
   tree. It was stopped there.
 - `ms_cnu` found 96,971 endpoints short of hold after the clock tree. It was stopped there.
+- `bf_core`, now with its syndrome sets, added 32,300 hold buffers in the clock tree step
+  and had -200.9 ps of setup there, from the set register to `syn_set_o`. Synthesis
+  merged the two equal set registers (`set_q` for the port, `syn_set_q` for the wide
+  select of the sets) into one, so the port waits behind the select's buffer tree. It
+  was stopped there. The two loops of the flipping core no longer cross a port.
+- The other units were not started before the runs were stopped to leave the machine to
+  a CI run.
 
 The IO delays count from the edge at the unit's clock port, so a unit's own clock
 insertion lies inside both of its shares. In the units with register files the tree
@@ -744,8 +751,10 @@ Features not built yet, weaknesses and open checks:
   (setup -434.1 ps at `app_rdata_o`, hold repair at its buffer cap with -236.9 ps),
   `bf_decoder` had -97.9 ps of setup after the clock tree, and `ms_cnu` found 96,971
   endpoints short of hold. A budget that counts from the registers' clock, with a target
-  insertion per unit, is the next step. The other units were not laid out under this
-  budget, so `bf_core` with its syndrome sets has no routed figure yet. The best figures of
+  insertion per unit, is the next step. `bf_core` had -200.9 ps of setup after the clock
+  tree at `syn_set_o`, because synthesis merged the port's copy of the set register
+  with the one behind the wide select. The other units were not laid out under this
+  budget, and no unit was routed under it. The best figures of
   each unit under the previous budget are in *Results under the previous budget*: 12 of 14
   units met every criterion there, `ms_cnu` missed setup by 50.2 ps and `bf_core`, on the
   RTL before the syndrome sets moved into it, by 114.6 ps. The pin keepout cleared every
