@@ -577,51 +577,51 @@ units of the top kept as modules):
      - 34,545
      - 83
      - 15,322
-     - 45,724
+     - 45,733
    * - ``dgn_bf_decoder``
      - 65,901
      - 19,280
      - 8
      - 2,202
-     - 59,574
+     - 59,572
    * - ``dgn_axi_mgr``
      - 23,389
      - 6,891
      - 0
      - 0
-     - 5,548
+     - 5,538
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,379
+     - 3,350
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,475
+     - 4,480
    * - ``dgn_job_engine``
      - 5,017
      - 1,517
      - 16
      - 1,319
-     - 1,596
+     - 1,593
    * - ``dgn_result_writer``
      - 2,575
      - 805
      - 0
      - 0
-     - 1,186
+     - 1,185
    * - ``dgn_regs``
      - 424
      - 161
      - 0
      - 0
-     - 143
+     - 141
 
-The block's cell area is 211,189 um2. Moving the code table from 22,880 reset flops with
+The block's cell area is 211,155 um2. Moving the code table from 22,880 reset flops with
 four read ports into register files, before the min-sum engine was added, changed the
 block from 121,406 to 110,239 um2 and from 204,283 to 218,121 counted bits: the 16 new
 macros count at full capacity and the flipping core keeps two copies in flops, while the
@@ -643,8 +643,9 @@ stages:
 
 ``make synth`` (the units of the top kept as modules) aims at nine tenths of the period,
 so that a tenth stays free for what the layout adds beyond the estimate. It meets the
-2.5 ns clock by the synthesis estimate of the layout with 286 ps to spare, and the worst
-slack before placement is +121 ps. The estimate's latest path runs from the flipping
+2.5 ns clock by the synthesis estimate of the layout with 265 ps to spare. The worst
+slack before placement is -111 ps, in the job engine, on nets of high fanout that
+synthesis leaves for the layout to buffer. The estimate's latest path runs from the flipping
 core's copy of the circulants in ``dgn_code_table`` through a lane of ``dgn_bf_core``
 (select, rotate, count, compare) to its flip register. The lane rotates its row left by
 shifting the doubled row, so no subtraction of the shift sits ahead of the rotator. With

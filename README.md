@@ -99,7 +99,7 @@ as follows:
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK` | `make formal`, `make test` |
 | Exactly one completion a job, under abort | proved at 4 tags, and checked in every top-level test | `make formal`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 251 ps to spare; not met by every routed unit (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 265 ps to spare; not met by every routed unit (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -135,10 +135,10 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 251 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | -707.4 ps, total negative slack -16,713 ps, on the read enables and read region of the APP memory, nets to 67 register files that synthesis left unbuffered (see *Known issues*) | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 265 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | -111.1 ps, total negative slack -555.5 ps, in the job engine from the fetch stage to the dispatch's tag register, through nets of fanout 51 to 74 that synthesis leaves to the layout to buffer (see *Known issues*) | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,391 bits (235,895 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 211,189 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Cell area of dgn_top | least | 211,155 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_core` misses setup by 115 ps at WC, and `bf_decoder`, `ms_datapath` and `ms_cnu` leave DRC violations at their 128 x 64 register files (see *Layout*) | `make pnr` |
 | Equivalence of every routed unit to its RTL | every unit proved | 13 of 14 proved; `ms_datapath` has no routed netlist (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on | `make gate-sim` |
@@ -623,7 +623,7 @@ padding, and with it the setup loss of `ms_cnu`. Splitting `dgn_ms_cnu` into lan
 would shorten its clock tree as well.
 
 The fourteen units in the table add up to 258,267 um2 of routed cell area, macros
-included, and 435,389 um2 of core (`make synth` gives 211,189 um2 of cell area for the
+included, and 435,389 um2 of core (`make synth` gives 211,155 um2 of cell area for the
 current RTL). By synthesis in `make pnr`, all fourteen units gave
 213,988 um2 against 210,676 um2 for the whole block by `make synth` on the same RTL (the
 current RTL gives 210,456 um2). The three units with register files grew by 29,646 um2
@@ -766,11 +766,14 @@ Features not built yet, weaknesses and open checks:
 - The units with black boxes still need `scripts/pnr_ports.py` and
   `scripts/netlist_rebox.py`, because `dgn_bf_decoder`, `dgn_ms_decoder` and
   `dgn_ms_datapath` hold logic beside their laid-out children.
-- `make synth` reports a worst slack of -707.4 ps before placement (total -16,713 ps), on
-  the read enables and the read region of the APP memory, whose nets reach 67 register
-  files and were left unbuffered. The same min-sum RTL gave +121.3 ps in the synthesis
-  before the estimate job, and the synthesis estimate of the layout, which counts those
-  buffers, meets the clock with 251 ps to spare in both.
+- `make synth` reports a worst slack of -111.1 ps before placement (total -555.5 ps), in
+  the job engine from the fetch stage through the estimate's dispatch checks to the tag
+  register of the descriptor read, over nets of fanout 51 to 74 that synthesis leaves
+  unbuffered for the layout. The synthesis estimate of the layout, which counts those
+  buffers, meets the clock with 265 ps to spare. Before the estimate job the same figure
+  was +121.3 ps, and a synthesis of the current RTL before the last change to `dgn_regs`
+  gave -707.4 ps on the unbuffered read enables of the APP memory instead, so this figure
+  moves with the buffering that synthesis leaves out.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
   again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
