@@ -645,13 +645,16 @@ stages:
 so that a tenth stays free for what the layout adds beyond the estimate. It meets the
 2.5 ns clock by the synthesis estimate of the layout with 265 ps to spare. The worst
 slack before placement is -111 ps, in the job engine, on nets of high fanout that
-synthesis leaves for the layout to buffer. The estimate's latest path runs from the flipping
-core's copy of the circulants in ``dgn_code_table`` through a lane of ``dgn_bf_core``
-(select, rotate, count, compare) to its flip register. The lane rotates its row left by
-shifting the doubled row, so no subtraction of the shift sits ahead of the rotator. With
-the aim at the full period the same RTL met the clock with 34 to 71 ps to spare, because
-synthesis then trades every spare picosecond for area. No min-sum path is among the
-latest.
+synthesis leaves for the layout to buffer. The estimate's latest path runs from the
+flipping core's set register through the set select of the syndrome and a lane of
+``dgn_bf_core`` (select, rotate, count, compare) to its flip register. Synthesis merges
+the core's two set registers, which are loaded alike, so the select and the ``syn_set_o``
+port share one register. The lane rotates its row left by shifting the doubled row, so no
+subtraction of the shift sits ahead of the rotator. Before the syndrome sets moved into
+the core, the latest path ran from the core's copy of the circulants in
+``dgn_code_table`` through a lane, and with the aim at the full period that RTL met the
+clock with 34 to 71 ps to spare, because synthesis then trades every spare picosecond for
+area. No min-sum path is among the latest.
 
 Min-sum engine
 ==============
