@@ -139,9 +139,9 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | -111.1 ps, total negative slack -555.5 ps, in the job engine from the fetch stage to the dispatch's tag register, through nets of fanout 51 to 74 that synthesis leaves to the layout to buffer (see *Known issues*) | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,391 bits (235,895 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
 | Cell area of dgn_top | least | 211,155 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
-| Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 10 of 14 units met. `bf_core` misses setup by 115 ps at WC, and `bf_decoder`, `ms_datapath` and `ms_cnu` leave DRC violations at their 128 x 64 register files (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | 13 of 14 proved; `ms_datapath` has no routed netlist (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
-| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on | `make gate-sim` |
+| Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | fails under the additive port budget: `ms_datapath` stops at the clock tree, and `bf_core`, `bf_decoder` and `ms_cnu` were short of setup or hold after it when they were stopped; under the previous budget 12 of 14 units met, with no DRC violation left at the register files (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | not run on the current RTL, as no unit is routed under the current budget; 13 of 14 proved on the previous layouts (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,920 cycles against a bound of 26,568 (15,798 alone); the loads alone at 6.84 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
@@ -697,16 +697,19 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 3 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 2 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 50 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 59 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 15 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 11 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 148 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 126 s |
 
-These figures come from a run on the netlist of the current RTL, on a shared 8-core machine.
-The whole of `make gate-sim` took under 2 minutes there, and 7 minutes in an earlier run
-under a load of about 25.
+These figures come from a run on the netlist of the current RTL, on an 8-core machine under
+a load of about 15, where the whole of `make gate-sim` took about 5 minutes. The job mix
+holds no estimate.
 
-Equivalence of the routed units (`make pnr-equiv`, over the layout status file of the
+The equivalence results below are those of the previous layouts, on the RTL before the
+syndrome sets moved into the flipping core and before the estimate job. `make pnr-equiv`
+was not run on the current RTL, because no unit has been routed under the current port
+budget. Equivalence of the routed units (`make pnr-equiv`, over the layout status file of the
 latest layout of every unit, 12 minutes on two threads with other jobs beside it; the proof
 of `bf_decoder` ran alone after its third layout):
 
