@@ -1681,6 +1681,49 @@ module tb_job_engine;
       if (est_images[a] != 0) fail("abort during the list read: images handed over");
     end
 
+    // Abort swept across the commit of a failed list read, which completes at the dispatch
+    // in a cycle with no unit response. Before the commit it is FOUND and the job ABORTED.
+    // After it the job completes as READ_ERROR, and the abort is LATE, or NOT_FOUND once
+    // the tag is free.
+    ring_ready_pct = 100;
+    beat_gap_max   = 0;
+    begin
+      int found_count;
+      int late_count;
+      found_count = 0;
+      late_count  = 0;
+      for (int offset = 0; offset <= 10; offset++) begin
+        list_hold = 1'b1;
+        submit_est(K_EST_LIST_ERR, 2, a);
+        expect_alt[a] = ST_ABORTED;
+        ring_doorbell();
+        for (int n = 0; n < 2000 && list_reads[a] == 0; n++) @(posedge clk);
+        repeat (4) @(posedge clk);
+        while (status.abort_pending) @(posedge clk);
+        list_hold <= 1'b0;
+        repeat (offset) @(posedge clk);
+        abort_valid <= 1'b1;
+        abort_cid   <= 16'(a);
+        @(posedge clk);
+        abort_valid <= 1'b0;
+        wait_done("abort at a list read error");
+        wait_status(200);
+        if ((seen_status[a] == ST_ABORTED) != status.abort_found ||
+            (seen_status[a] != ST_ABORTED) != (status.abort_late || status.abort_not_found)) begin
+          fail($sformatf("abort at a list read error, offset %0d: status %0d, FOUND %0d LATE %0d NOT_FOUND %0d",
+                         offset, seen_status[a], status.abort_found, status.abort_late,
+                         status.abort_not_found));
+        end
+        if (seen_status[a] == ST_ABORTED) found_count++;
+        else late_count++;
+      end
+      if (found_count == 0 || late_count == 0) begin
+        fail($sformatf("abort at a list read error: %0d FOUND and %0d after the commit over the sweep",
+                       found_count, late_count));
+      end
+    end
+    defaults();
+
     // Abort between the images, answered as aborted or not by the fast path
     for (int ignore = 0; ignore < 2; ignore++) begin
       int nimg;
