@@ -1520,6 +1520,9 @@ entry always gets one completion.
    * - The engine accepting the job's response
      - Order free. Either FOUND with ``ABORTED``, or LATE with the normal completion.
        ABORT_STATUS always agrees with the completion.
+   * - The engine committing an estimate that ends at its list (read error or bad entry)
+     - Order free. Either FOUND with ``ABORTED``, or LATE with the list's outcome. Once the
+       completion is written and the tag is free, the abort finds no tag, as below.
    * - A committed job whose completion is not yet written (ring full or halted)
      - LATE, normal completion
    * - A job whose completion has been written
