@@ -290,7 +290,8 @@ partition of the bit-flipping decoder and the port budget.
        could be reported by either outcome
      - Minor
      - The specification states that the abort rule decides over the order of outcomes.
-     - top_est_errors, job engine unit test
+     - top_est_errors, job engine unit test (an abort swept across the commit of a failed
+       list read, both outcomes seen), EstDoneWithAbort_C
    * - 37
      - The list is read through the ring client, and an error on a ring access halted the
        engine, so one bad list would stall every tag
