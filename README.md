@@ -112,9 +112,10 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder it took CIMIN min on 8 cores,
-most of it in the Verilator coverage runs of the top-level min-sum tests and the layer
-sequencer's proofs, which run beside them. The tools behind each step, with their versions, are listed in
+CI runs `.ci/run`. On a clean clone with an empty home folder, on 8 cores that layout runs
+shared, it took 43 min to the end of the coverage runs, most of it in the Verilator
+coverage runs of the top-level tests and the layer sequencer's proofs, which run beside
+them, and `make mutants` follows. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
 
