@@ -108,12 +108,12 @@ module dgn_bf_core
   logic                     syn_active;
   logic                     syn_valid;
   logic [MB_MAX-1:0][Z-1:0] syn_update;
-  logic                     syn_set_q;
+  (* keep *) logic          syn_set_q;
   logic [MB_MAX-1:0][Z-1:0] syndrome;
   logic [MB_MAX-1:0]        row_nonzero;
 
-  // The set select fans out to every syndrome bit. It is taken from a copy of set_q, loaded
-  // with it, which leaves set_q to drive the decoder's plane control alone.
+  // The set select fans out to every syndrome bit. It is taken from a kept copy of set_q, so
+  // synthesis cannot join them, and set_q drives the decoder's plane control alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       syn_set_q <= 1'b0;
