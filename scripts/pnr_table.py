@@ -2,8 +2,8 @@
 """Table of the layout units from their report files, with the verdict of each unit.
 
 Exits 1 if a report or section is missing, a line cannot be read, or a unit misses a
-criterion: every net routed, no router DRC violation, no negative setup slack at WC and no
-negative hold slack at BC.
+criterion: every net routed, no router DRC violation, and no negative setup or hold slack at
+either corner (WC and BC).
 """
 
 import argparse
@@ -120,6 +120,12 @@ def unit_row(build, unit):
     setup = slacks(section(sections, "setup WC worst", rpt), rpt, "setup WC worst", False)
     violators = slacks(section(sections, "setup WC violators", rpt), rpt, "setup WC violators", True)
     hold = slacks(section(sections, "hold BC worst", rpt), rpt, "hold BC worst", False)
+    setup_bc = slacks(section(sections, "setup BC worst", rpt), rpt, "setup BC worst", False)
+    hold_wc = slacks(section(sections, "hold WC worst", rpt), rpt, "hold WC worst", False)
+    reference = key_values(section(sections, "clock reference", rpt), rpt, "clock reference")
+    for key in ("reference_wc_ps", "reference_bc_ps", "clock_min_bc_ps", "clock_max_wc_ps"):
+        if key not in reference:
+            raise ReportError(f"{rpt}: no {key}")
     wiring = key_values(section(sections, "wiring", rpt), rpt, "wiring")
     for key in ("wiring_faults", "unrouted_nets"):
         if key not in wiring:
@@ -135,7 +141,11 @@ def unit_row(build, unit):
         "wns": min(setup),
         "tns": sum(slack for slack in violators if slack < 0),
         "hold": min(hold),
+        "wns_bc": min(setup_bc),
+        "hold_wc": min(hold_wc),
         "drc": drc_count(drc),
+        "reference": (reference["reference_wc_ps"], reference["reference_bc_ps"]),
+        "clock": (reference["clock_min_bc_ps"], reference["clock_max_wc_ps"]),
         "unrouted": int(wiring["unrouted_nets"]),
         "opens": int(wiring["wiring_faults"]),
         "seconds": seconds(build / unit / "syn" / "time.txt", "synthesis_s")
@@ -149,6 +159,10 @@ def misses(row):
         found.append(f"setup WNS {row['wns']:.1f} ps at WC")
     if row["hold"] < 0:
         found.append(f"hold {row['hold']:.1f} ps at BC")
+    if row["wns_bc"] < 0:
+        found.append(f"setup WNS {row['wns_bc']:.1f} ps at BC")
+    if row["hold_wc"] < 0:
+        found.append(f"hold {row['hold_wc']:.1f} ps at WC")
     if row["drc"]:
         found.append(f"{row['drc']} router DRC violations")
     if row["unrouted"] or row["opens"]:
@@ -180,14 +194,17 @@ def main():
         return 1 if found else 0
 
     print("| Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps "
-          "| Hold BC ps | DRC | Unrouted | Opens | Time s | Result |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+          "| Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     failed = bool(errors)
     for row in rows:
         found = misses(row)
         failed |= bool(found)
         print(f"| {row['unit']} | {row['cells']:,} | {row['macros']} | {row['core']:,.0f} | {row['area']:,.0f} "
-              f"| {row['util']:.0f} | {row['wns']:.1f} | {row['tns']:.1f} | {row['hold']:.1f} | {row['drc']} "
+              f"| {row['util']:.0f} | {row['wns']:.1f} | {row['tns']:.1f} | {row['hold']:.1f} "
+              f"| {row['wns_bc']:.1f} | {row['hold_wc']:.1f} "
+              f"| {row['reference'][0]:.0f}/{row['reference'][1]:.0f} | {row['clock'][0]:.0f}-{row['clock'][1]:.0f} "
+              f"| {row['drc']} "
               f"| {row['unrouted']} | {row['opens']} | {row['seconds']} | {'miss' if found else 'met'} |")
     if rows:
         total_cells = sum(row["cells"] for row in rows)

@@ -39,8 +39,10 @@ endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING
-# Input paths of the large units need more hold buffers than the first repair may add.
-export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
+# The repairs after the clock tree run in the hook, once the port budget counts from the
+# unit's reference register.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(DESIGN_DIR)/clock_reference.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/unit_report.tcl

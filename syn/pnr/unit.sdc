@@ -1,6 +1,17 @@
 # Times in picoseconds, the unit of the ASAP7 libraries.
 set clock_period 2500
-create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# The layout reads this file a second time after the clock tree, with io_reference_pin set,
+# to count the budget from the unit's reference register (clock_reference.tcl). The clock is
+# made on the first read only.
+if {![info exists ::io_reference_pin]} {
+  create_clock -name clk -period $clock_period [get_ports clk_i]
+  set_clock_latency 0 [get_clocks clk]
+}
+set reference {}
+if {[info exists ::io_reference_pin] && $::io_reference_pin ne ""} {
+  set reference [list -reference_pin [get_pins $::io_reference_pin]]
+}
 
 # Synthesis returns the design as an object handle, and the timer returns its plain name.
 set unit [current_design]
@@ -10,21 +21,23 @@ if {![regexp {^[A-Za-z_][A-Za-z0-9_]*$} $unit]} {
 
 # PORT BUDGET
 # Every port but the clock crosses to another unit or leaves the block. Input and output
-# delays count from the edge at the unit's clock port, so the unit's own clock insertion
-# lies inside its own share. The block must bring the clock to the ports of all units
-# within the skew allowance of each other, both ways.
+# delays count from the clock edge at the unit's registers. Before the clock tree the clock
+# is ideal with no latency, so that edge is the edge at the port. After it they count from
+# the arrival at one reference register of the unit, the one of median insertion, at each
+# corner. The block must bring the clock to the reference registers of all units within the
+# skew allowance of each other, so each unit's own insertion lies outside the budget.
 #
-# Setup of a crossing, from the driver's clock port to the receiver's:
+# Setup of a crossing, from the driver's reference edge to the receiver's:
 #   driver 750 + wire 200 + skew 50 + receiver 1500 = 2500
 # An output must be valid 750 ps after the edge, and an input arrives at
 # 750 + 200 + 50 = 1000 ps.
 #
 # Hold of a crossing:
-#   the driver keeps its outputs for 25 ps after the edge, below the 29.6 ps clock-to-Q of
-#   the fastest flop at BC with an insertion of at least 0, so a registered output needs
-#   no delay cells. The receiver sees 25 + wire 0 - skew 50 = -25 ps and must cover its
-#   own insertion and hold time on top. A flop at an input of a unit with a 100 ps tree
-#   needs 135 ps of path at BC.
+#   the driver keeps its outputs for 25 ps after its reference edge, below the 29.6 ps
+#   clock-to-Q of the fastest flop at BC, so a registered output clocked with the reference
+#   needs no delay cells. The receiver sees 25 + wire 0 - skew 50 = -25 ps from its own
+#   reference edge and covers the hold time of its register, and that register's clock
+#   arrival after the reference, on top.
 set skew 50
 set wire_max 200
 set wire_min 0
@@ -51,13 +64,6 @@ set late_arrival [expr {$through_valid + $hop}]
 # The circulant table of the flipping core gets 600 ps on the code table side, and the core
 # 2500 - 600 - 250 = 1650 ps.
 set bf_circs_valid 600
-
-# The syndrome update of the flipping core runs from its lane registers through the
-# rotate-back and the XOR of the eight lanes to the syndrome registers of the decoder. The
-# core gets 1650 ps, which its last layout needed, and the decoder 2500 - 1650 - 250 = 600.
-# The row flags of the decoder are valid by 1100 and leave the core 1150.
-set syn_update_valid 1650
-set row_nonzero_valid 1100
 
 # The busy flag of the core leaves it by default, at 750, and comes back as start_i
 # through the decoder, which gets 250 ps for it. The core has 2500 - 1250 - 250 = 1000 ps.
@@ -183,17 +189,13 @@ switch -- $unit {
     lappend input_budget {ct_ld_req_ready_i} $late_arrival "driven through that arbiter"
     lappend input_budget {col_rd_valid_i col_rd_col_i*} $through_arrival \
       "790 to 940 ps of logic behind them, from registers of the result writer"
-    lappend output_budget {u_core__syndrome_i*} $early_valid "passes through the flipping core"
-    lappend output_budget {u_core__row_nonzero_i*} $row_nonzero_valid "ten cells after the syndrome registers"
-    lappend input_budget {u_core__syn_update_o*} [expr {$syn_update_valid + $hop}] \
-      "the syndrome update of the flipping core, see above"
     lappend input_budget {u_flip_plane__col_flips_o*} [expr {$plane_read_valid + $hop}] \
       "the column select of the flip plane, into registers"
   }
   dgn_bf_flip_plane {
     lappend output_budget {rd_data_o* col_flips_o*} $plane_read_valid \
       "a word or column select of 12 cells over 38.9 kbit of flops"
-    lappend input_budget {wr_flips_i*} $late_arrival "driven through the flipping core from syndrome_i"
+    lappend input_budget {wr_flips_i*} $late_arrival "the select of the flipping core, see there"
   }
   dgn_bf_core {
     lappend output_budget {ct_bf_slot_o* ct_bf_word_o* syn_set_o} $early_valid \
@@ -202,12 +204,9 @@ switch -- $unit {
       "1,430 ps of logic behind it, into the flips of the lanes"
     lappend input_budget {start_i} [expr {$core_start_valid + $hop}] \
       "driven through the decoder from busy_o"
-    lappend input_budget {syndrome_i*} $through_arrival "passes to syn_update_o and fp_wr_flips_o"
-    lappend output_budget {fp_wr_flips_o*} $through_valid "feedthrough from syndrome_i"
+    lappend output_budget {fp_wr_flips_o*} $through_valid \
+      "a select between the lane flips and the punctured word, into the write of the flip plane"
     lappend input_budget {fp_rd_data_i*} [expr {$plane_read_valid + $hop}] "the word select of the flip plane"
-    lappend input_budget {row_nonzero_i*} [expr {$row_nonzero_valid + $hop}] "decoded in the decoder"
-    lappend output_budget {syn_update_o*} $syn_update_valid \
-      "rotate-back and the XOR of the eight lanes after the lane registers, and syndrome_i"
   }
 }
 
@@ -217,22 +216,22 @@ switch -- $unit {
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set input_max [expr {$output_valid + $wire_max + $skew}]
 set input_min [expr {$output_hold + $wire_min - $skew}]
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max [expr {$clock_period - $output_valid}] [all_outputs]
-set_output_delay -clock clk -min [expr {-$output_hold}] [all_outputs]
+set_input_delay -clock clk {*}$reference -max $input_max $data_inputs
+set_input_delay -clock clk {*}$reference -min $input_min $data_inputs
+set_output_delay -clock clk {*}$reference -max [expr {$clock_period - $output_valid}] [all_outputs]
+set_output_delay -clock clk {*}$reference -min [expr {-$output_hold}] [all_outputs]
 
 # Special budgets override the latest time only.
 foreach {patterns valid reason} $output_budget {
   set ports [get_ports -quiet $patterns]
   if {[llength $ports]} {
-    set_output_delay -clock clk -max [expr {$clock_period - $valid}] $ports
+    set_output_delay -clock clk {*}$reference -max [expr {$clock_period - $valid}] $ports
   }
 }
 foreach {patterns arrival reason} $input_budget {
   set ports [get_ports -quiet $patterns]
   if {[llength $ports]} {
-    set_input_delay -clock clk -max $arrival $ports
+    set_input_delay -clock clk {*}$reference -max $arrival $ports
   }
 }
 

@@ -31,7 +31,7 @@ report_design_area >> $rpt
 set out [open $rpt a]
 
 # TIMING
-# Setup at the slow corner and hold at the fast one, every violating endpoint listed.
+# Setup and hold at both corners, and every endpoint that violates setup at the slow one.
 section $out "setup WC worst"
 close $out
 report_checks -path_delay max -corner WC -format end -group_path_count 1 >> $rpt
@@ -44,6 +44,56 @@ set out [open $rpt a]
 section $out "hold BC worst"
 close $out
 report_checks -path_delay min -corner BC -format end -group_path_count 1 >> $rpt
+set out [open $rpt a]
+section $out "setup BC worst"
+close $out
+report_checks -path_delay max -corner BC -format end -group_path_count 1 >> $rpt
+set out [open $rpt a]
+section $out "hold WC worst"
+close $out
+report_checks -path_delay min -corner WC -format end -group_path_count 1 >> $rpt
+
+# CLOCK REFERENCE
+# The register that the port budget counts from (clock_reference.tcl), with its clock arrival
+# after the clock port, the latest at WC and the earliest at BC, and the range over all
+# register clock pins. The block's clock tree balances the references of the units. The
+# section is left out when the hook wrote no reference file, which fails the table.
+set reference_file [file join $::env(RESULTS_DIR) clock_reference.txt]
+if {[file exists $reference_file]} {
+  set in [open $reference_file]
+  set reference [string trim [read $in]]
+  close $in
+  set reference_wc 0
+  set reference_bc 0
+  if {$reference ne ""} {
+    set pin [get_pins $reference]
+    set reference_wc [get_property $pin arrival_max_rise]
+    set reference_bc [get_property $pin arrival_min_rise]
+  }
+  set clock_min ""
+  set clock_max ""
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set early [get_property $pin arrival_min_rise]
+    set late [get_property $pin arrival_max_rise]
+    if {[string is double -strict $early] && ($clock_min eq "" || $early < $clock_min)} {
+      set clock_min $early
+    }
+    if {[string is double -strict $late] && ($clock_max eq "" || $late > $clock_max)} {
+      set clock_max $late
+    }
+  }
+  if {$clock_min eq ""} {
+    set clock_min 0
+    set clock_max 0
+  }
+  set out [open $rpt a]
+  section $out "clock reference"
+  puts $out [format "reference_wc_ps %.1f" $reference_wc]
+  puts $out [format "reference_bc_ps %.1f" $reference_bc]
+  puts $out [format "clock_min_bc_ps %.1f" $clock_min]
+  puts $out [format "clock_max_wc_ps %.1f" $clock_max]
+  close $out
+}
 
 # WIRING
 set out [open $rpt a]
