@@ -11,7 +11,9 @@ later change that moved the code table into a RAM without reset image. Row 26 co
 review of the table's read port. Rows 27 and 28 come from a review of the bounded read
 port. Rows 29 to 33 come from a review of the layout budget and the read-threshold
 estimate in the plan, and rows 34 to 41 from a review of the estimate job's design, the
-partition of the bit-flipping decoder and the port budget.
+partition of the bit-flipping decoder and the port budget. Row 42 was found by layout runs
+under that budget, and rows 43 to 51 come from a review of its replacement, which counts
+every unit's port delays from a reference register of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -254,11 +256,13 @@ partition of the bit-flipping decoder and the port budget.
        skew between the units' clock ports was in neither sum
      - Serious
      - Every crossing has a minimum-delay budget. The driver holds its outputs 25 ps after
-       its clock-port edge, under the fastest clock-to-output at BC, and the receiver takes
-       its inputs at 25 ps less the 50 ps skew allowance and pads them against its own
-       insertion and hold time. The assembly keeps the clock ports within 50 ps.
+       the clock edge at its reference register, under the fastest clock-to-output at BC,
+       and the receiver takes its inputs at 25 ps less the 50 ps skew allowance after its
+       own reference and pads them against the hold time and clock arrival of each register
+       behind them. The assembly brings the clock to the reference registers of all units
+       within 50 ps (row 42).
      - The sums in ``syn/pnr/unit.sdc`` and the README's *Port budget*, the hold criterion
-       at BC of every unit in ``make pnr``
+       at both corners of every unit in ``make pnr``
    * - 33
      - A register stage added at layout on the flips into the syndrome sets lengthened the
        flipping loop, so heavy shortening padded one more cycle and decisions no longer
@@ -329,3 +333,94 @@ partition of the bit-flipping decoder and the port budget.
      - Accepted. Registered outputs need no padding, and the receiver pads only against its
        own insertion and hold, which its hold repair does at BC.
      - The hold criterion at BC of every unit in ``make pnr``
+   * - 42
+     - With delays counted from each unit's clock port, a unit whose clock tree reaches its
+       registers 200 to 670 ps after the port lost that insertion from its output share
+       and had to pad every input for hold by it. ``ms_datapath`` missed its 650 ps memory
+       word output by 434 ps after the clock tree, and its hold repair stopped at the buffer
+       cap after 62,469 buffers
+     - Serious
+     - Port delays count from the clock's arrival at one reference register of the unit,
+       the register clock pin of median arrival at WC, chosen after the unit's clock tree
+       (``syn/pnr/clock_reference.tcl``). Before the tree and in synthesis the clock is
+       ideal with no latency, which is the same reference. The assembly balances the
+       references of the units, and each unit reports its reference's arrival at WC and BC.
+     - ``make pnr`` (setup and hold at both corners, reference arrivals in the table)
+   * - 43
+     - A child unit's clock, taken from its parent's clock tree, would reach the child's
+       reference register up to the child's own insertion after the parent's, 400 ps at WC
+       for ``ms_cnu`` under ``ms_datapath``
+     - Not a fault
+     - The clock pin of every laid-out child is wired to its parent's clock port, and
+       ``scripts/pnr_ports.py`` leaves that wire between the units, so no child sits in its
+       parent's clock tree. All fourteen units are clocked at their own ports by the
+       block's tree, and the assembly rule covers each of them.
+     - ``scripts/pnr_ports.py`` (the unit's own ports make no box port), the clock range of
+       each parent in the ``make pnr`` table
+   * - 44
+     - A special budget lost or renamed at one end of a crossing fell back to the default.
+       The flip plane's read words, valid by 1,300 ps, would meet a receiver that takes
+       them at 1,000 ps and uses 1,500 ps after that, and miss by 550 ps, while both units
+       pass
+     - Serious
+     - ``make pnr-budget`` evaluates ``unit.sdc`` for every unit on the ports of its
+       synthesized netlist, follows every crossing through the parents' netlists, and fails
+       on a crossing whose setup or hold shares do not add up and on a port in no crossing.
+       It checks itself on a copy of the constraints with one entry removed.
+     - ``make pnr-budget``
+   * - 45
+     - The block's own ports counted from a point inside the block. With the references
+       balanced at 670 ps after the block's clock pin, an AXI output valid 750 ps after its
+       reference comes 1,420 ps after that pin, and an input that changes 25 ps after the
+       pin edge comes 345 ps before the unit's reference
+     - Serious
+     - The block's port times count from the edge at the units' reference registers. The
+       system around the block delivers its clock pin the insertion that the block's tree
+       gives the references, at each corner, as for a macro's clock pin. The README's
+       *Port budget* states this rule.
+     - The assembly rules in the README (not checked by a layout)
+   * - 46
+     - References 450 ps apart at WC become 295 ps apart at BC, while a chain of clock
+       buffers that offsets 450 ps at WC gives 248 ps at BC, so the 50 ps held at WC broke
+       at BC by 47 ps
+     - Serious
+     - The rule holds at WC and at BC separately, and each unit reports its reference's
+       arrival at both corners for the assembly to balance. No layout of the whole block
+       checks it, which the README says.
+     - The reference columns of the ``make pnr`` table, the README's assembly rules
+   * - 47
+     - Keeping only the internal set register could still let synthesis move the port onto
+       the kept copy and its fan-out tree
+     - Minor
+     - The synthesized ``bf_core`` keeps both registers. ``set_q`` drives the port through
+       one inverter and one other cell, and ``syn_set_q`` drives the select of the sets.
+       The two are asserted equal (SetCopy_A).
+     - ``make pnr-syn-bf_core`` netlist, ``make pnr-bf_core``
+   * - 48
+     - The median over all register clock pins can lie far from the registers at the
+       ports. With interior flops at 200 to 300 ps and memory macros at 620 to 670 ps, a
+       macro read port valid by 650 ps would launch 380 ps late
+     - Minor
+     - Accepted. The unit's own timing covers it, because every port path is timed from
+       its real register clock against the reference, and a miss shows as negative slack.
+       The table gives each unit's clock range beside its reference.
+     - The setup and hold criteria of ``make pnr``
+   * - 49
+     - A clock gate near the root of a tree would check a port-driven enable against an
+       early clock and leave the input far less than its 1,500 ps
+     - Not a fault
+     - Synthesis uses no clock-gate cells, so every enable is a data input of a flop.
+     - ``tools/synth.tcl`` (clock-gate cells not used), the synthesized unit netlists
+   * - 50
+     - Setup was checked at WC only and hold at BC only, while a release needs both at both
+       corners
+     - Serious
+     - The unit report and the table check setup and hold at WC and at BC.
+     - ``make pnr`` (``scripts/pnr_table.py``)
+   * - 51
+     - A hold repair after the last legalization could leave overlaps, and reference
+       arrivals taken at the clock tree step shift after routing
+     - Minor
+     - The hook legalizes and checks placement after each repair, and the table takes the
+       reference arrivals from the timing of the routed unit.
+     - ``syn/pnr/clock_reference.tcl``, ``syn/pnr/unit_report.tcl``

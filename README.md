@@ -375,17 +375,21 @@ at the BC corner after the route. `tools/README.rst` names the tools behind each
 ### Port budget
 
 Every port of a unit but the clock crosses to another unit or leaves the block. Its input
-or output delay in `unit.sdc` counts from the clock edge at the unit's own clock port. The
-timer keeps that reference after the clock tree, when the clock is propagated, so the
-unit's own clock insertion lies inside its own share: a deep clock tree makes the outputs
-of its unit later and gives its inputs more time. By default the shares of a crossing add
-up to one period:
+or output delay in `unit.sdc` counts from the clock edge at the unit's registers. Before
+the clock tree, and in synthesis, the clock is ideal with no latency, so that edge is the
+edge at the clock port. After the clock tree, the hook `clock_reference.tcl` takes the
+register clock pin of median arrival at WC as the unit's reference and reads `unit.sdc`
+again with every delay counted from the clock's arrival at that pin (`-reference_pin`),
+at each corner. The repairs after the clock tree then run in the hook against that
+reference. A unit's own clock insertion therefore lies outside its shares, and the block's
+clock tree must balance the references of the units instead of their clock ports. By
+default the shares of a crossing add up to one period:
 
 | Setup | ps | Period |
 |---|---|---|
-| Driving unit, from its clock port to the output pin | 750 | 30% |
+| Driving unit, from its reference edge to the output pin | 750 | 30% |
 | Wire from pin to pin | 200 | 8% |
-| Skew between the two clock ports | 50 | 2% |
+| Skew between the two units' references | 50 | 2% |
 | Receiving unit, from the input pin to the capturing register | 1,500 | 60% |
 | Total | 2,500 | 100% |
 
@@ -398,35 +402,42 @@ Hold works from the earliest launch of the driving unit:
 
 | Hold | ps |
 |---|---|
-| Driving unit keeps its outputs after the edge (minimum output delay -25) | 25 |
+| Driving unit keeps its outputs after its reference edge (minimum output delay -25) | 25 |
 | Least wire | 0 |
-| Skew, clock port of the receiving unit late | -50 |
-| Earliest arrival at the receiving unit (minimum input delay) | -25 |
+| Skew, reference of the receiving unit late | -50 |
+| Earliest arrival at the receiving unit after its reference edge (minimum input delay) | -25 |
 
 The 25 ps lie below the clock-to-output of the fastest register at BC (29.6 ps for
-`DFFHQNx1`) with a clock insertion of at least 0, so a registered output holds them
-without delay cells. The receiving unit times its own insertion and hold time against the
--25 ps, and its hold repair pads the input paths that need it. In the layout of `regs` by
-`make pnr-regs`, the clock reaches the registers 41 to 48 ps after the port at BC, and
-hold repair put four buffers behind `axi_err_i`, which then arrives at 72 ps against the
-60 ps that the register needs.
+`DFFHQNx1`), so a registered output whose register sees the clock with the reference
+holds them without delay cells. A register clocked s ps later than its unit's reference
+needs s ps more of path behind an input, and one clocked earlier needs delay on its
+output path. The unit's hold repair pads both at BC, and the table below gives each
+unit's clock range beside its reference.
 
-This covers the case of a registered output of a unit with a small clock tree into a
-register of a unit with a large one. Take a driver with 20 ps of insertion and a receiver
-with 150 ps and a hold time of 10 ps. The driver's output changes no earlier than 20 + 30
-= 50 ps after its port edge, which meets its 25 ps. The receiver pads the path from its
-pin to at least 150 + 10 + 25 = 185 ps at BC. Assembled, with the receiver's clock port
-50 ps late, the data reaches the register at 50 + 0 + 185 - 50 = 185 ps after the
-receiver's port edge and the clock at 150 ps, which leaves 25 ps over the hold time of
-10 ps. Both unit runs pass and so does the pair, for any skew up to 50 ps.
+Take a registered output of a unit with a small clock tree (reference 20 ps after its
+port) into a register of a unit with a large one (150 ps) with a hold time of 10 ps. The
+assembly brings the driver's port edge 130 ps after the receiver's, so the references see
+the edge together, within 50 ps. The driver's output changes no earlier than 30 ps after
+its reference, and the receiver pads the path from its pin to its register to at least
+10 + 25 = 35 ps at BC if that register sees the clock with the reference. With the
+receiver's reference 50 ps late, the data reaches the register 30 + 0 + 35 - 50 = 15 ps
+after the receiver's reference edge, which leaves 15 ps over the hold time of 10 ps. The
+two insertions no longer enter the sum, and the receiver pads 35 ps instead of 185 ps.
 
-The block must be assembled by these rules, which the unit runs cannot check:
+The block must be assembled by these rules, which the unit runs cannot check and which no
+layout of the whole block has checked:
 
-- The clock reaches the clock ports of all units within 50 ps of each other, at WC and at
-  BC. The insertion inside a unit needs no matching with the others.
+- The clock reaches the reference registers of all units within 50 ps of each other, at
+  WC and at BC separately. Each unit's port gets the edge earlier by its reference's
+  arrival, which the table gives at both corners. Every laid-out child's clock pin is
+  wired to its parent's clock port outside the parent's cells, so the children are
+  balanced like any other unit.
 - A wire from one unit's pin to another's, glue of the top included, takes at most 200 ps
   at WC. Its least delay is taken as 0.
-- The block's own ports keep the same budget towards the system around it.
+- The block's own ports keep the same budget towards the system around it, counted from
+  the edge at the units' references. The system delivers the block's clock pin with the
+  insertion that the block's tree gives the references, at each corner, as it would for a
+  macro's clock pin.
 
 #### Special budgets
 
@@ -444,11 +455,11 @@ cover them:
 
 | Crossing | Driving side | Receiving side | Reason |
 |---|---|---|---|
-| Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_datapath` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_decoder` read-soon, `bf_core` syndrome to flip-plane write, `ms_decoder` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
+| Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_datapath` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_decoder` read-soon, `ms_decoder` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
 | Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 900 to 1,430 ps of logic on the receiving side |
 | Circulants of the flipping core | `code_table` `bf_circs_o` by 600 | `bf_core` `ct_bf_circs_i` at 850, leaving 1,650 | 1,430 ps into the flips of the lanes |
 | Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
-| Syndrome update | `bf_core` `syn_update_o` by 1,650, `bf_decoder` row flags by 1,100 | `bf_decoder` at 1,900, `bf_core` row flags at 1,350 | Rotate-back and XOR of the eight lanes. The ports are gone since the sets moved into `bf_core`, so the entries match nothing |
+| Write of the flip plane | `bf_core` `fp_wr_flips_o` by 950 | `bf_flip_plane` `wr_flips_i` at 1,200 | A select between the lane flips and the punctured word after registers |
 | Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_decoder` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
 | Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,750, `ms_datapath` `app_wdata_i` at 2,000 | Soft combining and passes turn the read word into the write word in 625 ps |
 | Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
