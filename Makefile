@@ -27,6 +27,8 @@ help:
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
 	@echo "make pnr        layout of every unit of syn/pnr/units.mk at 2.5 ns, then the table (outside CI)"
+	@echo "make pnr-budget port budgets of unit.sdc at both ends of every crossing between units, on the"
+	@echo "               netlists of make pnr-syn-<unit> in PNR_DIR=$(PNR_DIR) (outside CI)"
 	@echo "make gate-sim   reset from X and the job mix on the netlist of make synth (outside CI)"
 	@echo "make pnr-equiv  every routed unit of the layout status file against its RTL (outside CI)"
 	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
@@ -354,6 +356,14 @@ include tools/tools.mk
 include syn/pnr/units.mk
 include tools/pnr.mk
 include tools/gate.mk
+
+# PORT BUDGET
+# Reads the unit netlists and unit.sdc only, so it synthesizes nothing. The second run removes
+# one entry at a time from copies of unit.sdc, a planted bug, and fails unless it is reported.
+.PHONY: pnr-budget
+pnr-budget:
+	$(PYTHON) scripts/budget_check.py --build $(PNR_DIR) --units syn/pnr/units.mk --sdc $(PNR_SDC)
+	$(PYTHON) scripts/budget_check.py --build $(PNR_DIR) --units syn/pnr/units.mk --sdc $(PNR_SDC) --self-check
 
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call test_rules,$(t))))
 
