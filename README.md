@@ -458,6 +458,19 @@ The times and reasons stand beside each entry in `unit.sdc`. A pattern that matc
 port of a unit does nothing, so the entries hold when a struct grows or a port moves to
 another unit.
 
+`make pnr-budget` checks that both ends of every crossing use matching entries, which no
+unit run can see. It reads the netlists of `make pnr-syn-<unit>` from `PNR_DIR`, evaluates
+`unit.sdc` for each unit with stub commands in Tcl, and follows every port bit through the
+box netlists of the parents from the unit that drives it to each unit that receives it.
+Every crossing must meet the setup and hold sums above. The target fails on a violation,
+a missing netlist, an error in `unit.sdc` or a port bit without a single driver. Ports of
+the block, unit outputs that no unit reads and patterns that match no port are listed but
+not judged. A second run removes one paired entry from a copy of `unit.sdc` (the read word
+of `ms_datapath`, then the read word of the flip plane at `bf_core`) and fails unless the
+check reports the broken crossing. The target runs outside CI and synthesizes nothing.
+On the netlists of `make pnr-syn-<unit>`, `make pnr-budget` found 18,814
+crossing bits between 58 pairs of units with no violation, and caught both removed entries.
+
 `syn/pnr/port_survey.tcl` times the netlist of `make pnr-syn-<unit>` against the budget
 at one corner with an ideal clock, and lists every bus of ports with its worst path, the
 outputs that it reaches combinationally and its slack. It is run with the timer of the
