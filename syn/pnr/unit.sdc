@@ -74,9 +74,11 @@ set core_start_valid [expr {$output_valid + $hop + 250}]
 set plane_read_valid 1300
 
 # The memory word of the min-sum engine leaves the datapath at 650 (a register file and a
-# select), passes the shell by 1750 and has 2500 - 1750 - 250 = 500 ps left into the memory.
+# select), passes the shell by 1650 and has 2500 - 1650 - 250 = 600 ps left into the memory.
+# The clock tree of the datapath reaches its register files about 270 ps before its flops,
+# which takes that much from the write into the memory, and the shell needs about 750 ps.
 set app_read_valid 650
-set app_write_valid 1750
+set app_write_valid 1650
 
 # Messages of the check-node unit are valid by 1250, and the datapath gets the remaining
 # 2500 - 1250 - 250 = 1000 ps for its 700 ps of logic.
