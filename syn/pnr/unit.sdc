@@ -80,6 +80,10 @@ set plane_read_valid 1300
 set app_read_valid 650
 set app_write_valid 1650
 
+# The glue gate of the top, with its port buffers, takes 120 ps in its layout. The valid
+# behind it is registered in the result writer.
+set glue_delay 150
+
 # Messages of the check-node unit are valid by 1250, and the datapath gets the remaining
 # 2500 - 1250 - 250 = 1000 ps for its 700 ps of logic.
 set cnu_message_valid 1250
@@ -140,13 +144,13 @@ switch -- $unit {
       "pass through the completion arbiter of the job engine, or feed deep logic there and in the decoder"
     lappend input_budget {ms_stat_rsp_i* wr_beat_ready_i} $through_arrival \
       "890 to 980 ps of logic behind them, from registers"
-    lappend input_budget {ms_stat_valid_i} [expr {$late_arrival + 100 + $hop}] \
-      "driven through the job engine and the glue gate of the top"
+    lappend input_budget {ms_stat_valid_i} [expr {$late_arrival + $glue_delay + $hop}] \
+      "driven through the job engine and the glue gate of the top, into a register"
   }
   dgn_top {
     lappend input_budget {u_ms_decoder__rsp_valid_o* u_job_engine__ms_rsp_ready_o*} $late_arrival \
       "the ready comes through the job engine"
-    lappend output_budget {u_result_writer__ms_stat_valid_i*} [expr {$late_arrival + 100}] \
+    lappend output_budget {u_result_writer__ms_stat_valid_i*} [expr {$late_arrival + $glue_delay}] \
       "one gate of glue"
   }
   dgn_ms_decoder {

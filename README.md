@@ -363,14 +363,14 @@ meet them (`scripts/pnr_ports.py`), and wires that run from one box to another o
 straight to a block port belong to no unit.
 
 The settings are in `syn/pnr/`: the unit list (`units.mk`), the flow configuration
-(`config.mk`), one constraints file for every unit (`unit.sdc`), the pin keepout of the
-register files (`macro_pin_keepout.tcl`, before global routing), a second hold repair
-(`hold_repair.tcl`, after the clock tree) and the report hook of the last step
-(`unit_report.tcl`). `scripts/pnr_table.py` reads each unit's reports and prints
-the table below. It fails on a missing report or section and on a line it cannot read,
-and `make pnr` exits non-zero when any unit misses a criterion: every net routed, no
-router DRC violation, no negative setup slack at the WC corner and no negative hold slack
-at the BC corner after the route. `tools/README.rst` names the tools behind each step.
+(`config.mk`), one constraints file for every unit (`unit.sdc`), the choice of the
+reference register with the repairs after the clock tree (`clock_reference.tcl`), the pin
+keepout of the register files (`macro_pin_keepout.tcl`, before global routing) and the
+report hook of the last step (`unit_report.tcl`). `scripts/pnr_table.py` reads each
+unit's reports and prints the table below. It fails on a missing report or section and on
+a line it cannot read, and `make pnr` exits non-zero when any unit misses a criterion:
+every net routed, no router DRC violation, and no negative setup or hold slack at either
+corner (WC and BC) after the route. `tools/README.rst` names the tools behind each step.
 
 ### Port budget
 
@@ -461,9 +461,9 @@ cover them:
 | Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
 | Write of the flip plane | `bf_core` `fp_wr_flips_o` by 950 | `bf_flip_plane` `wr_flips_i` at 1,200 | A select between the lane flips and the punctured word after registers |
 | Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_decoder` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
-| Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,750, `ms_datapath` `app_wdata_i` at 2,000 | Soft combining and passes turn the read word into the write word in 625 ps |
+| Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,650, `ms_datapath` `app_wdata_i` at 1,900 | Soft combining and passes turn the read word into the write word in about 730 ps, and the register files of the datapath see the clock about 270 ps before its flops |
 | Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
-| Statistics of min-sum completions | `job_engine` `ms_rsp_ready_o` by 950, glue of the top by 1,300 | `result_writer` `ms_stat_valid_i` at 1,550 | Arbiter, glue gate and 950 ps of counting in one cycle |
+| Statistics of min-sum completions | `job_engine` `ms_rsp_ready_o` by 950, glue of the top by 1,350 | `result_writer` `ms_stat_valid_i` at 1,600 | Arbiter and glue gate, into a register of the result writer |
 
 The times and reasons stand beside each entry in `unit.sdc`. A pattern that matches no
 port of a unit does nothing, so the entries hold when a struct grows or a port moves to
@@ -496,7 +496,7 @@ Three crossings did not fit one period with room for the layout:
   and `ms_stat_rsp_i` before it counts them, which delays the statistics by one cycle and
   changes nothing else. The special budget of that input is kept.
 - The syndrome update of `bf_core` into the syndrome sets. The sets now lie in
-  `bf_core`, and the entries of the old ports match no port.
+  `bf_core`, and the entries of the old ports are gone.
 - The messages of `ms_cnu` into `ms_datapath`. The last layout of `ms_cnu` needed about
   1,540 ps to present `old_mag_o`, and the datapath has 700 ps of logic behind it, so
   the two sides and one hop come to about 2,490 ps. A stage here lengthens the pipeline
@@ -635,8 +635,9 @@ padding sits on the shared wire and delays the long path as well, which is what 
 failing paths of `ms_cnu` carry. Hold repair also stops at a buffer count of 20% of the
 instances. The first `ms_datapath` run, at 40% core use, stopped there after the clock
 tree and again after global routing, and its routed layout missed hold by 49.3 ps at BC on
-2,360 endpoints, mostly write data pins of the register files. `hold_repair.tcl` therefore
-runs the repair after the clock tree once more with a cap of 60%, for every unit now.
+2,360 endpoints, mostly write data pins of the register files. A second hold repair after
+the clock tree, with a cap of 60%, was added for every unit then, and is now part of
+`clock_reference.tcl`.
 In its second run, at 45%, the three repairs added 50,813 hold buffers, 40% of its routed
 cells, and hold met. `bf_decoder` met hold without the script (62,758 hold buffers), and in
 `ms_cnu` the extra padding cost setup.
