@@ -149,7 +149,8 @@ formal_sva_TOP := formal_sim_tb
 TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full reg_midjob ct_ram \
   crc_mismatch reset bad_desc throughput random spec ms_hard ms_soft escalate ms_layer_share \
   ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft ct_window_wait gate_mix \
-  est_sweep est_past_level est_clean est_one est_errors est_geometry est_mix est_throughput
+  est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
+  est_throughput
 
 define top_test
 TOP_TESTS += top_$(1)

@@ -53,6 +53,7 @@ module tb_buffer_mem
   int unsigned aw_wait_percent = 50;  // 512-byte windows whose AWREADY waits for WVALID
   bit          wlast_after_aw = 1'b1;  // WLAST is accepted only once its AW is
   bit          check_writes = 1'b1;
+  logic [(1<<AXI_ID_W)-1:0] read_hold = '0;  // R beats of these IDs wait until cleared
 
   // MEMORY
   logic [AXI_DATA_W-1:0] lines[longint unsigned];
@@ -190,14 +191,15 @@ module tb_buffer_mem
     if (id[1:0] != 0) fail($sformatf("%s id %h low bits not zero", kind, id));
   endfunction
 
-  // Oldest burst of each ID is eligible; returns a random eligible index or -1
-  function automatic int pick(ref burst_t q[$], input bit need_due);
+  // Oldest burst of each ID not held is eligible; returns a random eligible index or -1
+  function automatic int pick(ref burst_t q[$], input bit need_due,
+                              input logic [(1<<AXI_ID_W)-1:0] hold = '0);
     int candidates[$];
     bit seen[1 << AXI_ID_W];
     foreach (q[i]) begin
       if (!seen[q[i].id]) begin
         seen[q[i].id] = 1'b1;
-        if (!need_due || q[i].due <= cycle) candidates.push_back(i);
+        if ((!need_due || q[i].due <= cycle) && !hold[q[i].id]) candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;
@@ -337,7 +339,7 @@ module tb_buffer_mem
       end
       if (!(rvalid_o && !rready_i)) begin
         rvalid_o <= 1'b0;
-        if (rd_current < 0) rd_current = pick(rd_q, 1'b1);
+        if (rd_current < 0) rd_current = pick(rd_q, 1'b1, read_hold);
         if (rd_current >= 0 && chance(valid_percent)) begin
           automatic longint unsigned addr = rd_q[rd_current].addr + 32 * rd_q[rd_current].sent;
           rvalid_o <= 1'b1;

@@ -409,6 +409,162 @@ task automatic test_est_errors();
   finish_checks();
 endtask
 
+// LIST READ ERROR WHILE HALTED
+// Decodes fill the fast path's two input buffers and the memory holds their image reads, so the
+// estimate behind them cannot reach the head of the fast-path queue and read its list. The
+// encode fetched after the estimate is then the first job to complete, and its completion write
+// fails and halts the engine. Only then are the image reads released.
+localparam int EST_HALT_DECODES = 4;
+
+// Port events of that case, by cycle, 0 until seen
+bit est_halt_watching = 1'b0;
+longint unsigned est_halt_cpl_b = 0;  // error response of the completion write
+longint unsigned est_halt_list_ar = 0;  // AR of the estimate's list
+longint unsigned est_halt_list_r = 0;  // error beat of the list read
+
+task automatic est_halt_watch(longint unsigned list_addr);
+  while (est_halt_watching) begin
+    @(posedge clk_i);
+    if (bvalid && bready && bid[3:2] == 2'(WR_CPL) && bresp[1] && est_halt_cpl_b == 0)
+      est_halt_cpl_b = cycle;
+    if (arvalid && arready && arid[3:2] == 2'(RD_RING) && 64'(araddr) == list_addr &&
+        est_halt_list_ar == 0)
+      est_halt_list_ar = cycle;
+    if (rvalid && rready && rid[3:2] == 2'(RD_RING) && rresp[1] && est_halt_list_r == 0)
+      est_halt_list_r = cycle;
+  end
+endtask
+
+// Waits until the block has no AXI transfer pending or outstanding for a while
+task automatic bus_quiet(input int unsigned span, input int unsigned limit, input string what);
+  int unsigned quiet = 0;
+  int unsigned n = 0;
+  while (quiet < span) begin
+    @(posedge clk_i);
+    n++;
+    if (arvalid || awvalid || wvalid || u_mem.range_busy(64'd0, 64'hFF_FFFF_FFFF)) quiet = 0;
+    else quiet++;
+    if (n > limit) begin
+      fail($sformatf("%s: the bus is still busy after %0d cycles", what, limit));
+      break;
+    end
+  end
+endtask
+
+function automatic logic [31:0] err_info_value(int cid, int client, bit write, logic [1:0] resp);
+  logic [31:0] info = '0;
+  info[ERR_INFO_RESP_LSB+:2] = resp;
+  info[ERR_INFO_WRITE_BIT] = write;
+  info[ERR_INFO_CLIENT_LSB+:2] = 2'(client);
+  info[ERR_INFO_VALID_BIT] = 1'b1;
+  info[ERR_INFO_CID_LSB+:16] = 16'(cid);
+  return info;
+endfunction
+
+task automatic test_est_err_after_halt();
+  sqe_t est;
+  sqe_t enc;
+  longint unsigned cpl_addr;
+  int failed_index;
+  int tags;
+  int unsigned cpl_writes;
+  logic [1:0] cpl_resp = $urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  logic [1:0] list_resp = $urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  logic [31:0] value;
+  standard_setup();
+  memory_profile(40, 80, 80);
+  reg_write(REG_IRQ_ENABLE, 32'h6);
+
+  // decodes, the estimate, then the encode whose completion entry fails
+  u_mem.read_hold[RD_LOAD << 2] = 1'b1;  // loader ID
+  for (int n = 0; n < EST_HALT_DECODES; n++)
+    void'(queue_entry(make_decode($urandom_range(2), 0, 0, 0, BER_1E3)));
+  est = make_sweep(1, 0, 0, 0, $urandom_range(2, 5), -50, 20);
+  est_list_fault(est, list_resp);
+  void'(queue_entry(est));
+  enc = make_encode($urandom_range(2), $urandom_range(3), $urandom_range(8), $urandom_range(32));
+  void'(queue_entry(enc));
+  tags = EST_HALT_DECODES + 2;
+  failed_index = cq_head;
+  cpl_addr = cq_base + 64'(16 * failed_index);
+  u_mem.add_error(cpl_addr, cpl_addr + 16, 1'b1, cpl_resp);
+  est_halt_watching = 1'b1;
+  fork
+    est_halt_watch(est.imglist);
+  join_none
+  ring_doorbell();
+
+  // halt on the encode's completion, the list not yet read
+  reg_poll(REG_STATUS, 32'h2, 32'h2, 20000, "engine halts on the completion write");
+  if (est_halt_cpl_b == 0) fail("halted, but no completion write error was seen on B");
+  if (est_halt_list_ar != 0)
+    fail($sformatf("case not reached: the estimate read its list at cycle %0d while the decodes ahead of it were held (completion error at cycle %0d)",
+                   est_halt_list_ar, est_halt_cpl_b));
+  cpl_writes = axi_events[EV_AW][WR_CPL];
+  reg_expect(REG_STATUS, 32'h7F03, 32'(tags << STATUS_BUSY_TAGS_LSB) | 32'h2,
+             "halted with every job holding its tag");
+  reg_expect(REG_ERR_INFO, '1, err_info_value(enc.cid, WR_CPL, 1'b1, cpl_resp),
+             "ERR_INFO of the completion write");
+  reg_expect(REG_ERR_ADDR_LO, '1, 32'(cpl_addr & ~64'd31), "ERR_ADDR_LO of the completion write");
+  reg_expect(REG_ERR_ADDR_HI, '1, 32'(cpl_addr >> 32), "ERR_ADDR_HI of the completion write");
+  reg_expect(REG_ERR_COUNT, '1, 32'd1, "ERR_COUNT after the completion write");
+  reg_expect(REG_IRQ_STATUS, 32'h2, 32'h2, "IRQ HALT");
+
+  // the images load, and the estimate reads its list, which fails
+  u_mem.read_hold = '0;
+  begin
+    int unsigned n = 0;
+    while (est_halt_list_r == 0 && n < 50000) begin
+      @(posedge clk_i);
+      n++;
+    end
+  end
+  if (est_halt_list_ar == 0) fail("case not reached: the estimate never read its list");
+  else if (est_halt_list_r == 0) fail("the list read gave no error beat");
+  if (est_halt_list_ar != 0 && est_halt_list_ar <= est_halt_cpl_b)
+    fail($sformatf("case not reached: list read at cycle %0d, completion error at cycle %0d",
+                   est_halt_list_ar, est_halt_cpl_b));
+  $display("tb: completion write error at cycle %0d, list read issued at cycle %0d, failed at cycle %0d",
+           est_halt_cpl_b, est_halt_list_ar, est_halt_list_r);
+
+  // the running jobs finish and wait, and the latest error is the list read
+  bus_quiet(1000, 200000, "jobs running while halted");
+  reg_read(REG_ERR_INFO, value);
+  $display("tb: ERR_INFO %h at cycle %0d, the list read gives %h", value, cycle,
+           err_info_value(0, RD_RING, 1'b0, list_resp));
+  reg_expect(REG_ERR_INFO, '1, err_info_value(0, RD_RING, 1'b0, list_resp),
+             "ERR_INFO of the list read after the halt");
+  reg_expect(REG_ERR_ADDR_LO, '1, 32'(est.imglist), "ERR_ADDR_LO of the list read");
+  reg_expect(REG_ERR_ADDR_HI, '1, 32'(est.imglist >> 32), "ERR_ADDR_HI of the list read");
+  reg_expect(REG_ERR_COUNT, '1, 32'd2, "ERR_COUNT after the list read");
+  reg_expect(REG_STATUS, 32'h7F03, 32'(tags << STATUS_BUSY_TAGS_LSB) | 32'h2,
+             "still halted after the list read error, every tag held");
+  if (axi_events[EV_AW][WR_CPL] != cpl_writes)
+    fail($sformatf("%0d completion writes while halted", axi_events[EV_AW][WR_CPL] - cpl_writes));
+  if (completed != 0) fail($sformatf("%0d completions taken while halted", completed));
+  est_halt_watching = 1'b0;
+
+  // the failed completion is written again at its index, then the rest
+  u_mem.clear_errors();
+  reg_write(REG_IRQ_CLEAR, 32'h2);
+  reg_write(REG_CTRL, 32'h3);
+  reg_poll(REG_STATUS, 32'h2, 32'h0, 5000, "engine resumes");
+  wait_all();
+  dgn_dpi_tlm_error_clear();
+  if ({u_mem.read_byte(cpl_addr + 1), u_mem.read_byte(cpl_addr)} != 16'(enc.cid) ||
+      u_mem.read_byte(cpl_addr + 3) >> 7 != 8'd1)
+    fail($sformatf("CQ index %0d does not hold the encode's completion with phase 1 after the retry",
+                   failed_index));
+  if (!cpl_status.exists(enc.cid) || cpl_status[enc.cid] != int'(ST_OK))
+    fail($sformatf("the encode CID %0d did not complete OK", enc.cid));
+  if (!cpl_status.exists(est.cid) || cpl_status[est.cid] != int'(ST_READ_ERROR))
+    fail($sformatf("the estimate CID %0d did not complete as READ_ERROR", est.cid));
+  // DATA_ERR once the completions are written and the block is idle
+  reg_poll(REG_STATUS, 32'h1, 32'h1, 5000, "idle after the retry");
+  reg_expect(REG_IRQ_STATUS, 32'h4, 32'h4, "IRQ DATA_ERR after the estimate");
+  finish_checks();
+endtask
+
 // PUNCTURED AND SHORTENED
 task automatic test_est_geometry();
   int slot = 0;
