@@ -298,7 +298,9 @@ partition of the bit-flipping decoder and the port budget.
      - Serious
      - A read error on an estimate's list fails only that estimate as ``READ_ERROR``. Only
        submission fetches and completion writes halt the engine.
-     - top_est_errors (read error on the list), EstListReadError_C, job engine unit test
+     - top_est_errors (read error on the list), top_est_err_after_halt (a list read error
+       while the engine is halted on a completion write), EstListReadError_C, job engine
+       unit test
    * - 38
      - With NIMG = 4 and a bad address in the fourth list entry, one reading checked the
        entry and the other ignored it

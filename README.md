@@ -850,9 +850,6 @@ Features not built yet, weaknesses and open checks:
 - Mutant M54 (the default of the estimator's image select) is proved equivalent only for
   image indices up to 4, which the job engine guarantees and the estimator asserts
   (`make formal-m54`).
-- A failed completion write alone logs the halt CID in `ERR_INFO`, so an estimate's list
-  read error after a halt logs CID 0. No test drives that order, and the change was checked
-  by reading and by the existing error tests.
 - `syn/pnr/unit.sdc` keeps the special budgets of the syndrome ports that moved into
   `bf_core`. They match no port.
 - The popcounts of the loader, the flipping core and the min-sum datapath are written
