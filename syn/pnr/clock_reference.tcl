@@ -32,6 +32,6 @@ check_placement -verbose
 # Units with thousands of input bits can need more hold buffers than the 20% of their
 # instances that repair_timing adds by default, so the hold repair is run again with a
 # higher cap.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 60
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
 detailed_placement
 check_placement -verbose

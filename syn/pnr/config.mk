@@ -43,6 +43,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # unit's reference register.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(DESIGN_DIR)/clock_reference.tcl
+# Routing moves hold by a few picoseconds after the last repair, so the repairs keep a margin.
+export HOLD_SLACK_MARGIN = 10
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/unit_report.tcl
