@@ -73,6 +73,11 @@ set core_start_valid [expr {$output_valid + $hop + 250}]
 # leave their receivers 2500 - 1300 - 250 = 950 ps for at most 300 ps of logic.
 set plane_read_valid 1300
 
+# The write word of the flip plane comes from the lanes or from the punctured start, which
+# selects a syndrome row by the code geometry (about 960 ps after the registers). It is
+# valid by 1400, and the plane has 2500 - 1400 - 250 = 850 ps for its 340 ps of logic.
+set plane_write_valid 1400
+
 # The memory word of the min-sum engine leaves the datapath at 650 (a register file and a
 # select), passes the shell by 1650 and has 2500 - 1650 - 250 = 600 ps left into the memory.
 # The clock tree of the datapath reaches its register files about 270 ps before its flops,
@@ -201,7 +206,8 @@ switch -- $unit {
   dgn_bf_flip_plane {
     lappend output_budget {rd_data_o* col_flips_o*} $plane_read_valid \
       "a word or column select of 12 cells over 38.9 kbit of flops"
-    lappend input_budget {wr_flips_i*} $late_arrival "the select of the flipping core, see there"
+    lappend input_budget {wr_flips_i*} [expr {$plane_write_valid + $hop}] \
+      "the select of the flipping core, see there"
   }
   dgn_bf_core {
     lappend output_budget {ct_bf_slot_o* ct_bf_word_o* syn_set_o} $early_valid \
@@ -210,8 +216,8 @@ switch -- $unit {
       "1,430 ps of logic behind it, into the flips of the lanes"
     lappend input_budget {start_i} [expr {$core_start_valid + $hop}] \
       "driven through the decoder from busy_o"
-    lappend output_budget {fp_wr_flips_o*} $through_valid \
-      "a select between the lane flips and the punctured word, into the write of the flip plane"
+    lappend output_budget {fp_wr_flips_o*} $plane_write_valid \
+      "the lane flips or the punctured start, into the write of the flip plane"
     lappend input_budget {fp_rd_data_i*} [expr {$plane_read_valid + $hop}] "the word select of the flip plane"
   }
 }

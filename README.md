@@ -459,7 +459,7 @@ cover them:
 | Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 900 to 1,430 ps of logic on the receiving side |
 | Circulants of the flipping core | `code_table` `bf_circs_o` by 600 | `bf_core` `ct_bf_circs_i` at 850, leaving 1,650 | 1,430 ps into the flips of the lanes |
 | Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
-| Write of the flip plane | `bf_core` `fp_wr_flips_o` by 950 | `bf_flip_plane` `wr_flips_i` at 1,200 | A select between the lane flips and the punctured word after registers |
+| Write of the flip plane | `bf_core` `fp_wr_flips_o` by 1,400 | `bf_flip_plane` `wr_flips_i` at 1,650 | The punctured start selects a syndrome row by the code geometry, about 960 ps after the registers, and the plane needs about 340 ps |
 | Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_decoder` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
 | Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,650, `ms_datapath` `app_wdata_i` at 1,900 | Soft combining and passes turn the read word into the write word in about 730 ps, and the register files of the datapath see the clock about 270 ps before its flops |
 | Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
