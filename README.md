@@ -510,23 +510,23 @@ black boxes left out.
 
 | Unit | Top module | Black boxes | Cells | Area um2 | Why it stands alone |
 |---|---|---|---|---|---|
-| `bf_core` | `dgn_bf_core` | | 271,576 | 32,722 | The eight lanes of the flipping core, most of the decoder's logic, and the syndrome sets they read and update |
-| `bf_flip_plane` | `dgn_bf_flip_plane` | | 196,010 | 30,124 | 38.9 kbit of flops with a word and a column select |
-| `bf_decoder` | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 125,456 | 19,784 | Loader, channel planes (8 register files), plane control |
-| `ms_cnu` | `dgn_ms_cnu` | | 421,147 | 65,862 | Row state (76.8 kbit), both message units and the edge signs (16 register files) |
-| `ms_datapath` | `dgn_ms_datapath` | `dgn_ms_cnu` | 56,417 | 18,093 | APP memory (67 register files), rotator and pass pipeline |
-| `ms_seq` | `dgn_layer_seq` | | 50,266 | 7,352 | Sequencer with its code view |
-| `ms_decoder` | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 42,406 | 5,016 | Shell with its pass modules, soft combining and rate matchers |
-| `axi_mgr` | `dgn_axi_mgr` | | 89,326 | 13,292 | Unit of the top |
-| `code_table` | `dgn_code_table` | | 48,839 | 8,637 | Unit of the top (16 register files) |
-| `encoder` | `dgn_encoder` | | 45,731 | 6,770 | Unit of the top |
-| `job_engine` | `dgn_job_engine` | | 21,125 | 4,301 | Unit of the top (16 register files) |
-| `result_writer` | `dgn_result_writer` | | 11,650 | 1,727 | Unit of the top |
-| `regs` | `dgn_regs` | | 1,978 | 309 | Unit of the top |
+| `bf_core` | `dgn_bf_core` | | 347,135 | 41,935 | The eight lanes of the flipping core, most of the decoder's logic, and the syndrome sets they read and update |
+| `bf_flip_plane` | `dgn_bf_flip_plane` | | 196,189 | 30,153 | 38.9 kbit of flops with a word and a column select |
+| `bf_decoder` | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 48,739 | 9,604 | Loader, channel planes (8 register files), plane control |
+| `ms_cnu` | `dgn_ms_cnu` | | 421,296 | 65,854 | Row state (76.8 kbit), both message units and the edge signs (16 register files) |
+| `ms_datapath` | `dgn_ms_datapath` | `dgn_ms_cnu` | 58,923 | 18,256 | APP memory (67 register files), rotator and pass pipeline |
+| `ms_seq` | `dgn_layer_seq` | | 50,372 | 7,360 | Sequencer with its code view |
+| `ms_decoder` | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 42,792 | 5,092 | Shell with its pass modules, soft combining and rate matchers |
+| `axi_mgr` | `dgn_axi_mgr` | | 88,261 | 13,196 | Unit of the top |
+| `code_table` | `dgn_code_table` | | 49,416 | 8,754 | Unit of the top (16 register files) |
+| `encoder` | `dgn_encoder` | | 47,555 | 6,517 | Unit of the top |
+| `job_engine` | `dgn_job_engine` | | 22,402 | 4,476 | Unit of the top (16 register files) |
+| `result_writer` | `dgn_result_writer` | | 13,389 | 1,998 | Unit of the top |
+| `regs` | `dgn_regs` | | 1,966 | 308 | Unit of the top |
 | `top` | `dgn_top` | all eight units | 9 | 0.1 | The glue of the top, a single gate |
-| Sum | | | 1,381,936 | 213,988 | `make synth`: 1,356,016 cells, 210,676 um2 |
+| Sum | | | 1,388,444 | 213,500 | `make synth`: 211,155 um2 for the whole block |
 
-The units add up to 1.6% more area than the block built at once, because synthesis no
+The units add up to 1.1% more area than the block built at once, because synthesis no
 longer optimizes across their ports and sizes each port path for its share of the period.
 
 We split the bit-flipping decoder three ways. Its flipping core and its flip plane are
@@ -578,9 +578,9 @@ stripes or came closer to them than metal spacing. `drt::check_drc` lists those 
 the routed units (2 in `bf_decoder`, 17 in `ms_datapath`), although the keepout is no metal
 and is not written to GDS. The router leaves them out of its count.
 
-### Results under the previous budget
+### Under the overlapping budget
 
-The rows below were laid out under the previous port budget, in which outputs left by 60%
+The rows below were laid out under the first port budget, in which outputs left by 60%
 of the period and inputs arrived at 40%, with minimum delays of 5% on both sides. They
 show what the pin keepout and the hold repair do. The table comes from `scripts/pnr_table.py` after the route. Cells and area are those of
 the routed unit, with its buffers, clock tree and tie cells and without taps and fillers.
@@ -657,37 +657,18 @@ from synthesis to the route, mostly in hold buffers. The units ran as separate m
 targets, two or three at a time, while other jobs loaded the machine (load 10 to 30 on 8
 cores), and `bf_decoder` had 2 cores. Their rows add up to 15,964 s.
 
-### Under the additive budget
+### Under the port-referenced additive budget
 
-`make pnr` was started as one call on the current RTL and settings, three units at a
-time on three cores each, beside a CI run. The units that reached the clock tree show
-that the budget does not yet fit units with deep clock trees:
-
-- `ms_datapath` stopped in the clock tree step. Before any hold repair its worst setup
-  path ran from the read region register of the APP memory to `app_rdata_o` with
-  -434.1 ps, against the early output time of 650 ps. Hold repair found 6,974 endpoints
-  short by up to 568.4 ps, added 62,469 buffers (27.4% of the area) and stopped at its
-  buffer cap with -236.9 ps left.
-- `bf_decoder` met hold after 11,535 buffers and had -97.9 ps of setup after the clock
-  tree. It was stopped there.
-- `ms_cnu` found 96,971 endpoints short of hold after the clock tree. It was stopped there.
-- `bf_core`, now with its syndrome sets, added 32,300 hold buffers in the clock tree step
-  and had -200.9 ps of setup there, from the set register to `syn_set_o`. Synthesis
-  merged the two equal set registers (`set_q` for the port, `syn_set_q` for the wide
-  select of the sets) into one, so the port waits behind the select's buffer tree. It
-  was stopped there. The two loops of the flipping core no longer cross a port.
-- The other units were not started before the runs were stopped to leave the machine to
-  a CI run.
-
-The IO delays count from the edge at the unit's clock port, so a unit's own clock
-insertion lies inside both of its shares. In the units with register files the tree
-reaches the registers 200 to 670 ps after the port. An output then has 750 ps (650 for an
-early output) of which the tree already takes a third or more, and every input path must
-be padded for hold by the whole insertion, 150 ps more than under the previous budget,
-whose inputs could not change before 125 ps. A budget that counts from the registers'
-clock instead, with a target insertion for each unit that the assembly's clock tree
-balances, would remove most of both losses. That change and the runs behind it are open
-(*Known issues*). `make pnr` as one call has not been timed to its end.
+Before the reference registers, the same shares counted from the edge at each unit's
+clock port. `make pnr` was started once under that budget and stopped after the clock
+tree step of the four largest units, so no unit was routed under it. A unit's own clock
+insertion then lay inside both of its shares, and the units with register files, whose
+trees reach the registers 200 to 670 ps after the port, lost it twice. `ms_datapath` had
+-434.1 ps at `app_rdata_o` and its hold repair stopped at the buffer cap after 62,469
+buffers with -236.9 ps left, `bf_decoder` had -97.9 ps of setup, and `ms_cnu` found
+96,971 endpoints short of hold. `bf_core` had -200.9 ps at `syn_set_o`, because synthesis
+had joined the port's copy of the set register with the copy behind the wide select of
+the sets. That copy is now kept apart (design review, row 47).
 
 ## Gate-level runs and equivalence
 
@@ -723,13 +704,13 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 15 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 11 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 148 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 126 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 12 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 12 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 109 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 93 s |
 
-These figures come from a run on the netlist of the current RTL, on an 8-core machine under
-a load of about 15, where the whole of `make gate-sim` took about 5 minutes. The job mix
+These figures come from a run on the netlist of the current RTL, on an 8-core machine
+beside layout runs, where the whole of `make gate-sim` took about 4 minutes. The job mix
 holds no estimate.
 
 The equivalence results below are those of the previous layouts, on the RTL before the
