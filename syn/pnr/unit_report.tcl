@@ -28,30 +28,21 @@ puts $out [format "core_um2 %.1f" $core_um2]
 close $out
 
 report_design_area >> $rpt
-set out [open $rpt a]
 
 # TIMING
 # Setup and hold at both corners, and every endpoint that violates setup at the slow one.
-section $out "setup WC worst"
-close $out
-report_checks -path_delay max -corner WC -format end -group_path_count 1 >> $rpt
-set out [open $rpt a]
-section $out "setup WC violators"
-close $out
-report_checks -path_delay max -corner WC -format end -group_path_count 1000000 \
-  -endpoint_path_count 1 -slack_max 0 >> $rpt
-set out [open $rpt a]
-section $out "hold BC worst"
-close $out
-report_checks -path_delay min -corner BC -format end -group_path_count 1 >> $rpt
-set out [open $rpt a]
-section $out "setup BC worst"
-close $out
-report_checks -path_delay max -corner BC -format end -group_path_count 1 >> $rpt
-set out [open $rpt a]
-section $out "hold WC worst"
-close $out
-report_checks -path_delay min -corner WC -format end -group_path_count 1 >> $rpt
+proc checks_section {rpt name args} {
+  set out [open $rpt a]
+  section $out $name
+  close $out
+  report_checks -format end {*}$args >> $rpt
+}
+checks_section $rpt "setup WC worst" -path_delay max -corner WC -group_path_count 1
+checks_section $rpt "setup WC violators" -path_delay max -corner WC -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0
+checks_section $rpt "hold BC worst" -path_delay min -corner BC -group_path_count 1
+checks_section $rpt "setup BC worst" -path_delay max -corner BC -group_path_count 1
+checks_section $rpt "hold WC worst" -path_delay min -corner WC -group_path_count 1
 
 # CLOCK REFERENCE
 # The register that the port budget counts from (clock_reference.tcl), with its clock arrival
