@@ -332,9 +332,10 @@ every unit's port delays from a reference register of the unit.
      - With every unit's clock port aligned, a receiving unit with a larger clock tree must
        pad every input bit of a crossing by about the difference of the two insertions
      - Minor
-     - Accepted. Registered outputs need no padding, and the receiver pads only against its
-       own insertion and hold, which its hold repair does at BC.
-     - The hold criterion at BC of every unit in ``make pnr``
+     - Accepted at first, because registered outputs need no padding. The layout runs then
+       showed the cost (row 42), and the delays now count from each unit's reference
+       register, so a receiver pads only against its registers' offset from that reference.
+     - The hold criterion at both corners of every unit in ``make pnr``
    * - 42
      - With delays counted from each unit's clock port, a unit whose clock tree reaches its
        registers 200 to 670 ps after the port lost that insertion from its output share

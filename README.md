@@ -73,8 +73,8 @@ check-node unit, APP memory, circulant network and layer sequencer, with the sta
 every stage. No data corruption or hang is known. The other later work of the
 requirements is not built (*Known issues*).
 
-Release 1.1 is not signed off, because `make pnr` fails. The criteria of a release stand
-as follows:
+Release 1.1 is not signed off, because `make pnr` fails on one unit, `bf_core`. The
+criteria of a release stand as follows:
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -84,8 +84,9 @@ as follows:
 | Mutants, every row killed or proved equivalent, at most two waived | pass | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
 | Storage at most 768,000 bits, clock by the synthesis estimate | pass | `make synth` |
-| Every unit routed with every net, no DRC violation, setup met at WC and hold at BC | fails (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | not run on the current layout | `make pnr-equiv` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | fails: 13 of 14 units meet every criterion, and `bf_core` has no routed layout on the current settings (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | pass for the 13 routed units; `bf_core` not run | `make pnr-equiv` |
+| Both ends of every crossing between units use budgets that add up to one period | pass | `make pnr-budget` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
 
 | Target of the requirements | Figure | Measured by |
@@ -99,7 +100,7 @@ as follows:
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK` | `make formal`, `make test` |
 | Exactly one completion a job, under abort | proved at 4 tags, and checked in every top-level test | `make formal`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 265 ps to spare; not met by every routed unit (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 265 ps to spare, and by 13 of the 14 laid-out units; `bf_core` -3.4 ps after global routing (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -112,10 +113,10 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder, on 8 cores that layout runs
-shared, it took 43 min to the end of the coverage runs, most of it in the Verilator
-coverage runs of the top-level tests and the layer sequencer's proofs, which run beside
-them, and `make mutants` follows. The tools behind each step, with their versions, are listed in
+CI runs `.ci/run`. On a clean clone with an empty home folder, on 8 cores that layout,
+equivalence and gate-level runs shared, it took 60 min from start to end, `make mutants`
+included. Most of it goes to the Verilator coverage runs of the top-level tests and the
+layer sequencer's proofs, which run beside them. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
 
@@ -140,8 +141,8 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | -111.1 ps, total negative slack -555.5 ps, in the job engine from the fetch stage to the dispatch's tag register, through nets of fanout 51 to 74 that synthesis leaves to the layout to buffer (see *Known issues*) | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,391 bits (235,895 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
 | Cell area of dgn_top | least | 211,155 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
-| Layout of every unit at 2.5 ns (ASAP7, setup at WC, hold at BC) | every net routed, no router DRC violation, no negative setup or hold slack | fails under the additive port budget: `ms_datapath` stops at the clock tree, and `bf_core`, `bf_decoder` and `ms_cnu` were short of setup or hold after it when they were stopped; under the previous budget 12 of 14 units met, with no DRC violation left at the register files (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | not run on the current RTL, as no unit is routed under the current budget; 13 of 14 proved on the previous layouts (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units meet every criterion under the port budget counted from reference registers; `bf_core` left -3.4 ps at WC after global routing and its detailed routing did not finish (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | the 13 routed units proved, and a planted change caught; `bf_core` has no routed netlist (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,920 cycles against a bound of 26,568 (15,798 alone); the loads alone at 6.84 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
@@ -578,6 +579,83 @@ stripes or came closer to them than metal spacing. `drt::check_drc` lists those 
 the routed units (2 in `bf_decoder`, 17 in `ms_datapath`), although the keepout is no metal
 and is not written to GDS. The router leaves them out of its count.
 
+### Results
+
+The table comes from `scripts/pnr_table.py` over the latest layout of every routed unit,
+after the route. Cells and area are those of the routed unit, with its buffers, clock tree and
+tie cells and without taps and fillers. Reference is the clock arrival at the unit's
+reference register after its clock port, the latest at WC and the earliest at BC, and
+clock is the range over all its register clock pins, from the earliest at BC to the
+latest at WC. Time is synthesis and layout of the unit in seconds, on two or three cores
+each, beside other jobs on the 8-core machine.
+
+| Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ms_cnu | 479,921 | 16 | 131,760 | 71,535 | 54 | 210.0 | 0.0 | 27.5 | 703.4 | 39.4 | 642/369 | 168-658 | 0 | 0 | 0 | 1797 | met |
+| ms_datapath | 82,750 | 67 | 42,574 | 21,357 | 50 | 31.4 | 0.0 | 6.4 | 272.7 | 14.9 | 555/294 | 146-564 | 0 | 0 | 0 | 592 | met |
+| bf_decoder | 58,160 | 8 | 19,230 | 10,531 | 55 | 21.0 | 0.0 | 2.3 | 140.6 | 47.6 | 318/163 | 68-326 | 0 | 0 | 0 | 273 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 1023 | met |
+| axi_mgr | 100,751 | 0 | 26,349 | 14,362 | 55 | 178.3 | 0.0 | 1.4 | 318.8 | 21.6 | 237/132 | 119-241 | 0 | 0 | 0 | 387 | met |
+| ms_seq | 52,924 | 0 | 14,664 | 7,677 | 52 | 215.3 | 0.0 | 4.0 | 337.5 | 45.8 | 197/107 | 100-200 | 0 | 0 | 0 | 235 | met |
+| ms_decoder | 50,936 | 0 | 10,153 | 5,679 | 56 | 39.1 | 0.0 | 5.4 | 147.6 | 46.5 | 147/80 | 74-151 | 0 | 0 | 0 | 290 | met |
+| code_table | 54,143 | 16 | 18,101 | 9,560 | 53 | 16.0 | 0.0 | 8.8 | 135.3 | 70.7 | 327/160 | 78-329 | 0 | 0 | 0 | 225 | met |
+| encoder | 52,607 | 0 | 13,001 | 6,981 | 54 | 47.1 | 0.0 | 11.9 | 151.8 | 60.1 | 188/102 | 99-190 | 0 | 0 | 0 | 305 | met |
+| job_engine | 27,069 | 16 | 9,532 | 5,241 | 55 | 16.0 | 0.0 | 0.2 | 131.4 | 35.5 | 252/131 | 66-263 | 0 | 0 | 0 | 206 | met |
+| result_writer | 16,017 | 0 | 3,971 | 2,237 | 56 | 84.4 | 0.0 | 6.4 | 171.9 | 45.0 | 136/72 | 70-138 | 0 | 0 | 0 | 103 | met |
+| regs | 3,099 | 0 | 608 | 400 | 66 | 252.2 | 0.0 | 4.7 | 359.6 | 41.8 | 85/44 | 41-86 | 0 | 0 | 0 | 98 | met |
+| top | 5 | 0 | 665 | 7 | 1 | 23.9 | 0.0 | 5.5 | 91.4 | 63.0 | 0/0 | 0-0 | 0 | 0 | 0 | 58 | met |
+
+Total: 1,198,137 cells, 187,899 um2 of cells and macros, 5592 s
+
+`make pnr` fails, because `bf_core` has no routed layout on the current settings. The
+other thirteen units meet every criterion: every net routed, no router DRC violation, and
+no negative setup or hold slack at WC or at BC. `bf_core` was laid out twice under the
+reference-register budget. In the first run, global routing left -98.5 ps at WC on its
+write word of the flip plane (`fp_wr_flips_o`), and we stopped it in detailed routing with
+3,558 violations left. In the second run, after that crossing was given more of the
+period, global routing left -3.4 ps at WC and an overflow of 78,152 in its core at 50%
+use, and the router began with 734,554 violations and had not ended its first iteration
+after 22 minutes. That run was stopped in detailed routing, unfinished (*Known issues*).
+
+The thirteen routed units add up to 350,791 um2 of core and 187,899 um2 of routed cell
+area, macros included, and the floorplan of `bf_core` adds 83,807 um2 of core, so the
+fourteen units take 434,598 um2 of core. `make synth` gives 211,155 um2 of cell area for the whole block, and the
+units' own syntheses in `make pnr` add up to 213,500 um2 (*Partition*).
+
+`make pnr` was run as one call on the reference-register budget with the earlier special
+budgets, three units at a time on three cores each, beside a CI run, `make synth` and
+`make gate-sim`. Eleven of the thirteen units that ended in it met every criterion.
+`ms_datapath` missed setup by 12.3 ps at WC on 21 write data pins of its register files,
+and `top` by 18.7 ps at its glue gate. Global routing of `bf_core` left -98.5 ps at its
+write word of the flip plane (`fp_wr_flips_o`), and we stopped that run in detailed
+routing after 4,752 s of the call, so the call as a whole has not been timed to its end
+with these settings. Its rows for `ms_cnu`, `bf_decoder`, `axi_mgr`, `ms_seq`,
+`code_table`, `encoder`, `job_engine` and `regs` stand in the table. The other units
+were laid out again, each once, after the changes that their misses led to:
+
+| Unit | First run | Change | Second run |
+|---|---|---|---|
+| `ms_datapath` | -12.3 ps WC | The memory word passes the shell by 1,650 instead of 1,750 ps, because the register files of the datapath see the clock about 270 ps before its flops, and the shell had 250 ps to spare | met, +31.4 ps |
+| `ms_decoder` | met, +35.0 ps | The same budget | -1.8 ps hold at BC after the route, then met (+39.1 ps) with a 10 ps hold margin for the repairs (`HOLD_SLACK_MARGIN`), a third run |
+| `top` | -18.7 ps WC | The glue gate gets 150 ps instead of 100 ps | met, +23.9 ps |
+| `result_writer` | met, +58.6 ps | Its statistics valid arrives 50 ps later, into a register | met, +84.4 ps |
+| `bf_core` | -98.5 ps WC after global routing, stopped | The write word of the flip plane is valid by 1,400 instead of 950 ps, and the plane takes it at 1,650 | -3.4 ps WC after global routing, detailed routing unfinished |
+| `bf_flip_plane` | met, +314.2 ps | The same budget, 920 ps of slack on those inputs in its first layout | met, +316.9 ps |
+
+The units laid out before the hold margin was added (all but `ms_decoder`, `bf_core` and
+`bf_flip_plane`) ran without it, and met hold at both corners after the route.
+
+Against the overlapping budget (*Under the overlapping budget*), the reference registers
+remove most hold padding on the same RTL: `ms_datapath` fell from 126,152 to 82,750 cells
+and `ms_cnu` from 583,302 to 479,921, and `ms_cnu` now meets setup with 210 ps to spare.
+`bf_decoder` fell from 211,236 to 58,160 cells, but it also gave its syndrome sets to
+`bf_core` in between. The clock column shows that each tree also clocks a few register
+clock pins well before the reference, 100 to 490 ps. In `ms_datapath` these are its
+register files, at 306 to 327 ps against 580 to 587 ps for its flops after the clock tree
+step, so a port path into a register file gets that much less than its share. The memory
+word of `ms_datapath` is the one that needed more. We have not looked at which pins they
+are in the other units.
+
 ### Under the overlapping budget
 
 The rows below were laid out under the first port budget, in which outputs left by 60%
@@ -713,64 +791,66 @@ These figures come from a run on the netlist of the current RTL, on an 8-core ma
 beside layout runs, where the whole of `make gate-sim` took about 4 minutes. The job mix
 holds no estimate.
 
-The equivalence results below are those of the previous layouts, on the RTL before the
-syndrome sets moved into the flipping core and before the estimate job. `make pnr-equiv`
-was not run on the current RTL, because no unit has been routed under the current port
-budget. Equivalence of the routed units (`make pnr-equiv`, over the layout status file of the
-latest layout of every unit, 12 minutes on two threads with other jobs beside it; the proof
-of `bf_decoder` ran alone after its third layout):
+Equivalence of the routed units of the table in *Layout*, *Results* (`make pnr-equiv` over
+the layout status file, which names the latest layout of every unit). The twelve units
+that were final first were proved in one call (17 minutes on two threads beside a CI run
+and two layouts), and `bf_flip_plane` and `bf_core` in calls of their own after their
+second layouts. Cells are those of the routed unit, and proof time is the checker's alone.
 
 | Unit | Top | Children laid out apart | Routed cells (macros) | Result | Proof time |
 |---|---|---|---|---|---|
-| top | `dgn_top` | the eight units of the top | 4 | proved | 1 s |
-| regs | `dgn_regs` | none | 3,573 | proved | 2 s |
-| code_table | `dgn_code_table` | none | 54,160 (16) | proved | 20 s |
-| job_engine | `dgn_job_engine` | none | 26,539 (16) | proved | 13 s |
-| axi_mgr | `dgn_axi_mgr` | none | 105,052 | proved | 53 s |
-| encoder | `dgn_encoder` | none | 50,500 | proved | 64 s |
-| result_writer | `dgn_result_writer` | none | 13,618 | proved | 14 s |
-| bf_core | `dgn_bf_core` | none | 347,256 | proved | 310 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | none | 225,280 | proved | 57 s |
-| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | | proved (its route left DRC violations) | 53 s |
-| ms_seq | `dgn_layer_seq` | none | 53,454 | proved | 29 s |
-| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 49,514 | proved | 21 s |
-| ms_cnu | `dgn_ms_cnu` | none | 590,018 (16) | proved (its route left DRC violations) | 144 s |
-| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | | fails, no routed netlist | |
-| planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 1 s |
-| planted change in a copy of ms_cnu (run alone) | `dgn_ms_cnu` | | | caught, exit 1 | 379 s |
+| top | `dgn_top` | the eight units of the top | 5 | proved | 3 s |
+| regs | `dgn_regs` | none | 3,099 | proved | 5 s |
+| code_table | `dgn_code_table` | none | 54,143 (16) | proved | 63 s |
+| job_engine | `dgn_job_engine` | none | 27,069 (16) | proved | 25 s |
+| axi_mgr | `dgn_axi_mgr` | none | 100,751 | proved | 95 s |
+| encoder | `dgn_encoder` | none | 52,607 | proved | 111 s |
+| result_writer | `dgn_result_writer` | none | 16,017 | proved | 35 s |
+| ms_seq | `dgn_layer_seq` | none | 52,924 | proved | 57 s |
+| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 50,936 | proved | 38 s |
+| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | 82,750 (67) | proved | 37 s |
+| ms_cnu | `dgn_ms_cnu` | none | 479,921 (16) | proved | 393 s |
+| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 58,160 (8) | proved | 87 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | none | 219,755 | proved | 102 s |
+| bf_core | `dgn_bf_core` | none | | not run, no routed netlist | |
+| planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 5 s |
 
-The route of `ms_datapath` left nets unrouted, so the flow wrote no final netlist and the
-target fails on it. The router left DRC violations in `bf_decoder` and `ms_cnu`, and their
-proofs cover their netlists only. The references of `dgn_bf_core`, `dgn_layer_seq`,
-`dgn_ms_decoder`, `dgn_encoder` and `dgn_result_writer` hold an unknown constant (x). Their
-proofs keep such an x free, so the netlist had to agree whatever value it takes.
+The references of `dgn_bf_decoder`, `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder` and
+`dgn_result_writer` hold an unknown constant (x). Their proofs keep such an x free, so the
+netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes. The layout fails under the additive port budget, as
-listed below, and every other target is met.
+Every test of `make test` passes. The layout of `bf_core` is not finished, as listed
+below, and every other target is met.
 
 Features not built yet, weaknesses and open checks:
 
 - The later work of the requirements other than the read-threshold estimate is not built:
   two sectors interleaved in the min-sum pipeline, XOR parity recovery across dies, an
   error-floor post-processor and an 8 KiB codeword.
-- `make pnr` fails under the additive port budget (*Layout*, *Under the additive
-  budget*). Its shares count from each unit's clock port, so a unit with a deep clock tree
-  loses its insertion delay from both shares: `ms_datapath` stops in the clock tree step
-  (setup -434.1 ps at `app_rdata_o`, hold repair at its buffer cap with -236.9 ps),
-  `bf_decoder` had -97.9 ps of setup after the clock tree, and `ms_cnu` found 96,971
-  endpoints short of hold. A budget that counts from the registers' clock, with a target
-  insertion per unit, is the next step. `bf_core` had -200.9 ps of setup after the clock
-  tree at `syn_set_o`, because synthesis merged the port's copy of the set register
-  with the one behind the wide select. The other units were not laid out under this
-  budget, and no unit was routed under it. The best figures of
-  each unit under the previous budget are in *Results under the previous budget*: 12 of 14
-  units met every criterion there, `ms_cnu` missed setup by 50.2 ps and `bf_core`, on the
-  RTL before the syndrome sets moved into it, by 114.6 ps. The pin keepout cleared every
-  DRC violation at the 128 x 64 register files.
-- `make pnr-equiv` was not run on the current RTL, and `make pnr` has not been timed as one
-  call to its end.
+- `make pnr` fails on `bf_core`, after two layouts under the port budget counted from
+  reference registers. Its best figure is -3.4 ps of setup at WC after global routing,
+  with an overflow of 78,152 in a core at 50% use, and its detailed routing did not
+  finish (*Layout*, *Results*). Under the overlapping budget its routed layout, on the
+  RTL before the syndrome sets moved into it, missed by 114.6 ps. A lower core use for
+  `bf_core`, or a split of its eight lanes, is the next step. It has no routed netlist,
+  so `make pnr-equiv` does not cover it.
+- The layout is checked unit by unit. The rules for assembling the units (the clock at
+  every unit's reference register within 50 ps at WC and at BC, wires between units
+  within 200 ps, and the block's own ports counted from the references) are not checked
+  by any layout of the whole block (*Port budget*).
+- `make pnr` ran as one call on the settings before the last three budget changes and was
+  stopped in the route of `bf_core` after 4,752 s. Six units were then laid out again one
+  at a time (*Results*), so a single call on the final settings has not been run to its
+  end, and its run time is not known.
+- The clock trees of the units clock some register pins 100 to 490 ps before the unit's
+  reference. In `ms_datapath` these are its register files, about 270 ps before its
+  flops, so a port path into them has that much less than its share. The budget of the
+  memory word was split for it.
+- `ms_datapath` drives 1,024 bits of `app_rdata_o` that the min-sum shell never reads
+  (`make pnr-budget` lists them). The block's synthesis removes them, but in the layout
+  they keep output ports and their part of the read select.
 - `ms_cnu` stays above the size we aim at for one layout. A split into lane slices is not
   done.
 - The units with black boxes still need `scripts/pnr_ports.py` and
@@ -856,7 +936,5 @@ Features not built yet, weaknesses and open checks:
 - Mutant M54 (the default of the estimator's image select) is proved equivalent only for
   image indices up to 4, which the job engine guarantees and the estimator asserts
   (`make formal-m54`).
-- `syn/pnr/unit.sdc` keeps the special budgets of the syndrome ports that moved into
-  `bf_core`. They match no port.
 - The popcounts of the loader, the flipping core and the min-sum datapath are written
   out in each module rather than shared.
