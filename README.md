@@ -619,19 +619,19 @@ after 22 minutes. That run was stopped in detailed routing, unfinished (*Known i
 
 The thirteen routed units add up to 350,791 um2 of core and 187,899 um2 of routed cell
 area, macros included, and the floorplan of `bf_core` adds 83,807 um2 of core, so the
-fourteen units take 434,598 um2 of core. `make synth` gives 211,155 um2 of cell area for the whole block, and the
-units' own syntheses in `make pnr` add up to 213,500 um2 (*Partition*).
+fourteen units take 434,598 um2 of core. `make synth` gives 211,155 um2 of cell area for
+the whole block, and the units' own syntheses in `make pnr` add up to 213,500 um2 (*Partition*).
 
 `make pnr` was run as one call on the reference-register budget with the earlier special
-budgets, three units at a time on three cores each, beside a CI run, `make synth` and
-`make gate-sim`. Eleven of the thirteen units that ended in it met every criterion.
+budgets, three units at a time on three cores each, beside `make synth`, `make gate-sim`
+and, for its second half, a CI run. Eleven of the thirteen units that ended in it met every criterion.
 `ms_datapath` missed setup by 12.3 ps at WC on 21 write data pins of its register files,
 and `top` by 18.7 ps at its glue gate. Global routing of `bf_core` left -98.5 ps at its
 write word of the flip plane (`fp_wr_flips_o`), and we stopped that run in detailed
 routing after 4,752 s of the call, so the call as a whole has not been timed to its end
 with these settings. Its rows for `ms_cnu`, `bf_decoder`, `axi_mgr`, `ms_seq`,
 `code_table`, `encoder`, `job_engine` and `regs` stand in the table. The other units
-were laid out again, each once, after the changes that their misses led to:
+were laid out again after the changes that their misses led to:
 
 | Unit | First run | Change | Second run |
 |---|---|---|---|
@@ -649,12 +649,13 @@ Against the overlapping budget (*Under the overlapping budget*), the reference r
 remove most hold padding on the same RTL: `ms_datapath` fell from 126,152 to 82,750 cells
 and `ms_cnu` from 583,302 to 479,921, and `ms_cnu` now meets setup with 210 ps to spare.
 `bf_decoder` fell from 211,236 to 58,160 cells, but it also gave its syndrome sets to
-`bf_core` in between. The clock column shows that each tree also clocks a few register
-clock pins well before the reference, 100 to 490 ps. In `ms_datapath` these are its
-register files, at 306 to 327 ps against 580 to 587 ps for its flops after the clock tree
-step, so a port path into a register file gets that much less than its share. The memory
-word of `ms_datapath` is the one that needed more. We have not looked at which pins they
-are in the other units.
+`bf_core` in between. The clock and reference columns show that some trees clock a few
+register pins well before the reference. At BC the earliest lie up to 201 ps before it
+(`ms_cnu`), and 148 ps in `ms_datapath`. There they are the register files, at 306 to
+327 ps at WC against 580 to 587 ps for the flops after the clock tree step, so a port path
+into a register file gets about 270 ps less than its share. The memory word of
+`ms_datapath` is the one that needed more. We have not looked at which pins they are in
+the other units.
 
 ### Under the overlapping budget
 
@@ -844,10 +845,10 @@ Features not built yet, weaknesses and open checks:
   stopped in the route of `bf_core` after 4,752 s. Six units were then laid out again one
   at a time (*Results*), so a single call on the final settings has not been run to its
   end, and its run time is not known.
-- The clock trees of the units clock some register pins 100 to 490 ps before the unit's
-  reference. In `ms_datapath` these are its register files, about 270 ps before its
-  flops, so a port path into them has that much less than its share. The budget of the
-  memory word was split for it.
+- Some clock trees clock a few register pins well before the unit's reference, up to
+  201 ps at BC in `ms_cnu`. In `ms_datapath` these are its register files, about 270 ps
+  before its flops at WC, so a port path into them has that much less than its share.
+  The budget of the memory word was split for it.
 - `ms_datapath` drives 1,024 bits of `app_rdata_o` that the min-sum shell never reads
   (`make pnr-budget` lists them). The block's synthesis removes them, but in the layout
   they keep output ports and their part of the read select.
