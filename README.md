@@ -614,8 +614,9 @@ reference-register budget. In the first run, global routing left -98.5 ps at WC 
 write word of the flip plane (`fp_wr_flips_o`), and we stopped it in detailed routing with
 3,558 violations left. In the second run, after that crossing was given more of the
 period, global routing left -3.4 ps at WC and an overflow of 78,152 in its core at 50%
-use, and the router began with 734,554 violations and had not ended its first iteration
-after 22 minutes. That run was stopped in detailed routing, unfinished (*Known issues*).
+use, and the router began with 734,554 violations and had 4,453 left after its third
+iteration, 34 minutes in. That run was stopped in detailed routing, unfinished (*Known
+issues*).
 
 The thirteen routed units add up to 350,791 um2 of core and 187,899 um2 of routed cell
 area, macros included, and the floorplan of `bf_core` adds 83,807 um2 of core, so the
