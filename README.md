@@ -422,7 +422,7 @@ the edge together, within 50 ps. The driver's output changes no earlier than 30 
 its reference, and the receiver pads the path from its pin to its register to at least
 10 + 25 = 35 ps at BC if that register sees the clock with the reference. With the
 receiver's reference 50 ps late, the data reaches the register 30 + 0 + 35 - 50 = 15 ps
-after the receiver's reference edge, which leaves 15 ps over the hold time of 10 ps. The
+after the receiver's reference edge, which leaves 5 ps over the hold time of 10 ps. The
 two insertions no longer enter the sum, and the receiver pads 35 ps instead of 185 ps.
 
 The block must be assembled by these rules, which the unit runs cannot check and which no
@@ -457,12 +457,12 @@ cover them:
 | Crossing | Driving side | Receiving side | Reason |
 |---|---|---|---|
 | Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_datapath` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_decoder` read-soon, `ms_decoder` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
-| Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 900 to 1,430 ps of logic on the receiving side |
+| Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 790 to 1,360 ps of logic on the receiving side |
 | Circulants of the flipping core | `code_table` `bf_circs_o` by 600 | `bf_core` `ct_bf_circs_i` at 850, leaving 1,650 | 1,430 ps into the flips of the lanes |
 | Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
 | Write of the flip plane | `bf_core` `fp_wr_flips_o` by 1,400 | `bf_flip_plane` `wr_flips_i` at 1,650 | The punctured start selects a syndrome row by the code geometry, about 960 ps after the registers, and the plane needs about 340 ps |
 | Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_decoder` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
-| Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,650, `ms_datapath` `app_wdata_i` at 1,900 | Soft combining and passes turn the read word into the write word in about 730 ps, and the register files of the datapath see the clock about 270 ps before its flops |
+| Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,650, `ms_datapath` `app_wdata_i` at 1,900 | Soft combining and passes turn the read word into the write word in about 625 ps, and the register files of the datapath see the clock about 270 ps before its flops |
 | Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
 | Statistics of min-sum completions | `job_engine` `ms_rsp_ready_o` by 950, glue of the top by 1,350 | `result_writer` `ms_stat_valid_i` at 1,600 | Arbiter and glue gate, into a register of the result writer |
 
@@ -489,7 +489,8 @@ outputs that it reaches combinationally and its slack. It is run with the timer 
 flow and takes its inputs from the environment (`UNIT_TOP`, `UNIT_NETLIST`, `UNIT_LIBS`,
 `UNIT_SDC`, `UNIT_OUT`). We used it at WC to find the ports above.
 
-Three crossings did not fit one period with room for the layout:
+Under the overlapping budget (*Under the overlapping budget*), three crossings did not fit
+one period with room for the layout:
 
 - The statistics of min-sum completions in `result_writer`. The completion valid of the
   min-sum shell passes the arbiter of the job engine and the glue gate of the top, and
@@ -498,11 +499,12 @@ Three crossings did not fit one period with room for the layout:
   changes nothing else. The special budget of that input is kept.
 - The syndrome update of `bf_core` into the syndrome sets. The sets now lie in
   `bf_core`, and the entries of the old ports are gone.
-- The messages of `ms_cnu` into `ms_datapath`. The last layout of `ms_cnu` needed about
-  1,540 ps to present `old_mag_o`, and the datapath has 700 ps of logic behind it, so
-  the two sides and one hop come to about 2,490 ps. A stage here lengthens the pipeline
-  of the min-sum engine, so the specification and the model must take it first. It is
-  not built.
+- The messages of `ms_cnu` into `ms_datapath`. With the budget counted from the clock
+  port, `ms_cnu` presented `old_mag_o` about 1,540 ps after its port, and the datapath has
+  700 ps of logic behind it, so the two sides and one hop came to about 2,490 ps. Counted
+  from the reference registers, `ms_cnu` has its messages valid by 1,250 and both units
+  meet their shares (*Results*), so no stage was added and the pipeline of the min-sum
+  engine keeps its depth.
 
 ### Partition
 
@@ -531,14 +533,16 @@ The units add up to 1.1% more area than the block built at once, because synthes
 longer optimizes across their ports and sizes each port path for its share of the period.
 
 We split the bit-flipping decoder three ways. Its flipping core and its flip plane are
-each close to 200,000 cells or more, and the rest of the decoder with the plane inside was
-328,260. The syndrome sets lie in `bf_core`, because the core reads and updates them in
+each close to 200,000 cells or more, and before the split the rest of the decoder, with the
+plane inside, synthesized to 328,260 cells. The syndrome sets lie in `bf_core`, because the core reads and updates them in
 every cycle, and with the sets outside it both paths crossed the unit's ports. The loader
 reaches them with a column, its circulants and three control bits, all from registers. The min-sum
 engine splits at the datapath and the sequencer, as the engine's own structure does, and
-its check-node unit is a unit alone. `ms_cnu` stays above the 250,000 cells we aim at: its
-row state and message units work lane by lane, so it can only be split into lane slices,
-which takes a change of `dgn_ms_cnu` into slice modules. The pass modules of
+its check-node unit is a unit alone. `ms_cnu` and `bf_core` stay above the 250,000 cells
+we aim at. The row state and message units of `ms_cnu` work lane by lane, so it can only be
+split into lane slices, which takes a change of `dgn_ms_cnu` into slice modules. The eight
+lanes of `bf_core` all read and update the same syndrome sets, so a split of its lanes
+moves that traffic onto unit ports. The pass modules of
 `dgn_ms_decoder` are flattened into its shell, so a new pass module changes no setting.
 
 ### Register file pins
@@ -665,7 +669,7 @@ of the period and inputs arrived at 40%, with minimum delays of 5% on both sides
 show what the pin keepout and the hold repair do. The table comes from `scripts/pnr_table.py` after the route. Cells and area are those of
 the routed unit, with its buffers, clock tree and tie cells and without taps and fillers.
 Time is synthesis and layout of the unit in seconds, on 4 of 8 cores that other jobs
-shared. `code_table` and `ms_decoder` were laid out again on the current RTL, after the
+shared (`bf_decoder` on 2). `code_table` and `ms_decoder` were laid out again on the current RTL, after the
 bounded read port of the code table and the split of the min-sum shell into its passes.
 `bf_decoder`, `ms_datapath` and `ms_cnu` ran with the pin keepout, `bf_decoder` and
 `ms_cnu` with its first form, which did not yet cut the supply stripes out. `bf_decoder`
@@ -706,7 +710,7 @@ mostly the message outputs (`old_mag_o`, `wr_mag_o`), in a core of 119,738 um2 (
 with the machine less loaded). The row is the first run, at 50%, and the settings are back
 to it.
 
-Hold decides much of the cell count of the three units with register files. Inputs are
+Hold decides much of the cell count of the three units with 128 x 64 register files. Inputs are
 timed to arrive 5% of the period after the edge at the clock port, while the clock trees
 reach the registers and register files 207 to 470 ps (`bf_decoder`), 269 to 558 ps
 (`ms_datapath`) and 302 to 665 ps (`ms_cnu`) after it, so hold repair pads every input
@@ -731,8 +735,8 @@ would shorten its clock tree as well.
 The fourteen units in the table add up to 258,267 um2 of routed cell area, macros
 included, and 435,389 um2 of core (`make synth` gives 211,155 um2 of cell area for the
 current RTL). By synthesis in `make pnr`, all fourteen units gave
-213,988 um2 against 210,676 um2 for the whole block by `make synth` on the same RTL (the
-current RTL gives 210,456 um2). The three units with register files grew by 29,646 um2
+213,988 um2 against 210,676 um2 for the whole block by `make synth` on the same RTL. The
+three units with 128 x 64 register files grew by 29,646 um2
 from synthesis to the route, mostly in hold buffers. The units ran as separate make
 targets, two or three at a time, while other jobs loaded the machine (load 10 to 30 on 8
 cores), and `bf_decoder` had 2 cores. Their rows add up to 15,964 s.
@@ -742,7 +746,7 @@ cores), and `bf_decoder` had 2 cores. Their rows add up to 15,964 s.
 Before the reference registers, the same shares counted from the edge at each unit's
 clock port. `make pnr` was started once under that budget and stopped after the clock
 tree step of the four largest units, so no unit was routed under it. A unit's own clock
-insertion then lay inside both of its shares, and the units with register files, whose
+insertion then lay inside both of its shares, and the units with 128 x 64 register files, whose
 trees reach the registers 200 to 670 ps after the port, lost it twice. `ms_datapath` had
 -434.1 ps at `app_rdata_o` and its hold repair stopped at the buffer cap after 62,469
 buffers with -236.9 ps left, `bf_decoder` had -97.9 ps of setup, and `ms_cnu` found
