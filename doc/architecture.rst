@@ -745,8 +745,7 @@ the flops.
 * The last writer of each column {row, shift, position} is set at issue, which is safe
   because the column stays pending until its write-back. The writers (3,000 bits), the
   pending bits and the fresh bits are flops, about 13.2 kbit for the sequencer with its
-  view, against about 10 kbit in the plan, because the plan did not count each writer's
-  shift and position.
+  view. An earlier estimate of about 10 kbit left out each writer's shift and position.
 * After the last row of an iteration the sequencer waits for every commit. A check pass
   follows when every read-time weight was 0 or the cap is reached, and its row weights
   are summed.

@@ -2,18 +2,18 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each finding below is a concrete failing case, and the plan
-was fixed before the RTL was written. Rows 1 to 15 come from the first round, which
-looked at ordinary operation, limits, errors and mode changes, and the budgets. Rows 16
-to 20 come from a second round on the fixed plan. Rows 21 to 25 come from a review of the
-later change that moved the code table into a RAM without reset image. Row 26 comes from a
-review of the table's read port. Rows 27 and 28 come from a review of the bounded read
-port. Rows 29 to 33 come from a review of the layout budget and the read-threshold
-estimate in the plan, and rows 34 to 41 from a review of the estimate job's design, the
-partition of the bit-flipping decoder and the port budget. Row 42 was found by layout runs
-under that budget, and rows 43 to 51 come from a review of its replacement, which counts
-every unit's port delays from a reference register of the unit.
+The findings below come from reviews of the architecture before the RTL was written and
+of the later changes listed with each group of rows. Each is a concrete failing case.
+Rows 1 to 15 come from the first review, which looked at ordinary operation, limits,
+errors and mode changes, and the budgets. Rows 16 to 20 come from a second review of the
+corrected architecture. Rows 21 to 25 come from a review of the later change that moved
+the code table into a RAM without reset image. Row 26 comes from a review of the table's
+read port. Rows 27 and 28 come from a review of the bounded read port. Rows 29 to 33 come
+from a review of the layout budget and the read-threshold estimate, and rows 34 to 41
+from a review of the estimate job's design, the partition of the bit-flipping decoder and
+the port budget. Row 42 was found by layout runs under that budget, and rows 43 to 51
+come from a review of its replacement, which counts every unit's port delays from a
+reference register of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -74,7 +74,8 @@ every unit's port delays from a reference register of the unit.
      - Minor
      - Table recounted, upper APP rows in 32 x 46 register files, images beyond the first
        named through a list
-     - make synth (storage count)
+     - The storage count of ``make synth``, which checks the total against the limit. Its
+       table per unit lists the macros, but no script checks that the APP rows are in them.
    * - 7
      - A row of more than 64 circulants overflowed the 6-bit first-minimum position, and
        the enable check was weak
@@ -97,8 +98,9 @@ every unit's port delays from a reference register of the unit.
      - An aborted job freed its tag while its reads were still in flight
      - Minor
      - Tag and use count held until all of the job's reads and writes have drained
-     - test_abort (abort while loading at 80 cycles of read latency, with an assertion
-       on tag reuse)
+     - test_abort (abort while loading at 80 cycles of read latency), and the testbench
+       check in ``take_completion`` that fails a completion arriving while a read or
+       destination write of its job is still outstanding
    * - 11
      - An error response on a completion write lost that completion
      - Minor
@@ -157,10 +159,11 @@ every unit's port delays from a reference register of the unit.
      - test_abort
    * - 21
      - The table in 128 x 64 register files plus the flipping core's copies put the storage
-       plan at 768.8 kbit, over the limit
+       estimate at 768.8 kbit, over the limit
      - Serious
      - The table goes to 32 x 46 register files with an 8-row flop tail (23.9 kbit), and the
-       copies and the min-sum view are counted in the plan (759.4 kbit)
+       copies and the min-sum view are counted, which brought the estimate to 759.4 kbit.
+       The count as built is in *Dungun-LDPC microarchitecture*, section *Storage budget*.
      - Storage count of ``make synth``
    * - 22
      - An enable over unwritten columns read X in simulation and garbage or an old matrix
@@ -209,7 +212,8 @@ every unit's port delays from a reference register of the unit.
        grant, and a cancel at a count of 10 made a later window access go first after 6
        cycles
      - Serious
-     - Plan text corrected. The count clears in every cycle in which neither side waits and
+     - The text of *Dungun-LDPC microarchitecture*, section *Registers and code table*, was
+       corrected. The count clears in every cycle in which neither side waits and
        at every grant. The RTL already cleared it when neither side waits and forces a cycle
        only while a side waits.
      - regs_ct (test_walk_cancel, a walk under load cancelled at each of the 17 phases of
@@ -219,7 +223,8 @@ every unit's port delays from a reference register of the unit.
        turn passed at every grant, so a lone walk or a lone window could be held forever
        while the forced cycle went to the side that was absent
      - Serious
-     - Plan text corrected. The forced cycle goes to the side that waits, the turn decides
+     - The text of *Dungun-LDPC microarchitecture*, section *Registers and code table*, was
+       corrected. The forced cycle goes to the side that waits, the turn decides
        only when both wait, and the count and the turn reset to 0. The RTL already granted
        the forced cycle to the waiting side.
      - regs_ct (test_walk_cancel, with a lone walk and lone window reads under load),
@@ -261,8 +266,10 @@ every unit's port delays from a reference register of the unit.
        own reference and pads them against the hold time and clock arrival of each register
        behind them. The assembly brings the clock to the reference registers of all units
        within 50 ps (row 42).
-     - The sums in ``syn/pnr/unit.sdc`` and the README's *Port budget*, the hold criterion
-       at both corners of every unit in ``make pnr``
+     - The sums in ``syn/pnr/unit.sdc`` and the README's *Port budget*, ``make pnr-budget``
+       (the hold shares of every crossing add up), and the hold criterion at both corners
+       of every routed unit in ``make pnr``. Hold across assembled units is checked by no
+       run (README, *Port budget*).
    * - 33
      - A register stage added at layout on the flips into the syndrome sets lengthened the
        flipping loop, so heavy shortening padded one more cycle and decisions no longer
@@ -270,8 +277,10 @@ every unit's port delays from a reference register of the unit.
      - Serious
      - No stage was added. The syndrome sets moved into the flipping core's layout unit,
        so both loops of the core lie inside one unit and the cycle behaviour is unchanged.
-     - bf_decoder unit test and the top-level fast-path tests, bit for bit with the model
-       and with logs equal to those before the move, ``make formal-m30``
+     - bf_decoder unit test (iterations, syndrome weight, decoded bytes and corrected
+       count bit for bit with the C model at maximum shortening), test_geometry and
+       test_decode (every completion against the model). The logs before and after the
+       move were compared once, outside any make target.
    * - 34
      - An abort of an estimate whose image commands were still queued, or that arrived in
        the cycle of its last image report, or after only some images were handed over,
@@ -295,7 +304,8 @@ every unit's port delays from a reference register of the unit.
      - Minor
      - The specification states that the abort rule decides over the order of outcomes.
      - top_est_errors, job engine unit test (an abort swept across the commit of a failed
-       list read, both outcomes seen), EstDoneWithAbort_C
+       list read, both outcomes seen and each matched with the abort status). The cover
+       point EstDoneWithAbort_C only shows that the case is reached (``make coverage``).
    * - 37
      - The list is read through the ring client, and an error on a ring access halted the
        engine, so one bad list would stall every tag
@@ -303,8 +313,8 @@ every unit's port delays from a reference register of the unit.
      - A read error on an estimate's list fails only that estimate as ``READ_ERROR``. Only
        submission fetches and completion writes halt the engine.
      - top_est_errors (read error on the list), top_est_err_after_halt (a list read error
-       while the engine is halted on a completion write), EstListReadError_C, job engine
-       unit test
+       while the engine is halted on a completion write), job engine unit test. The cover
+       point EstListReadError_C only shows that the case is reached (``make coverage``).
    * - 38
      - With NIMG = 4 and a bad address in the fourth list entry, one reading checked the
        entry and the other ignored it
@@ -335,7 +345,8 @@ every unit's port delays from a reference register of the unit.
      - Accepted at first, because registered outputs need no padding. The layout runs then
        showed the cost (row 42), and the delays now count from each unit's reference
        register, so a receiver pads only against its registers' offset from that reference.
-     - The hold criterion at both corners of every unit in ``make pnr``
+     - The hold criterion at both corners of every routed unit in ``make pnr``. The routed
+       layout of ``bf_core`` is listed in the README's *Known issues*.
    * - 42
      - With delays counted from each unit's clock port, a unit whose clock tree reaches its
        registers 200 to 670 ps after the port lost that insertion from its output share
@@ -348,7 +359,8 @@ every unit's port delays from a reference register of the unit.
        (``syn/pnr/clock_reference.tcl``). Before the tree and in synthesis the clock is
        ideal with no latency, which is the same reference. The assembly balances the
        references of the units, and each unit reports its reference's arrival at WC and BC.
-     - ``make pnr`` (setup and hold at both corners, reference arrivals in the table)
+     - ``make pnr`` (setup and hold at both corners, reference arrivals in the table). The
+       routed layout of ``bf_core`` is listed in the README's *Known issues*.
    * - 43
      - A child unit's clock, taken from its parent's clock tree, would reach the child's
        reference register up to the child's own insertion after the parent's, 400 ps at WC
@@ -358,8 +370,8 @@ every unit's port delays from a reference register of the unit.
        ``scripts/pnr_ports.py`` leaves that wire between the units, so no child sits in its
        parent's clock tree. All fourteen units are clocked at their own ports by the
        block's tree, and the assembly rule covers each of them.
-     - ``scripts/pnr_ports.py`` (the unit's own ports make no box port), the clock range of
-       each parent in the ``make pnr`` table
+     - ``scripts/pnr_ports.py`` (the unit's own ports make no box port) and the clock range
+       of each parent in the ``make pnr`` table. Neither is a pass or fail check.
    * - 44
      - A special budget lost or renamed at one end of a crossing fell back to the default.
        The flip plane's read words, valid by 1,300 ps, would meet a receiver that takes
@@ -368,7 +380,8 @@ every unit's port delays from a reference register of the unit.
      - Serious
      - ``make pnr-budget`` evaluates ``unit.sdc`` for every unit on the ports of its
        synthesized netlist, follows every crossing through the parents' netlists, and fails
-       on a crossing whose setup or hold shares do not add up and on a port in no crossing.
+       on a crossing whose setup or hold shares do not add up and on a port bit without a
+       single driver. Unit outputs that no unit reads are listed but not judged.
        It checks itself on a copy of the constraints with one entry removed.
      - ``make pnr-budget``
    * - 45
@@ -398,7 +411,9 @@ every unit's port delays from a reference register of the unit.
      - The synthesized ``bf_core`` keeps both registers. ``set_q`` drives the port through
        one inverter and one other cell, and ``syn_set_q`` drives the select of the sets.
        The two are asserted equal (SetCopy_A).
-     - ``make pnr-syn-bf_core`` netlist, ``make pnr-bf_core``
+     - The ``make pnr-syn-bf_core`` netlist, inspected by hand (no script checks its
+       structure), and SetCopy_A in ``dgn_bf_core``. The routed layout of ``bf_core`` is
+       listed in the README's *Known issues*.
    * - 48
      - The median over all register clock pins can lie far from the registers at the
        ports. With interior flops at 200 to 300 ps and memory macros at 620 to 670 ps, a
