@@ -60,8 +60,9 @@ start.
   of least weights and a parabola-refined offset in a 32-byte record
 
 The interface is specified in `doc/interface.rst`, the implementation is described in
-`doc/architecture.rst`, and `doc/design_review.rst` lists the review findings and the
-tests that cover them. Software uses `sw/dgn_regs.h` and `sw/dgn_default_codes.h`.
+`doc/architecture.rst`, and `doc/design_review.rst` lists the review findings, the fix of
+each and the test, proof or check that covers it, where one does. Software uses
+`sw/dgn_regs.h` and `sw/dgn_default_codes.h`.
 
 ## Release status
 
@@ -70,8 +71,9 @@ registers and interrupt, the code table with four protected slots, the job engin
 tags, abort and escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the
 soft combiner, the bit-flipping decoder, and the layered min-sum decoder with its
 check-node unit, APP memory, circulant network and layer sequencer, with the statistics of
-every stage. No data corruption or hang is known. The other later work of the
-requirements is not built (*Known issues*).
+every stage. No data corruption is known. A min-sum job can wait without bound behind a
+fast path that leaves no gaps on a channel. The other later work of the requirements is
+not built (*Known issues*).
 
 Release 1.1 is not signed off, because `make pnr` fails on one unit, `bf_core`. The
 criteria of a release stand as follows:
@@ -92,13 +94,13 @@ criteria of a release stand as follows:
 | Target of the requirements | Figure | Measured by |
 |---|---|---|
 | Fast path at least 3.0 GB/s per instance | 5.36 and 5.39 GB/s (seeds 1 and 2) | `make test-top_throughput` |
-| Min-sum path adds no cycles to the fast path | 13,757 and 13,732 cycles with and without soft jobs | `make test-top_throughput_soft` |
+| Min-sum path adds no cycles to the fast path | 13,757 cycles with and without soft jobs on seed 1, 13,732 with and without on seed 2 | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
 | Storage at most 20 bits per bit of the rate-0.867 codeword | 766,391 bits, 19.96 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 26 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK` | `make formal`, `make test` |
-| Exactly one completion a job, under abort | proved at 4 tags, and checked in every top-level test | `make formal`, `make test` |
+| Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
 | One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 265 ps to spare, and by 13 of the 14 laid-out units; `bf_core` -3.4 ps after global routing (*Layout*) | `make synth`, `make pnr` |
 
@@ -149,7 +151,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 55 rows: 49 killed, M32, M41 and M54 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
-| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
+| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after 7 listed exclusions (98.4% and 99.3% before), 176 of 176 cover points | `make coverage` |
 
 ### Read-threshold estimate
@@ -177,12 +179,13 @@ the threshold of least raw BER of the Gaussian model, (d0 + d1) / 2. Mean error 
 | +0.12, +0.18 | 3.50 | 0.297 | 0.298 | 0.304 |
 | -0.20, +0.04 | 1.20 | 0.088 | 0.086 | 0.083 |
 
-The worst error of any frame was 0.500 steps, and the mean over all 18,000 frames 0.124
-steps. The bounds, a mean under half a step and a worst under one step, come from the
-sampling: the least read alone is within half a step of the valley, and the refinement
-moves it by at most half a step. `make est-track` checks the same bounds at 20 frames a
-point in CI. At the point whose valley lies half a step inside the last read, about half
-the frames set EDGE_HI, which stops the refinement, and the mean error is largest there.
+In `make est-track-full` the worst error of any frame was 0.500 steps, and the mean over
+all 18,000 frames 0.124 steps. The bounds, a mean under half a step and a worst under one
+step, come from the sampling: the least read alone is within half a step of the valley,
+and the refinement moves it by at most half a step. `make est-track` checks the same
+bounds at 20 frames a point in CI. At the point whose valley lies half a step inside the
+last read, about half the frames set EDGE_HI, which stops the refinement, and the mean
+error is largest there.
 
 On the fast path an estimate costs a sector load per read. In `make test-top_est_throughput`
 64 sectors took 15,798 cycles alone and 24,920 with eight five-read estimates among them
@@ -192,10 +195,10 @@ the run alone. The estimates added exactly the load bursts of their reads.
 
 ### Min-sum defaults
 
-The offset and LLR table below come from the precision sweep. Entries 0 to 5 serve the
-regions of the soft stage and entries 6 and 7 the hard stage, so one table serves a job
-that escalates. The interface specification gives the rule by which software picks the
-entries at another noise level.
+The offset and LLR table below come from the precision sweep (`make ms-sweep`). Entries 0
+to 5 serve the regions of the soft stage and entries 6 and 7 the hard stage, so one table
+serves a job that escalates. The interface specification gives the rule by which software
+picks the entries at another noise level.
 
 | Setting | Value |
 |---|---|
@@ -232,8 +235,9 @@ iterations. Frame-error rates by APP width and minima code, at gain 1 and offset
 | 8 | linear | 0 | 0 | 0.065 | 0.970 | 1.000 | 4.159 dB | 0.35 dB |
 | BP | floating point | 0 | 0 | 0 | 0 | 0.235 | 3.814 dB | |
 
-Frame-error rates at 4.430 dB and 4.052 dB of the specified widths (7-bit APP, soft-bit
-minima, tables at 8 units per LLR) by channel gain and offset:
+The same `make ms-sweep` run gives the frame-error rates at 4.430 dB and 4.052 dB of the
+specified widths (7-bit APP, soft-bit minima, tables at 8 units per LLR) by channel gain
+and offset:
 
 | Gain (units per LLR) | Offset 0 | Offset 1 | Offset 2 | Offset 3 | Offset 4 |
 |---|---|---|---|---|---|
@@ -243,27 +247,30 @@ minima, tables at 8 units per LLR) by channel gain and offset:
 | 4 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 |
 | 8 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 1.000, 1.000 | 0.995, 1.000 |
 
-With the tables recomputed at a smaller scale and the channel at the same scale, scale 4
-reaches FER 1e-2 at 4.210 dB (offset 2) and 4.323 dB (offset 1), and scale 2 does not
-reach it at any offset from 0 to 2.
+In the same run, with the tables recomputed at a smaller scale and the channel at the same
+scale, scale 4 reaches FER 1e-2 at 4.210 dB (offset 2) and 4.323 dB (offset 1), and
+scale 2 does not reach it at any offset from 0 to 2.
 
-What we took from the sweep:
+What we took from `make ms-sweep`:
 
 - The widths of the specification hold. Seven APP bits with 4-bit soft-bit minima are
   the narrowest that approach BP, and an eighth bit changes no frame. Six bits leave an
-  error floor above 0.3 and five bits decode nothing.
+  error floor above 0.3 and five bits decode at most one frame in 200.
 - Soft-bit minima are 0.17 dB better than linear 4-bit minima at 7 and 8 bits.
 - The scale of 8 APP units per unit of LLR falls short as a rule for the LLR table. With
-  the channel codes chosen at 8 units per LLR the decoder fails every frame at every
-  point and every offset. The tables themselves work at scale 8, but only with the channel
-  codes chosen at about 1 unit per LLR, and recomputing the tables at scale 2 or 4 is worse.
+  the channel codes chosen at 8 units per LLR the decoder fails at least 199 of 200
+  frames at both points and every offset. The tables themselves work at scale 8, but only
+  with the channel codes chosen at about 1 unit per LLR, and recomputing the tables at
+  scale 2 or 4 is worse.
 - The offset window is narrow. At gain 1 only offset 2, the reset value of `MS_OFFSET`,
   comes within 0.2 dB of BP. Offset 1 loses another 0.19 dB, and offset 3 does not reach
   FER 1e-2 at any point.
 
-The defaults above are those of the target noise level (sigma 0.473, Eb/N0 3.99 dB, where
-the model crosses FER 1e-2). The table stays the same from sigma 0.470 to 0.475. At sigma 0.480 the hard entries
-change to +3 and -3.
+The defaults above are those of the target noise level, sigma 0.473 (Eb/N0 3.99 dB), where
+the 200-frame sweep crosses FER 1e-2. The 3,000 frames a point of `make soft-target` put
+the crossing at 3.948 dB. That run prints the LLR word of each point. The word is
+`0xA2B98013` from sigma 0.4700 to 0.4750, and at sigma 0.4775 the hard entries are +3
+and -3 (`0x91B98013`).
 
 ### Soft path against BP
 
