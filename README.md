@@ -889,7 +889,8 @@ Features not built yet, weaknesses and open checks:
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
   one APP unit per unit of LLR and `MS_OFFSET` = 2 (`make ms-sweep`). With the entries
-  chosen at the 8 units per LLR of the table formulas it fails every frame.
+  chosen at the 8 units per LLR of the table formulas it fails at least 199 of 200 frames
+  at both points and every offset.
 - With 256 punctured bits, bit flipping at raw BER 1e-3 converges on 78 of 100 frames of
   the rate-0.890 code (`make test-model`). Such jobs escalate to min-sum when their LAST
   stage allows it.
