@@ -128,6 +128,17 @@ ms_decoder_SEEDS := 1 2
 ms_decoder_ARGS := +test=all +random=60
 ms_decoder_PASS := ^PASS tb_ms_decoder$$
 
+# Release bound of stages that fail at cap 20, on the same build
+UNIT_TESTS += ms_decoder_cap20
+ms_decoder_cap20_FILES := $(ms_decoder_FILES)
+ms_decoder_cap20_TOP := tb_ms_decoder
+ms_decoder_cap20_C := $(ms_decoder_C)
+ms_decoder_cap20_DUT := dgn_ms_decoder
+ms_decoder_cap20_SEEDS := 1 2
+ms_decoder_cap20_ARGS := +test=release +cap=20
+ms_decoder_cap20_PASS := $(ms_decoder_PASS)
+ms_decoder_cap20_VLKEY := ms_decoder
+
 UNIT_TESTS += ms_datapath
 ms_datapath_FILES := dv/unit/ms_datapath/tb_ms_datapath.f
 ms_datapath_TOP := tb_ms_datapath

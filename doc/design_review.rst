@@ -87,8 +87,10 @@ reference register of the unit.
      - Check passes were missing from the release bound
      - Minor
      - The bound counts a check pass with every iteration
-     - dv/unit/ms_decoder (stages that fail at caps 3 and 20 at every rate, cycles
-       against the bound) and ReleaseBound_A in ``dgn_layer_seq``
+     - dv/unit/ms_decoder (stages that fail at cap 3 in ``make test-ms_decoder`` and at
+       cap 20 in ``make test-ms_decoder_cap20``, at every rate, cycles against the bound,
+       and the run fails unless every timed stage fails at its cap) and ReleaseBound_A in
+       ``dgn_layer_seq``
    * - 9
      - A register write during a job changed that job
      - Minor
@@ -139,7 +141,8 @@ reference register of the unit.
      - Serious
      - Enable rejects MB other than 12, 16 or 20, m outside 1 to MB-2 or with m mod 4 not
        1 or 2, and information circulants at rows >= MB
-     - test_slot
+     - test_slot (m = 0 at MB 12, 16 and 20 is rejected with ERR 2, and a min-sum job
+       naming the rejected slot completes as BAD_SLOT)
    * - 18
      - After a reset of the block alone, read data of an old AXI transaction was taken as
        a new job's data
@@ -151,7 +154,10 @@ reference register of the unit.
      - A min-sum job read image 0 again after its destination had overwritten it
      - Serious
      - A destination that overlaps any image of the job is a bad descriptor
-     - test_bad_desc
+     - test_bad_desc (a min-sum decode with its destination over image 0 is refused at
+       fetch. Each list image 1 to 4 of a soft decode and of an estimate, one beat over the
+       destination, gives BAD_DESC with the destination unchanged, and one beat clear of
+       it the job completes normally)
    * - 20
      - A second abort replaced the first while the first job was still unfetched
      - Minor
@@ -191,8 +197,9 @@ reference register of the unit.
      - Serious
      - The view is built during the input pass of the first image, and the bound counts the
        part that the pass does not hide
-     - dv/unit/ms_decoder (cycles from the last image beat to the response at every
-       rate, against the bound plus the view build that is not hidden)
+     - dv/unit/ms_decoder at caps 3 and 20 (``make test-ms_decoder`` and
+       ``make test-ms_decoder_cap20``), with the cycles from the last image beat to the
+       response at every rate against the bound plus the view build that is not hidden
    * - 26
      - A window read while sectors stream in at full rate and a min-sum view builds never
        found a free port cycle, so PREADY stayed low for hundreds of cycles with no bound,
@@ -320,7 +327,10 @@ reference register of the unit.
        entry and the other ignored it
      - Minor
      - List entry j holds image j + 1, and entries at or past NIMG - 1 are ignored.
-     - top_est_one and top_est_errors (entries past NIMG)
+     - top_est_one and top_est_errors (entries past NIMG). In top_est_errors an estimate
+       of NIMG = 4 whose fourth entry lies over the record, is unaligned, has bit 40 set or
+       names a failing read completes as ESTIMATED with the model's record, image 4 empty
+       and four images loaded
    * - 39
      - At 512 B with 256 punctured bits each image takes 35 beats and the core 32 cycles,
        so a single ones counter was cleared by the next load before the previous image was

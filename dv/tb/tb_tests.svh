@@ -368,6 +368,7 @@ endtask
 
 task automatic test_slot();
   logic [31:0] old_word;
+  int legal_mb[3] = '{12, 16, 20};
   standard_setup();
   memory_profile(80, 70, 80);
 
@@ -378,7 +379,29 @@ task automatic test_slot();
   reg_write(REG_SLOT_CFG0 + 16'hC, 32'(12 | 3 << 8 | 1 << 16));
   slot_enable(3, 1'b0);
   reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h24, "m rejected");
+
+  // m = 0 at every MB, then a min-sum job naming the rejected slot
+  foreach (legal_mb[i]) begin
+    int mb = legal_mb[i];
+    reg_write(REG_SLOT_CFG0 + 16'hC, 32'(mb | 0 << 8 | 1 << 16));
+    dgn_dpi_code_cfg(3, mb, 0, 1);
+    if (dgn_dpi_code_check(3) != 2) fail($sformatf("model: m = 0 at MB %0d is not ERR 2", mb));
+    slot_enable(3, 1'b0);
+    reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h77, 32'h24, $sformatf("m = 0 rejected at MB %0d", mb));
+  end
+  begin
+    sqe_t e = make_stages(0, 7, 8, 0, 1, 2, 3, 0, IMG_CLEAN);
+    e.slot = 3;
+    if (dgn_dpi_tlm_expected_status(queue_entry(e)) != int'(ST_BAD_SLOT))
+      fail("model: a job naming the slot rejected for m = 0 is not BAD_SLOT");
+    ring_doorbell();
+    wait_all();
+    if (!cpl_status.exists(e.cid) || cpl_status[e.cid] != int'(ST_BAD_SLOT))
+      fail($sformatf("min-sum job CID %0d on the slot rejected for m = 0: status %0d, expected BAD_SLOT",
+                     e.cid, cpl_status.exists(e.cid) ? cpl_status[e.cid] : -1));
+  end
   reg_write(REG_SLOT_CFG0 + 16'hC, 32'(12 | 5 << 8 | 1 << 16));
+  dgn_dpi_code_cfg(3, 12, 5, 1);
   reg_write(REG_CT_WINDOW + 16'h3000 + 16'(4 * (4 * 7 + 1)), 32'h0300);
   slot_enable(3, 1'b0);
   reg_expect(REG_SLOT_STATUS0 + 16'hC, 32'h74, 32'h34, "row rejected");
@@ -850,10 +873,29 @@ task automatic test_reset();
 endtask
 
 // BAD DESCRIPTORS
+// Image k of a list moved to another address, in the memory and the model
+function automatic void image_move(longint unsigned imglist, int k, longint unsigned to, int len);
+  longint unsigned from = list_entry(imglist, k);
+  for (int b = 0; b < len; b++) image_buf[b] = u_mem.read_byte(from + 64'(b));
+  mem_put(to, image_buf, len);
+  u_flash.list_patch(imglist, k, to);
+endfunction
+
+function automatic logic [63:0] mem_digest(longint unsigned addr, int len);
+  logic [63:0] digest = 64'hCBF2_9CE4_8422_2325;
+  for (int b = 0; b < len; b++) digest = (digest ^ 64'(u_mem.read_byte(addr + 64'(b)))) * 64'h100_0000_01B3;
+  return digest;
+endfunction
+
 task automatic test_bad_desc();
   sqe_t e;
   sqe_t good;
+  sqe_t refused[$];
+  sqe_t legal[$];
+  int legal_status[int];
+  logic [63:0] dst_digest[int];
   int unsigned data_events;
+  int unsigned loads;
   standard_setup();
   good = make_decode(1, 3, 2, 8, 0, IMG_CLEAN);
 
@@ -879,6 +921,7 @@ task automatic test_bad_desc();
   e = good; e.nimg = 2; e.imglist = good.imglist + 4; e.cid = new_cid(); submit(e);
   e = good; e.nimg = 3; e.imglist = good.imglist | 64'h10_0000_0000_0000; e.cid = new_cid(); submit(e);
   e = good; e.dst = good.img0 + 64; e.cid = new_cid(); submit(e);
+  e = good; e.first = 1; e.last = 2; e.nimg = 3; e.dst = good.img0 + 64; e.cid = new_cid(); submit(e);
   e = good; e.last = 2; e.nimg = 1; e.dst = good.img0 + 32; e.cid = new_cid(); submit(e);
   e = make_encode(0, 1, 0, 0); e.dst = e.img0 + 512; e.cid = new_cid(); submit(e);
 
@@ -894,6 +937,112 @@ task automatic test_bad_desc();
   // a decode that starts in min-sum is an ordinary job
   e = good; e.first = 1; e.last = 2; e.nimg = 3; e.cid = new_cid(); submit(e);
   wait_all();
+
+  // List image k of a soft decode or an estimate over its destination, by one beat at either
+  // end. The list checks refuse the job after its list read, before any write, and an estimate
+  // loads no image. Each end is tried with L a multiple of 32 bytes and with L not.
+  for (int k = 1; k < IMAGES_MAX; k++) begin
+    int slot = k % 3;
+    int size = k / 2 % 2 ? 3 : 7;
+    int mq = k / 2 % 2 ? 2 : 8;
+    int pq = k / 2 % 2 ? 8 : 0;
+    int info = 512 * (size + 1) + 8 * mq;
+    int len = dgn_dpi_image_bytes(slot, 512 * (size + 1), 8 * mq, 8 * pq);
+    int span = 32 * ((len + 31) / 32);
+    int info_span = 32 * ((info + 31) / 32);
+    longint unsigned region;
+
+    e = make_stages(slot, size, mq, pq, 2, 2, IMAGES_MAX, 0, IMG_CLEAN);
+    region = alloc(span + info_span);
+    if (k % 2) begin
+      image_move(e.imglist, k, region, len);
+      e.dst = region + 64'(span - 32);
+    end else begin
+      e.dst = region;
+      image_move(e.imglist, k, region + 64'(info_span - 32), len);
+    end
+    refused.push_back(e);
+
+    e = make_sweep(slot, size, mq, pq, IMAGES_MAX, 0, 0);
+    region = alloc(span);
+    image_move(e.imglist, k, region, len);
+    e.dst = k % 2 ? region + 64'(span - 32) : region;
+    refused.push_back(e);
+  end
+  foreach (refused[i]) begin
+    dst_digest[refused[i].cid] = mem_digest(refused[i].dst, refused[i].opcode == int'(OP_ESTIMATE) ?
+                                            32 : 512 * (refused[i].size + 1) + 8 * refused[i].mq);
+    if (dgn_dpi_tlm_expected_status(queue_entry(refused[i])) != int'(ST_BAD_DESC))
+      fail($sformatf("model: CID %0d with a list image over its destination is not BAD_DESC",
+                     refused[i].cid));
+  end
+  loads = axi_events[EV_AR][RD_LOAD];
+  ring_doorbell();
+  wait_all();
+  if (axi_events[EV_AR][RD_LOAD] != loads)
+    fail($sformatf("%0d image loads for estimates refused at their list", axi_events[EV_AR][RD_LOAD] - loads));
+  foreach (refused[i]) begin
+    int cid = refused[i].cid;
+    string kind = refused[i].opcode == int'(OP_ESTIMATE) ? "estimate" : "soft decode";
+    if (!cpl_status.exists(cid) || cpl_status[cid] != int'(ST_BAD_DESC))
+      fail($sformatf("%s CID %0d with list image %0d over its destination: status %0d, expected BAD_DESC",
+                     kind, cid, i / 2 + 1, cpl_status.exists(cid) ? cpl_status[cid] : -1));
+    if (mem_digest(refused[i].dst, refused[i].opcode == int'(OP_ESTIMATE) ? 32 :
+                   512 * (refused[i].size + 1) + 8 * refused[i].mq) != dst_digest[cid])
+      fail($sformatf("%s CID %0d refused at its list wrote its destination", kind, cid));
+  end
+
+  // the same images touching the destination from outside are legal
+  for (int k = 1; k < IMAGES_MAX; k++) begin
+    int slot = k % 3;
+    int size = k / 2 % 2 ? 3 : 7;
+    int mq = k / 2 % 2 ? 2 : 8;
+    int pq = k / 2 % 2 ? 8 : 0;
+    int info = 512 * (size + 1) + 8 * mq;
+    int len = dgn_dpi_image_bytes(slot, 512 * (size + 1), 8 * mq, 8 * pq);
+    int span = 32 * ((len + 31) / 32);
+    int info_span = 32 * ((info + 31) / 32);
+    longint unsigned region;
+
+    e = make_stages(slot, size, mq, pq, 2, 2, IMAGES_MAX, 0, IMG_CLEAN);
+    region = alloc(span + info_span);
+    if (k % 2) begin
+      image_move(e.imglist, k, region, len);
+      e.dst = region + 64'(span);
+    end else begin
+      e.dst = region;
+      image_move(e.imglist, k, region + 64'(info_span), len);
+    end
+    mem_fill_random(e.dst, info);
+    legal.push_back(e);
+
+    e = make_sweep(slot, size, mq, pq, IMAGES_MAX, 0, 0);
+    region = alloc(span + 32);
+    if (k % 2) begin
+      image_move(e.imglist, k, region, len);
+      e.dst = region + 64'(span);
+    end else begin
+      e.dst = region;
+      image_move(e.imglist, k, region + 64'd32, len);
+    end
+    mem_fill_random(e.dst, 32);
+    legal.push_back(e);
+  end
+  foreach (legal[i]) begin
+    legal_status[legal[i].cid] = dgn_dpi_tlm_expected_status(queue_entry(legal[i]));
+    if (legal_status[legal[i].cid] != int'(legal[i].opcode == int'(OP_ESTIMATE) ? ST_ESTIMATED : ST_OK))
+      fail($sformatf("model: CID %0d with a list image beside its destination expects status %0d",
+                     legal[i].cid, legal_status[legal[i].cid]));
+  end
+  ring_doorbell();
+  wait_all();
+  foreach (legal[i]) begin
+    int cid = legal[i].cid;
+    int want = legal[i].opcode == int'(OP_ESTIMATE) ? int'(ST_ESTIMATED) : int'(ST_OK);
+    if (!cpl_status.exists(cid) || cpl_status[cid] != want)
+      fail($sformatf("CID %0d with list image %0d beside its destination: status %0d, expected %0d",
+                     cid, i / 2 + 1, cpl_status.exists(cid) ? cpl_status[cid] : -1, want));
+  end
 
   // fields a decode of one image does not use: an unaligned list, any LLR table
   // (one at a time, because they share a destination)

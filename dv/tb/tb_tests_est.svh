@@ -401,6 +401,61 @@ task automatic test_est_errors();
   wait_all();
   if (axi_events[EV_AR][RD_LOAD] != loads)
     fail("an estimate whose list failed its checks loaded an image");
+
+  // NIMG = 4 with a bad fourth entry: over the record, unaligned, bit 40 set, and an aligned
+  // image whose read fails. The entry holds image 4, so it is ignored and four images load.
+  begin
+    sqe_t four[$];
+    int bursts = 0;
+    for (int n = 0; n < 4; n++) begin
+      int image_len = dgn_dpi_image_bytes(n % 3, 2048, 16, 64);
+      longint unsigned bad;
+      e = make_sweep(n % 3, 3, 2, 8, 4, -40, 30);
+      case (n)
+        0: bad = e.dst;
+        1: bad = list_entry(e.imglist, 3) + 64'd8;
+        2: bad = list_entry(e.imglist, 3) | 64'h100_0000_0000;
+        default: begin
+          bad = alloc(image_len);
+          data_error(bad, 1'b0, AXI_RESP_SLVERR);
+        end
+      endcase
+      u_flash.list_patch(e.imglist, 4, bad);
+      bursts += image_bursts(e.img0, image_len);
+      for (int k = 1; k < 4; k++) bursts += image_bursts(list_entry(e.imglist, k), image_len);
+      four.push_back(e);
+    end
+    loads = axi_events[EV_AR][RD_LOAD];
+    foreach (four[i]) void'(queue_entry(four[i]));
+    foreach (four[i]) begin
+      byte unsigned record[32];
+      if (dgn_dpi_tlm_expected_record(four[i].cid, record) == 0)
+        fail($sformatf("model: NIMG 4 estimate CID %0d with a bad fourth entry gives no record",
+                       four[i].cid));
+      else
+        for (int b = 0; b < 32; b++) est_model[four[i].cid][8*b+:8] = record[b];
+    end
+    ring_doorbell();
+    wait_all();
+    u_mem.clear_errors();
+    dgn_dpi_tlm_error_clear();
+    if (axi_events[EV_AR][RD_LOAD] - loads != bursts)
+      fail($sformatf("NIMG 4 estimates with a bad fourth entry: %0d load bursts, four images take %0d",
+                     axi_events[EV_AR][RD_LOAD] - loads, bursts));
+    foreach (four[i]) begin
+      int cid = four[i].cid;
+      dgn_est_record_t r;
+      if (!cpl_status.exists(cid) || cpl_status[cid] != int'(ST_ESTIMATED)) begin
+        fail($sformatf("NIMG 4 estimate CID %0d with bad fourth entry %0d: status %0d, expected ESTIMATED",
+                       cid, i, cpl_status.exists(cid) ? cpl_status[cid] : -1));
+        continue;
+      end
+      r = record_read(four[i].dst);
+      if (r != est_model[cid]) fail($sformatf("NIMG 4 estimate CID %0d: record differs from the model", cid));
+      if (r.image[4] != '0 || r.part[4]) fail($sformatf("NIMG 4 estimate CID %0d: image 4 in the record", cid));
+    end
+  end
+
   e = make_sweep(0, 3, 2, 8, 2, 0, 0);
   u_flash.list_patch(e.imglist, 2, e.dst);
   u_flash.list_patch(e.imglist, 3, 64'd4);

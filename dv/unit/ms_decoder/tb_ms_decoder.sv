@@ -466,6 +466,7 @@ module tb_ms_decoder;
   int      aborts_effective;
   int      status_count  [8];
   int      bound_checks;
+  int      timed_planned;
   int      gap_max;
   int      timed_cap;
   bit      report_only;
@@ -748,6 +749,7 @@ module tb_ms_decoder;
                    BusFast);
       jobs[id].timed = 1'b1;
       plan[plan.size()-1].timed = 1'b1;
+      timed_planned += 2;
     end
   endtask
 
@@ -1417,6 +1419,7 @@ module tb_ms_decoder;
     reset_held = 1'b0;
     foreach (status_count[k]) status_count[k] = 0;
     bound_checks = 0;
+    timed_planned = 0;
     ct_req_valid = 1'b0;
     ct_req = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
@@ -1486,6 +1489,11 @@ module tb_ms_decoder;
 
     // No further response may follow
     repeat (500) @(posedge clk);
+
+    // Every timed stage must fail at its cap, or its release goes unmeasured
+    check(bound_checks == timed_planned,
+          $sformatf("%0d of %0d timed stages failed at their cap and were held to the release bound",
+                    bound_checks, timed_planned));
 
     if (report_rows.size() != 0) begin
       $display("cycles from the last image beat to the response of stages that fail at the cap");
