@@ -136,7 +136,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
 | Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
 | Min-sum cycles per iteration, 512 B with 256 punctured bits (E = 89, 97, 105) | | 101, 107 and 117 cycles | `make test-ms_decoder` |
-| Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder` |
+| Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
 | Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 265 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
