@@ -28,12 +28,6 @@ else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-else ifeq ($(DESIGN_NAME),dgn_bf_core)
-# The syndrome sets and their update wiring left an overflow of 78,152 in global routing at
-# 50% use, and detailed routing did not converge in the time of a layout.
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
 else
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
