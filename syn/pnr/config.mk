@@ -9,6 +9,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export MACRO_PLACE_HALO = 2 2
 export PRE_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/macro_pin_keepout.tcl
+export POST_DETAIL_ROUTE_TCL = $(DESIGN_DIR)/route_again.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS

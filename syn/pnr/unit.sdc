@@ -81,7 +81,7 @@ set plane_write_valid 1400
 # The memory word of the min-sum engine leaves the datapath at 650 (a register file and a
 # select), passes the shell by 1650 and has 2500 - 1650 - 250 = 600 ps left into the memory.
 # The clock tree of the datapath reaches its register files about 270 ps before its flops,
-# which takes that much from the write into the memory, and the shell needs about 750 ps.
+# which takes that much from the write into the memory, and the shell needs about 625 ps.
 set app_read_valid 650
 set app_write_valid 1650
 
