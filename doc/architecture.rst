@@ -577,51 +577,51 @@ units of the top kept as modules):
      - 34,545
      - 83
      - 15,322
-     - 45,733
+     - 45,761
    * - ``dgn_bf_decoder``
      - 65,901
      - 19,280
      - 8
      - 2,202
-     - 59,572
+     - 59,843
    * - ``dgn_axi_mgr``
      - 23,389
      - 6,891
      - 0
      - 0
-     - 5,538
+     - 5,543
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,350
+     - 3,343
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,480
+     - 4,485
    * - ``dgn_job_engine``
      - 5,017
      - 1,517
      - 16
      - 1,319
-     - 1,593
+     - 1,602
    * - ``dgn_result_writer``
      - 2,575
      - 805
      - 0
      - 0
-     - 1,185
+     - 1,188
    * - ``dgn_regs``
      - 424
      - 161
      - 0
      - 0
-     - 141
+     - 142
 
-The block's cell area is 211,155 um2. Moving the code table from 22,880 reset flops with
+The block's cell area is 211,458 um2, 93 um2 of it in cells outside the units. Moving the code table from 22,880 reset flops with
 four read ports into register files, before the min-sum engine was added, changed the
 block from 121,406 to 110,239 um2 and from 204,283 to 218,121 counted bits: the 16 new
 macros count at full capacity and the flipping core keeps two copies in flops, while the
@@ -643,13 +643,16 @@ stages:
 
 ``make synth`` (the units of the top kept as modules) aims at nine tenths of the period,
 so that a tenth stays free for what the layout adds beyond the estimate. It meets the
-2.5 ns clock by the synthesis estimate of the layout with 265 ps to spare. The worst
-slack before placement is -111 ps, in the job engine, on nets of high fanout that
-synthesis leaves for the layout to buffer. The estimate's latest path runs from the
-flipping core's set register through the set select of the syndrome and a lane of
-``dgn_bf_core`` (select, rotate, count, compare) to its flip register. Synthesis merges
-the core's two set registers, which are loaded alike, so the select and the ``syn_set_o``
-port share one register. The lane rotates its row left by shifting the doubled row, so no
+2.5 ns clock by the synthesis estimate of the layout with 269 ps to spare. The worst
+slack before placement is +148 ps, in the code table, on nets of high fanout that
+synthesis leaves for the layout to buffer, so it moves with that buffering (-111 ps in
+the job engine on the RTL before the change below). The estimate's latest path runs from
+the code table's information-column flag of a lane (``bf_info_q``) through its circulant
+select and that lane of ``dgn_bf_core`` (select, rotate, count, compare) to its flip
+register, and the next from the core's set register through
+the set select of the syndrome. The core's two set registers are loaded alike, and
+synthesis would merge them, so the select and the ``syn_set_o`` port would share one
+register. The copy behind the select is kept apart (``keep``). The lane rotates its row left by shifting the doubled row, so no
 subtraction of the shift sits ahead of the rotator. Before the syndrome sets moved into
 the core, the latest path ran from the core's copy of the circulants in
 ``dgn_code_table`` through a lane, and with the aim at the full period that RTL met the

@@ -86,8 +86,8 @@ criteria of a release stand as follows:
 | Mutants, every row killed or proved equivalent, at most two waived | pass | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
 | Storage at most 768,000 bits, clock by the synthesis estimate | pass | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | fails: 13 of 14 units meet every criterion, and `bf_core` has no routed layout on the current settings (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass for the 13 routed units; `bf_core` not run | `make pnr-equiv` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | fails: 13 of 14 units meet every criterion, and `bf_core` ends its route with 12 router DRC violations and no timing report after it (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | pass: all 14 routed netlists proved, `bf_core` with its 12 violations left in the wiring | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass | `make pnr-budget` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
 
@@ -102,7 +102,7 @@ criteria of a release stand as follows:
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK` | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 265 ps to spare, and by 13 of the 14 laid-out units; `bf_core` -3.4 ps after global routing (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 269 ps to spare, and by 13 of the 14 laid-out units; `bf_core` -3.4 ps after global routing, and not known after its route (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -115,9 +115,9 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder, on 8 cores that layout,
-equivalence and gate-level runs shared, it took 60 min from start to end, `make mutants`
-included. Most of it goes to the Verilator coverage runs of the top-level tests and the
+CI runs `.ci/run`. On a clean clone with an empty home folder, run at a lower priority
+on 8 cores beside two or three layouts and an equivalence run, it took 83 min from start
+to end, `make mutants` included. Most of it goes to the Verilator coverage runs of the top-level tests and the
 layer sequencer's proofs, which run beside them. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
@@ -139,12 +139,12 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 265 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | -111.1 ps, total negative slack -555.5 ps, in the job engine from the fetch stage to the dispatch's tag register, through nets of fanout 51 to 74 that synthesis leaves to the layout to buffer (see *Known issues*) | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 269 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +147.8 ps, no negative slack, in the code table from its APB request register to the read data of its tail store, through nets of fanout up to 44 that synthesis leaves to the layout to buffer (see *Known issues*) | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,391 bits (235,895 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 211,155 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
-| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units meet every criterion under the port budget counted from reference registers; `bf_core` left -3.4 ps at WC after global routing and its detailed routing did not finish (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | the 13 routed units proved, and a planted change caught; `bf_core` has no routed netlist (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Cell area of dgn_top | least | 211,458 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units meet every criterion under the port budget counted from reference registers; `bf_core` left -3.4 ps at WC after global routing and 12 router DRC violations after three router calls, and has no timing after the route (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | all 14 routed units proved, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,920 cycles against a bound of 26,568 (15,798 alone); the loads alone at 6.84 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
@@ -373,8 +373,8 @@ straight to a block port belong to no unit.
 The settings are in `syn/pnr/`: the unit list (`units.mk`), the flow configuration
 (`config.mk`), one constraints file for every unit (`unit.sdc`), the choice of the
 reference register with the repairs after the clock tree (`clock_reference.tcl`), the pin
-keepout of the register files (`macro_pin_keepout.tcl`, before global routing) and the
-report hook of the last step (`unit_report.tcl`). `scripts/pnr_table.py` reads each
+keepout of the register files (`macro_pin_keepout.tcl`, before global routing), further
+router calls while violations remain (`route_again.tcl`) and the report hook of the last step (`unit_report.tcl`). `scripts/pnr_table.py` reads each
 unit's reports and prints the table below. It fails on a missing report or section and on
 a line it cannot read, and `make pnr` exits non-zero when any unit misses a criterion:
 every net routed, no router DRC violation, and no negative setup or hold slack at either
@@ -534,9 +534,9 @@ black boxes left out.
 | `result_writer` | `dgn_result_writer` | | 13,389 | 1,998 | Unit of the top |
 | `regs` | `dgn_regs` | | 1,966 | 308 | Unit of the top |
 | `top` | `dgn_top` | all eight units | 9 | 0.1 | The glue of the top, a single gate |
-| Sum | | | 1,388,444 | 213,500 | `make synth`: 211,155 um2 for the whole block |
+| Sum | | | 1,388,444 | 213,500 | `make synth`: 211,458 um2 for the whole block |
 
-The units add up to 1.1% more area than the block built at once, because synthesis no
+The units add up to 1.0% more area than the block built at once, because synthesis no
 longer optimizes across their ports and sizes each port path for its share of the period.
 
 We split the bit-flipping decoder three ways. Its flipping core and its flip plane are
@@ -592,58 +592,96 @@ and is not written to GDS. The router leaves them out of its count.
 
 ### Results
 
-The table comes from `scripts/pnr_table.py` over the latest layout of every routed unit,
-after the route. Cells and area are those of the routed unit, with its buffers, clock tree and
+The table comes from `scripts/pnr_table.py` over the latest layout of every unit, after
+the route. Cells and area are those of the routed unit, with its buffers, clock tree and
 tie cells and without taps and fillers. Reference is the clock arrival at the unit's
 reference register after its clock port, the latest at WC and the earliest at BC, and
 clock is the range over all its register clock pins, from the earliest at BC to the
-latest at WC. Time is synthesis and layout of the unit in seconds, on two or three cores
-each, beside other jobs on the 8-core machine.
+latest at WC. Time is synthesis and layout of the unit in seconds, on four cores, beside
+other jobs on the 8-core machine. The thirteen rows that meet every criterion come from
+one call of `make pnr` (`PNR_JOBS=2`, `PNR_CORES=4`) on the current settings.
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ms_cnu | 479,921 | 16 | 131,760 | 71,535 | 54 | 210.0 | 0.0 | 27.5 | 703.4 | 39.4 | 642/369 | 168-658 | 0 | 0 | 0 | 1797 | met |
-| ms_datapath | 82,750 | 67 | 42,574 | 21,357 | 50 | 31.4 | 0.0 | 6.4 | 272.7 | 14.9 | 555/294 | 146-564 | 0 | 0 | 0 | 592 | met |
-| bf_decoder | 58,160 | 8 | 19,230 | 10,531 | 55 | 21.0 | 0.0 | 2.3 | 140.6 | 47.6 | 318/163 | 68-326 | 0 | 0 | 0 | 273 | met |
-| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 1023 | met |
-| axi_mgr | 100,751 | 0 | 26,349 | 14,362 | 55 | 178.3 | 0.0 | 1.4 | 318.8 | 21.6 | 237/132 | 119-241 | 0 | 0 | 0 | 387 | met |
-| ms_seq | 52,924 | 0 | 14,664 | 7,677 | 52 | 215.3 | 0.0 | 4.0 | 337.5 | 45.8 | 197/107 | 100-200 | 0 | 0 | 0 | 235 | met |
-| ms_decoder | 50,936 | 0 | 10,153 | 5,679 | 56 | 39.1 | 0.0 | 5.4 | 147.6 | 46.5 | 147/80 | 74-151 | 0 | 0 | 0 | 290 | met |
-| code_table | 54,143 | 16 | 18,101 | 9,560 | 53 | 16.0 | 0.0 | 8.8 | 135.3 | 70.7 | 327/160 | 78-329 | 0 | 0 | 0 | 225 | met |
-| encoder | 52,607 | 0 | 13,001 | 6,981 | 54 | 47.1 | 0.0 | 11.9 | 151.8 | 60.1 | 188/102 | 99-190 | 0 | 0 | 0 | 305 | met |
-| job_engine | 27,069 | 16 | 9,532 | 5,241 | 55 | 16.0 | 0.0 | 0.2 | 131.4 | 35.5 | 252/131 | 66-263 | 0 | 0 | 0 | 206 | met |
-| result_writer | 16,017 | 0 | 3,971 | 2,237 | 56 | 84.4 | 0.0 | 6.4 | 171.9 | 45.0 | 136/72 | 70-138 | 0 | 0 | 0 | 103 | met |
-| regs | 3,099 | 0 | 608 | 400 | 66 | 252.2 | 0.0 | 4.7 | 359.6 | 41.8 | 85/44 | 41-86 | 0 | 0 | 0 | 98 | met |
-| top | 5 | 0 | 665 | 7 | 1 | 23.9 | 0.0 | 5.5 | 91.4 | 63.0 | 0/0 | 0-0 | 0 | 0 | 0 | 58 | met |
+| ms_cnu | 479,019 | 16 | 131,760 | 71,462 | 54 | 214.6 | 0.0 | 21.9 | 703.4 | 39.9 | 643/370 | 166-655 | 0 | 0 | 0 | 681 | met |
+| ms_datapath | 83,376 | 67 | 42,574 | 21,419 | 50 | 47.8 | 0.0 | 10.1 | 278.1 | 20.4 | 554/294 | 151-570 | 0 | 0 | 0 | 284 | met |
+| bf_decoder | 58,732 | 8 | 19,230 | 10,593 | 55 | 7.5 | 0.0 | 10.0 | 133.3 | 64.4 | 318/163 | 69-324 | 0 | 0 | 0 | 115 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 303 | met |
+| axi_mgr | 101,134 | 0 | 26,349 | 14,400 | 55 | 177.8 | 0.0 | 6.8 | 318.4 | 45.5 | 237/132 | 121-242 | 0 | 0 | 0 | 216 | met |
+| ms_seq | 52,913 | 0 | 14,664 | 7,677 | 52 | 216.1 | 0.0 | 4.5 | 338.0 | 46.8 | 197/107 | 100-200 | 0 | 0 | 0 | 140 | met |
+| ms_decoder | 50,936 | 0 | 10,153 | 5,679 | 56 | 39.1 | 0.0 | 5.4 | 147.6 | 46.5 | 147/80 | 74-151 | 0 | 0 | 0 | 129 | met |
+| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 133 | met |
+| encoder | 52,690 | 0 | 13,001 | 6,983 | 54 | 46.9 | 0.0 | 13.8 | 151.6 | 63.9 | 189/103 | 98-190 | 0 | 0 | 0 | 159 | met |
+| job_engine | 27,162 | 16 | 9,532 | 5,252 | 55 | 16.0 | 0.0 | 8.3 | 134.0 | 43.0 | 253/132 | 66-263 | 0 | 0 | 0 | 116 | met |
+| result_writer | 16,125 | 0 | 3,971 | 2,249 | 57 | 66.5 | 0.0 | 9.7 | 164.5 | 52.9 | 136/72 | 70-139 | 0 | 0 | 0 | 80 | met |
+| regs | 3,132 | 0 | 608 | 403 | 66 | 252.0 | 0.0 | 9.1 | 359.5 | 46.2 | 84/43 | 41-86 | 0 | 0 | 0 | 58 | met |
+| top | 5 | 0 | 665 | 7 | 1 | 12.7 | 0.0 | 10.2 | 86.4 | 71.3 | 0/0 | 0-0 | 0 | 0 | 0 | 51 | met |
 
-Total: 1,198,137 cells, 187,899 um2 of cells and macros, 5592 s
+Total: 1,199,108 cells, 188,022 um2 of cells and macros, 2465 s
 
-`make pnr` fails, because `bf_core` has no routed layout on the current settings. The
+`make pnr` fails, because `bf_core` ends its route with 12 router DRC violations. The
 other thirteen units meet every criterion: every net routed, no router DRC violation, and
-no negative setup or hold slack at WC or at BC. `bf_core` was laid out twice under the
-reference-register budget. In the first run, global routing left -98.5 ps at WC on its
-write word of the flip plane (`fp_wr_flips_o`), and we stopped it in detailed routing with
-3,558 violations left. In the second run, after that crossing was given more of the
-period, global routing left -3.4 ps at WC and an overflow of 78,152 in its core at 50%
-use, and the router began with 734,554 violations and had 4,453 left after its third
-iteration, 34 minutes in. That run was stopped in detailed routing, unfinished (*Known
-issues*).
+no negative setup or hold slack at WC or at BC. `bf_core` has no row, because 8 of its 12
+violations are shorts, and the extraction of the final report keeps no parasitics for a
+layout with shorts, so its timing after the route is not known. Its routed netlist is
+proved equal to its RTL (*Gate-level runs and equivalence*).
 
-The thirteen routed units add up to 350,791 um2 of core and 187,899 um2 of routed cell
+The thirteen routed units add up to 350,791 um2 of core and 188,022 um2 of routed cell
 area, macros included, and the floorplan of `bf_core` adds 83,807 um2 of core, so the
-fourteen units take 434,598 um2 of core. `make synth` gives 211,155 um2 of cell area for
-the whole block, and the units' own syntheses in `make pnr` add up to 213,500 um2 (*Partition*).
+fourteen units take 434,598 um2 of core. `make synth` gives 211,458 um2 of cell area for
+the whole block, and the units' own syntheses in `make pnr` add up to 213,500 um2
+(*Partition*).
 
-`make pnr` was run as one call on the reference-register budget with the earlier special
-budgets, three units at a time on three cores each, beside `make synth`, `make gate-sim`
-and, for its second half, a CI run. Eleven of the thirteen units that ended in it met every criterion.
-`ms_datapath` missed setup by 12.3 ps at WC on 21 write data pins of its register files,
-and `top` by 18.7 ps at its glue gate. Global routing of `bf_core` left -98.5 ps at its
-write word of the flip plane (`fp_wr_flips_o`), and we stopped that run in detailed
-routing after 4,752 s of the call, so the call as a whole has not been timed to its end
-with these settings. Its rows for `ms_cnu`, `bf_decoder`, `axi_mgr`, `ms_seq`,
-`code_table`, `encoder`, `job_engine` and `regs` stand in the table. The other units
-were laid out again after the changes that their misses led to:
+The one call of `make pnr` ran the units in two job slots. In one, `bf_core` was laid out
+at 40% core use, a trial since reverted (below). The other slot took the remaining
+thirteen units one after another, and the last of them ended 2,440 s after the start of
+the call. We stopped the layout of `bf_core` in detailed routing after 5,016 s of the
+call, and the call then printed the table and failed on it. The call ran beside a CI run,
+`make pnr-equiv` and a second layout of `bf_core`. A call in which `bf_core` routes to
+its end takes about as long as the layout of `bf_core` alone, about 6,400 s with the
+further router calls below, and has not been run in one piece.
+
+#### The flipping core
+
+`bf_core` was laid out six times under the budget counted from reference registers:
+
+| Run | Settings | After global routing, WC | Detailed routing | End |
+|---|---|---|---|---|
+| 1 | 50% core use, write word of the flip plane valid by 950 | -98.5 ps at `fp_wr_flips_o` | 3,558 violations when stopped | stopped |
+| 2 | 50%, write word valid by 1,400 and taken at 1,650 | -3.4 ps | 4,453 violations after 3 iterations | stopped |
+| 3 | 40% core use | -168.8 ps at `ct_bf_circs_i` into the flips of the lanes | 4,104 violations after 10 iterations | stopped |
+| 4 | 50%, as run 2, one call of the router | -3.4 ps | 105 violations after 23 iterations, when the count stopped falling | ended, no timing report |
+| 5 | 50%, as run 4, with further router calls | -3.4 ps | 12 violations after three calls (105, 12, 12) | ended, no timing report |
+| 6 | 50%, placement density 0.52 instead of 0.60 | -20.3 ps | 1,737 violations after 15 iterations | stopped |
+
+At 40% the global placement kept its target density of 0.60, so the cells took the same
+room as at 50%, only farther from the ports, and the longer wires cost 165 ps of setup
+while the router found more violations, not fewer. The violations of run 4 lie in the
+middle of the core (`5_route_drc.rpt`), under
+cells with many pins such as `OA332x1` and `AO332x1`, at places the router reports as
+having more nets than tracks. A further call of the router starts from the wires already
+laid and clears most of them, so `syn/pnr/route_again.tcl` (`POST_DETAIL_ROUTE_TCL`) calls
+it again, up to four calls in all, while violations remain and their count falls. In
+every other unit the first call ends with none, so the hook does nothing there and their
+rows stand.
+
+Run 5 went on from the global route of run 4 with the hook, since every step before the
+route gave the same results in runs 2 and 4. Its routed netlist is the same file as that of
+run 4. The steps up to global routing take about 1,400 s and the route with its three calls
+4,983 s, on six cores, so a layout of `bf_core` on the current settings takes about
+6,400 s. The twelve violations that remain are eight shorts, two end-of-line keepouts, one
+end-of-line spacing and one cut spacing, and all lie on one vertical line at x = 142.5 to
+143.2 um, the middle of the core, between y = 130 and 182 um. We have not found what
+narrows the routing there. In run 6 a lower placement density spread the cells further,
+which cost 17 ps of setup after global routing and left more violations at the same
+iteration than run 4, so we stopped it.
+
+#### Earlier runs under this budget
+
+An earlier call of `make pnr` on this budget, with the special budgets before the last
+three changes, ran three units at a time on three cores each. Eleven of the thirteen units
+that ended in it met every criterion. The units below were laid out again after the
+changes that their results led to, and those changes are in the current settings:
 
 | Unit | First run | Change | Second run |
 |---|---|---|---|
@@ -651,23 +689,19 @@ were laid out again after the changes that their misses led to:
 | `ms_decoder` | met, +35.0 ps | The same budget | -1.8 ps hold at BC after the route, then met (+39.1 ps) with a 10 ps hold margin for the repairs (`HOLD_SLACK_MARGIN`), a third run |
 | `top` | -18.7 ps WC | The glue gate gets 150 ps instead of 100 ps | met, +23.9 ps |
 | `result_writer` | met, +58.6 ps | Its statistics valid arrives 50 ps later, into a register | met, +84.4 ps |
-| `bf_core` | -98.5 ps WC after global routing, stopped | The write word of the flip plane is valid by 1,400 instead of 950 ps, and the plane takes it at 1,650 | -3.4 ps WC after global routing, detailed routing unfinished |
-| `bf_flip_plane` | met, +314.2 ps | The same budget, 920 ps of slack on those inputs in its first layout | met, +316.9 ps |
-
-The units laid out before the hold margin was added (all but `ms_decoder`, `bf_core` and
-`bf_flip_plane`) ran without it, and met hold at both corners after the route.
+| `bf_flip_plane` | met, +314.2 ps | The write word of the flip plane is valid by 1,400 instead of 950 ps, 920 ps of slack on those inputs in its first layout | met, +316.9 ps |
 
 Against the overlapping budget (*Under the overlapping budget*), the reference registers
-remove most hold padding on the same RTL: `ms_datapath` fell from 126,152 to 82,750 cells
-and `ms_cnu` from 583,302 to 479,921, and `ms_cnu` now meets setup with 210 ps to spare.
-`bf_decoder` fell from 211,236 to 58,160 cells, but it also gave its syndrome sets to
+remove most hold padding on the same RTL: `ms_datapath` fell from 126,152 to 83,376 cells
+and `ms_cnu` from 583,302 to 479,019, and `ms_cnu` now meets setup with 214.6 ps to spare.
+`bf_decoder` fell from 211,236 to 58,732 cells, but it also gave its syndrome sets to
 `bf_core` in between. The clock and reference columns show that some trees clock a few
-register pins well before the reference. At BC the earliest lie up to 201 ps before it
-(`ms_cnu`), and 148 ps in `ms_datapath`. There they are the register files, at 306 to
-327 ps at WC against 580 to 587 ps for the flops after the clock tree step, so a port path
-into a register file gets about 270 ps less than its share. The memory word of
-`ms_datapath` is the one that needed more. We have not looked at which pins they are in
-the other units.
+register pins well before the reference. At BC the earliest lie up to 204 ps before it
+(`ms_cnu`), and 143 ps in `ms_datapath`. In the earlier layout of `ms_datapath` these were
+the register files, at 306 to 327 ps at WC against 580 to 587 ps for the flops after the
+clock tree step, so a port path into a register file gets about 270 ps less than its
+share. The memory word of `ms_datapath` is the one that needed more. We have not looked at
+which pins they are in the other units.
 
 ### Under the overlapping budget
 
@@ -740,7 +774,7 @@ padding, and with it the setup loss of `ms_cnu`. Splitting `dgn_ms_cnu` into lan
 would shorten its clock tree as well.
 
 The fourteen units in the table add up to 258,267 um2 of routed cell area, macros
-included, and 435,389 um2 of core (`make synth` gives 211,155 um2 of cell area for the
+included, and 435,389 um2 of core (`make synth` gives 211,458 um2 of cell area for the
 current RTL). By synthesis in `make pnr`, all fourteen units gave
 213,988 um2 against 210,676 um2 for the whole block by `make synth` on the same RTL. The
 three units with 128 x 64 register files grew by 29,646 um2
@@ -795,38 +829,40 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 12 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 12 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 109 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 93 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 2 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 2 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 37 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 42 s |
 
-These figures come from a run on the netlist of the current RTL, on an 8-core machine
-beside layout runs, where the whole of `make gate-sim` took about 4 minutes. The job mix
+These figures come from a run on the netlist of the current RTL by `make synth` (101 s),
+on an 8-core machine beside a layout, where the whole of `make gate-sim` took 85 s. The job mix
 holds no estimate.
 
-Equivalence of the routed units of the table in *Layout*, *Results* (`make pnr-equiv` over
-the layout status file, which names the latest layout of every unit). The twelve units
-that were final first were proved in one call (17 minutes on two threads beside a CI run
-and two layouts), and `bf_flip_plane` and `bf_core` in calls of their own after their
-second layouts. Cells are those of the routed unit, and proof time is the checker's alone.
+Equivalence of the routed units of *Layout*, *Results* (`make pnr-equiv` over the layout
+status file, which names the latest layout of every unit). The thirteen units of the one
+call of `make pnr` were proved in one call of `make pnr-equiv` (531 s on two threads,
+beside two layouts of `bf_core` and a CI run), and `bf_core` in a call of its own on the
+routed netlist of its run 4, which is the same file as that of run 5. Cells are those of
+the routed unit, and proof time is the checker's alone.
 
 | Unit | Top | Children laid out apart | Routed cells (macros) | Result | Proof time |
 |---|---|---|---|---|---|
-| top | `dgn_top` | the eight units of the top | 5 | proved | 3 s |
-| regs | `dgn_regs` | none | 3,099 | proved | 5 s |
-| code_table | `dgn_code_table` | none | 54,143 (16) | proved | 63 s |
-| job_engine | `dgn_job_engine` | none | 27,069 (16) | proved | 25 s |
-| axi_mgr | `dgn_axi_mgr` | none | 100,751 | proved | 95 s |
-| encoder | `dgn_encoder` | none | 52,607 | proved | 111 s |
-| result_writer | `dgn_result_writer` | none | 16,017 | proved | 35 s |
-| ms_seq | `dgn_layer_seq` | none | 52,924 | proved | 57 s |
-| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 50,936 | proved | 38 s |
-| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | 82,750 (67) | proved | 37 s |
-| ms_cnu | `dgn_ms_cnu` | none | 479,921 (16) | proved | 393 s |
-| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 58,160 (8) | proved | 87 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | none | 219,755 | proved | 102 s |
-| bf_core | `dgn_bf_core` | none | | not run, no routed netlist | |
-| planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 5 s |
+| top | `dgn_top` | the eight units of the top | 5 | proved | 2 s |
+| regs | `dgn_regs` | none | 3,132 | proved | 2 s |
+| code_table | `dgn_code_table` | none | 54,129 (16) | proved | 24 s |
+| job_engine | `dgn_job_engine` | none | 27,162 (16) | proved | 11 s |
+| axi_mgr | `dgn_axi_mgr` | none | 101,134 | proved | 33 s |
+| encoder | `dgn_encoder` | none | 52,690 | proved | 42 s |
+| result_writer | `dgn_result_writer` | none | 16,125 | proved | 13 s |
+| ms_seq | `dgn_layer_seq` | none | 52,913 | proved | 25 s |
+| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 50,936 | proved | 23 s |
+| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | 83,376 (67) | proved | 33 s |
+| ms_cnu | `dgn_ms_cnu` | none | 479,019 (16) | proved | 228 s |
+| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 58,732 (8) | proved | 25 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | none | 219,755 | proved | 69 s |
+| bf_core | `dgn_bf_core` | none | 429,436 | proved | 303 s |
+| planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 2 s |
+| planted change in a copy of bf_core | `dgn_bf_core` | | | caught, exit 1 | 371 s |
 
 The references of `dgn_bf_decoder`, `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder` and
 `dgn_result_writer` hold an unknown constant (x). Their proofs keep such an x free, so the
@@ -834,29 +870,31 @@ netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes. The layout of `bf_core` is not finished, as listed
-below, and every other target is met.
+Every test of `make test` passes. The layout of `bf_core` ends with router DRC
+violations, as listed below, and every other target is met.
 
 Features not built yet, weaknesses and open checks:
 
 - The later work of the requirements other than the read-threshold estimate is not built:
   two sectors interleaved in the min-sum pipeline, XOR parity recovery across dies, an
   error-floor post-processor and an 8 KiB codeword.
-- `make pnr` fails on `bf_core`, after two layouts under the port budget counted from
-  reference registers. Its best figure is -3.4 ps of setup at WC after global routing,
-  with an overflow of 78,152 in a core at 50% use, and its detailed routing did not
-  finish (*Layout*, *Results*). Under the overlapping budget its routed layout, on the
-  RTL before the syndrome sets moved into it, missed by 114.6 ps. A lower core use for
-  `bf_core`, or a split of its eight lanes, is the next step. It has no routed netlist,
-  so `make pnr-equiv` does not cover it.
+- `make pnr` fails on `bf_core`, after six layouts under the port budget counted from
+  reference registers (*Layout*, *The flipping core*). Its best figures are -3.4 ps of
+  setup at WC after global routing, at 50% core use, and 12 router DRC violations after
+  three router calls, eight of them shorts, all on one vertical line in the middle of its
+  core. With shorts the final report keeps no parasitics, so its timing after the route
+  is not known. A lower core use and a lower placement density both made it worse. A
+  split of its eight lanes, or a look at what narrows the routing on that line, is the
+  next step. Under the overlapping budget its routed layout, on the RTL before the
+  syndrome sets moved into it, missed by 114.6 ps.
 - The layout is checked unit by unit. The rules for assembling the units (the clock at
   every unit's reference register within 50 ps at WC and at BC, wires between units
   within 200 ps, and the block's own ports counted from the references) are not checked
   by any layout of the whole block (*Port budget*).
-- `make pnr` ran as one call on the settings before the last three budget changes and was
-  stopped in the route of `bf_core` after 4,752 s. Six units were then laid out again one
-  at a time (*Results*), so a single call on the final settings has not been run to its
-  end, and its run time is not known.
+- `make pnr` has not run in one piece on the current settings. Its last call laid out the
+  thirteen other units in 2,440 s and `bf_core` at 40% core use, a trial since reverted,
+  which we stopped after 5,016 s. `bf_core` on the current settings was laid out in two
+  steps (run 4, then run 5 from its global route), about 6,400 s in all.
 - Some clock trees clock a few register pins well before the unit's reference, up to
   201 ps at BC in `ms_cnu`. In `ms_datapath` these are its register files, about 270 ps
   before its flops at WC, so a port path into them has that much less than its share.
@@ -864,19 +902,16 @@ Features not built yet, weaknesses and open checks:
 - `ms_datapath` drives 1,024 bits of `app_rdata_o` that the min-sum shell never reads
   (`make pnr-budget` lists them). The block's synthesis removes them, but in the layout
   they keep output ports and their part of the read select.
-- `ms_cnu` stays above the size we aim at for one layout. A split into lane slices is not
-  done.
+- `ms_cnu` (479,019 routed cells) and `bf_core` (429,436) stay above the size we aim at
+  for one layout. A split into lane slices is not done for either.
 - The units with black boxes still need `scripts/pnr_ports.py` and
   `scripts/netlist_rebox.py`, because `dgn_bf_decoder`, `dgn_ms_decoder` and
   `dgn_ms_datapath` hold logic beside their laid-out children.
-- `make synth` reports a worst slack of -111.1 ps before placement (total -555.5 ps), in
-  the job engine from the fetch stage through the estimate's dispatch checks to the tag
-  register of the descriptor read, over nets of fanout 51 to 74 that synthesis leaves
-  unbuffered for the layout. The synthesis estimate of the layout, which counts those
-  buffers, meets the clock with 265 ps to spare. Before the estimate job the same figure
-  was +121.3 ps, and a synthesis of the current RTL before the last change to `dgn_regs`
-  gave -707.4 ps on the unbuffered read enables of the APP memory instead, so this figure
-  moves with the buffering that synthesis leaves out.
+- The worst slack of `make synth` before placement moves with the nets of high fanout that
+  synthesis leaves unbuffered for the layout: +147.8 ps now, in the code table, and
+  -111.1 ps in the job engine on the RTL before the flipping core kept its set register
+  copy apart. The synthesis estimate of the layout, which counts those buffers, meets the
+  clock with 269 ps to spare.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
   again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
