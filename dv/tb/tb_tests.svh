@@ -887,6 +887,46 @@ function automatic logic [63:0] mem_digest(longint unsigned addr, int len);
   return digest;
 endfunction
 
+// A soft decode and an estimate whose list image k lies one beat over either end of the
+// destination (over) or right beside it, at the geometry that k picks
+function automatic void list_image_at_dst(int k, bit over, ref sqe_t jobs[$]);
+  int slot = k % 3;
+  int size = k / 2 % 2 ? 3 : 7;
+  int mq = k / 2 % 2 ? 2 : 8;
+  int pq = k / 2 % 2 ? 8 : 0;
+  int info = 512 * (size + 1) + 8 * mq;
+  int len = dgn_dpi_image_bytes(slot, 512 * (size + 1), 8 * mq, 8 * pq);
+  int span = 32 * ((len + 31) / 32);
+  int info_span = 32 * ((info + 31) / 32);
+  int overlap = over ? 32 : 0;
+  longint unsigned region;
+  sqe_t e;
+
+  e = make_stages(slot, size, mq, pq, 2, 2, IMAGES_MAX, 0, IMG_CLEAN);
+  region = alloc(span + info_span);
+  if (k % 2) begin
+    image_move(e.imglist, k, region, len);
+    e.dst = region + 64'(span - overlap);
+  end else begin
+    e.dst = region;
+    image_move(e.imglist, k, region + 64'(info_span - overlap), len);
+  end
+  if (!over) mem_fill_random(e.dst, info);
+  jobs.push_back(e);
+
+  e = make_sweep(slot, size, mq, pq, IMAGES_MAX, 0, 0);
+  region = alloc(span + 32 - overlap);
+  if (k % 2) begin
+    image_move(e.imglist, k, region, len);
+    e.dst = region + 64'(span - overlap);
+  end else begin
+    e.dst = region;
+    image_move(e.imglist, k, region + 64'(32 - overlap), len);
+  end
+  if (!over) mem_fill_random(e.dst, 32);
+  jobs.push_back(e);
+endfunction
+
 task automatic test_bad_desc();
   sqe_t e;
   sqe_t good;
@@ -941,34 +981,7 @@ task automatic test_bad_desc();
   // List image k of a soft decode or an estimate over its destination, by one beat at either
   // end. The list checks refuse the job after its list read, before any write, and an estimate
   // loads no image. Each end is tried with L a multiple of 32 bytes and with L not.
-  for (int k = 1; k < IMAGES_MAX; k++) begin
-    int slot = k % 3;
-    int size = k / 2 % 2 ? 3 : 7;
-    int mq = k / 2 % 2 ? 2 : 8;
-    int pq = k / 2 % 2 ? 8 : 0;
-    int info = 512 * (size + 1) + 8 * mq;
-    int len = dgn_dpi_image_bytes(slot, 512 * (size + 1), 8 * mq, 8 * pq);
-    int span = 32 * ((len + 31) / 32);
-    int info_span = 32 * ((info + 31) / 32);
-    longint unsigned region;
-
-    e = make_stages(slot, size, mq, pq, 2, 2, IMAGES_MAX, 0, IMG_CLEAN);
-    region = alloc(span + info_span);
-    if (k % 2) begin
-      image_move(e.imglist, k, region, len);
-      e.dst = region + 64'(span - 32);
-    end else begin
-      e.dst = region;
-      image_move(e.imglist, k, region + 64'(info_span - 32), len);
-    end
-    refused.push_back(e);
-
-    e = make_sweep(slot, size, mq, pq, IMAGES_MAX, 0, 0);
-    region = alloc(span);
-    image_move(e.imglist, k, region, len);
-    e.dst = k % 2 ? region + 64'(span - 32) : region;
-    refused.push_back(e);
-  end
+  for (int k = 1; k < IMAGES_MAX; k++) list_image_at_dst(k, 1'b1, refused);
   foreach (refused[i]) begin
     dst_digest[refused[i].cid] = mem_digest(refused[i].dst, refused[i].opcode == int'(OP_ESTIMATE) ?
                                             32 : 512 * (refused[i].size + 1) + 8 * refused[i].mq);
@@ -993,41 +1006,7 @@ task automatic test_bad_desc();
   end
 
   // the same images touching the destination from outside are legal
-  for (int k = 1; k < IMAGES_MAX; k++) begin
-    int slot = k % 3;
-    int size = k / 2 % 2 ? 3 : 7;
-    int mq = k / 2 % 2 ? 2 : 8;
-    int pq = k / 2 % 2 ? 8 : 0;
-    int info = 512 * (size + 1) + 8 * mq;
-    int len = dgn_dpi_image_bytes(slot, 512 * (size + 1), 8 * mq, 8 * pq);
-    int span = 32 * ((len + 31) / 32);
-    int info_span = 32 * ((info + 31) / 32);
-    longint unsigned region;
-
-    e = make_stages(slot, size, mq, pq, 2, 2, IMAGES_MAX, 0, IMG_CLEAN);
-    region = alloc(span + info_span);
-    if (k % 2) begin
-      image_move(e.imglist, k, region, len);
-      e.dst = region + 64'(span);
-    end else begin
-      e.dst = region;
-      image_move(e.imglist, k, region + 64'(info_span), len);
-    end
-    mem_fill_random(e.dst, info);
-    legal.push_back(e);
-
-    e = make_sweep(slot, size, mq, pq, IMAGES_MAX, 0, 0);
-    region = alloc(span + 32);
-    if (k % 2) begin
-      image_move(e.imglist, k, region, len);
-      e.dst = region + 64'(span);
-    end else begin
-      e.dst = region;
-      image_move(e.imglist, k, region + 64'd32, len);
-    end
-    mem_fill_random(e.dst, 32);
-    legal.push_back(e);
-  end
+  for (int k = 1; k < IMAGES_MAX; k++) list_image_at_dst(k, 1'b0, legal);
   foreach (legal[i]) begin
     legal_status[legal[i].cid] = dgn_dpi_tlm_expected_status(queue_entry(legal[i]));
     if (legal_status[legal[i].cid] != int'(legal[i].opcode == int'(OP_ESTIMATE) ? ST_ESTIMATED : ST_OK))
