@@ -887,6 +887,11 @@ function automatic logic [63:0] mem_digest(longint unsigned addr, int len);
   return digest;
 endfunction
 
+// Bytes a job writes at its destination: the record of an estimate, or the information part
+function automatic int dst_bytes(sqe_t e);
+  return e.opcode == int'(OP_ESTIMATE) ? 32 : 512 * (e.size + 1) + 8 * e.mq;
+endfunction
+
 // A soft decode and an estimate whose list image k lies one beat over either end of the
 // destination (over) or right beside it, at the geometry that k picks
 function automatic void list_image_at_dst(int k, bit over, ref sqe_t jobs[$]);
@@ -983,8 +988,7 @@ task automatic test_bad_desc();
   // loads no image. Each end is tried with L a multiple of 32 bytes and with L not.
   for (int k = 1; k < IMAGES_MAX; k++) list_image_at_dst(k, 1'b1, refused);
   foreach (refused[i]) begin
-    dst_digest[refused[i].cid] = mem_digest(refused[i].dst, refused[i].opcode == int'(OP_ESTIMATE) ?
-                                            32 : 512 * (refused[i].size + 1) + 8 * refused[i].mq);
+    dst_digest[refused[i].cid] = mem_digest(refused[i].dst, dst_bytes(refused[i]));
     if (dgn_dpi_tlm_expected_status(queue_entry(refused[i])) != int'(ST_BAD_DESC))
       fail($sformatf("model: CID %0d with a list image over its destination is not BAD_DESC",
                      refused[i].cid));
@@ -1000,8 +1004,7 @@ task automatic test_bad_desc();
     if (!cpl_status.exists(cid) || cpl_status[cid] != int'(ST_BAD_DESC))
       fail($sformatf("%s CID %0d with list image %0d over its destination: status %0d, expected BAD_DESC",
                      kind, cid, i / 2 + 1, cpl_status.exists(cid) ? cpl_status[cid] : -1));
-    if (mem_digest(refused[i].dst, refused[i].opcode == int'(OP_ESTIMATE) ? 32 :
-                   512 * (refused[i].size + 1) + 8 * refused[i].mq) != dst_digest[cid])
+    if (mem_digest(refused[i].dst, dst_bytes(refused[i])) != dst_digest[cid])
       fail($sformatf("%s CID %0d refused at its list wrote its destination", kind, cid));
   end
 
