@@ -7,6 +7,7 @@ rtl/dgn_axi_issue.sv
 rtl/dgn_axi_mgr.sv
 rtl/dgn_axi_rd.sv
 rtl/dgn_axi_wr.sv
+rtl/dgn_bf_control.sv
 rtl/dgn_bf_core.sv
 rtl/dgn_bf_decoder.sv
 rtl/dgn_bf_flip_plane.sv

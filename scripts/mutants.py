@@ -33,8 +33,8 @@ UNITS = {
     "encoder": "dgn_encoder dgn_enc_accum dgn_ct_prefetch",
     "result_writer": "dgn_result_writer",
     "estimator": "dgn_estimator",
-    "bf_decoder": "dgn_bf_decoder dgn_bf_loader dgn_bf_syndrome dgn_bf_core dgn_bf_lane dgn_bf_flip_plane "
-                  "dgn_code_copy",
+    "bf_decoder": "dgn_bf_decoder dgn_bf_control dgn_bf_loader dgn_bf_syndrome dgn_bf_core dgn_bf_lane "
+                  "dgn_bf_flip_plane dgn_code_copy",
     "ms_decoder": "dgn_ms_decoder dgn_ms_intake dgn_ms_output dgn_layer_seq dgn_ms_view dgn_ms_datapath "
                   "dgn_ms_cnu dgn_ms_msg dgn_circ_shift dgn_app_mem dgn_soft_combine",
 }

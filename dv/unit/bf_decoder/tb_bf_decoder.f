@@ -14,5 +14,6 @@ rtl/dgn_bf_syndrome.sv
 rtl/dgn_bf_flip_plane.sv
 rtl/dgn_bf_core.sv
 rtl/dgn_bf_loader.sv
+rtl/dgn_bf_control.sv
 rtl/dgn_bf_decoder.sv
 dv/unit/bf_decoder/tb_bf_decoder.sv
