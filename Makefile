@@ -552,7 +552,7 @@ formal-m32-m33:
 	  || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m32-m33: M33 edge count equal from reset"; exit 1; }
 	@echo "formal-m32-m33: M32 and M33 proved, planted changes caught, M33 edge count differs before the first build"
 
-# Message unit against M39 and the datapath's control against M41, each with a planted change
+# Message unit against M39 and the pass pipeline's control against M41, each with a planted change
 # that the harness must catch. Outside CI with the other mutant proofs.
 M39_M41_OUT := $(BUILD)/formal/m39_m41
 M39_M41_SBY = M39_M41_MUTANTS=$(abspath $(M39_M41_OUT))/mutants $(SBY) -f
@@ -560,13 +560,13 @@ M39_M41_SBY = M39_M41_MUTANTS=$(abspath $(M39_M41_OUT))/mutants $(SBY) -f
 formal-m39-m41:
 	@rm -rf $(M39_M41_OUT) && mkdir -p $(M39_M41_OUT)
 	$(PYTHON) formal/equiv_mutant.py --id M39 --out $(M39_M41_OUT)/mutants/m39/dgn_ms_msg_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --id M41 --out $(M39_M41_OUT)/mutants/m41/dgn_ms_datapath_mutant.sv
+	$(PYTHON) formal/equiv_mutant.py --id M41 --out $(M39_M41_OUT)/mutants/m41/dgn_ms_pass_mutant.sv
 	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_msg.sv --line 42 \
 	  --old "    if (r < MB_MAX) begin : g_used" --new "    if (r < MB_MAX - 1) begin : g_used" \
 	  --out $(M39_M41_OUT)/mutants/m39_check/dgn_ms_msg_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_datapath.sv --line 82 \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_pass.sv --line 100 \
 	  --old "      valid_q <= '0;" --new "      valid_q <= '1;" \
-	  --out $(M39_M41_OUT)/mutants/m41_check/dgn_ms_datapath_mutant.sv
+	  --out $(M39_M41_OUT)/mutants/m41_check/dgn_ms_pass_mutant.sv
 	@for unit in m39 m41; do \
 	  log=$(M39_M41_OUT)/$${unit}_equiv.log; \
 	  $(M39_M41_SBY) --prefix $(M39_M41_OUT)/$$unit formal/$${unit}_equiv.sby equiv > $$log 2>&1 \

@@ -1,4 +1,4 @@
-// Checks that a changed copy of the min-sum datapath drives its outputs and its cut-out parts as the datapath does.
+// Checks that a changed copy of the min-sum pass pipeline drives its outputs and its cut-out parts as the pipeline does.
 `include "dgn_assert.svh"
 
 module dgn_ms_datapath_equiv_formal
@@ -13,10 +13,15 @@ module dgn_ms_datapath_equiv_formal
     input logic [      COL_W-1:0]   app_raddr_i,
     input logic                     app_we_i,
     input logic [      COL_W-1:0]   app_waddr_i,
-    input logic [    Z*APP_W-1:0]   app_wdata_i
+    input logic [    Z*APP_W-1:0]   app_wdata_i,
+    // Check-node unit outputs, the same free values for both copies
+    input logic [Z-1:0][APP_MAG_W-1:0] wr_mag_i,
+    input logic [Z-1:0]                wr_sign_i,
+    input logic [Z-1:0][APP_MAG_W-1:0] old_mag_i,
+    input logic [Z-1:0]                old_sign_i
 );
 
-  // DATAPATH AND CHANGED COPY
+  // PIPELINE AND CHANGED COPY
   logic                         ref_wb_valid;
   logic             [COL_W-1:0] ref_wb_col;
   logic                         ref_row_done_valid;
@@ -24,8 +29,20 @@ module dgn_ms_datapath_equiv_formal
   logic                         ref_out_valid;
   logic             [COL_W-1:0] ref_out_col;
   logic             [    Z-1:0] ref_out_bits;
-  logic           [Z*APP_W-1:0] ref_app_rdata;
+  logic      [APP_COUNTS_W-1:0] ref_app_rdata;
   logic                         ref_idle;
+  logic                         ref_old_sel;
+  logic                         ref_old_valid;
+  logic             [ROW_W-1:0] ref_old_row;
+  logic             [POS_W-1:0] ref_old_pos;
+  logic            [EDGE_W-1:0] ref_old_edge;
+  logic                         ref_upd_valid;
+  logic                         ref_upd_first;
+  logic                         ref_upd_last;
+  logic             [ROW_W-1:0] ref_upd_row;
+  logic             [POS_W-1:0] ref_upd_pos;
+  logic            [EDGE_W-1:0] ref_upd_edge;
+  logic [Z-1:0][APP_W-1:0]      ref_upd_q;
 
   logic                         mut_wb_valid;
   logic             [COL_W-1:0] mut_wb_col;
@@ -34,10 +51,22 @@ module dgn_ms_datapath_equiv_formal
   logic                         mut_out_valid;
   logic             [COL_W-1:0] mut_out_col;
   logic             [    Z-1:0] mut_out_bits;
-  logic           [Z*APP_W-1:0] mut_app_rdata;
+  logic      [APP_COUNTS_W-1:0] mut_app_rdata;
   logic                         mut_idle;
+  logic                         mut_old_sel;
+  logic                         mut_old_valid;
+  logic             [ROW_W-1:0] mut_old_row;
+  logic             [POS_W-1:0] mut_old_pos;
+  logic            [EDGE_W-1:0] mut_old_edge;
+  logic                         mut_upd_valid;
+  logic                         mut_upd_first;
+  logic                         mut_upd_last;
+  logic             [ROW_W-1:0] mut_upd_row;
+  logic             [POS_W-1:0] mut_upd_pos;
+  logic            [EDGE_W-1:0] mut_upd_edge;
+  logic [Z-1:0][APP_W-1:0]      mut_upd_q;
 
-  dgn_ms_datapath u_ref (
+  dgn_ms_pass u_ref (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .offset_i        (offset_i),
@@ -56,10 +85,26 @@ module dgn_ms_datapath_equiv_formal
       .app_we_i        (app_we_i),
       .app_waddr_i     (app_waddr_i),
       .app_wdata_i     (app_wdata_i),
-      .idle_o          (ref_idle)
+      .idle_o          (ref_idle),
+      .wr_mag_i        (wr_mag_i),
+      .wr_sign_i       (wr_sign_i),
+      .old_sel_o       (ref_old_sel),
+      .old_valid_o     (ref_old_valid),
+      .old_row_o       (ref_old_row),
+      .old_pos_o       (ref_old_pos),
+      .old_edge_o      (ref_old_edge),
+      .old_mag_i       (old_mag_i),
+      .old_sign_i      (old_sign_i),
+      .upd_valid_o     (ref_upd_valid),
+      .upd_first_o     (ref_upd_first),
+      .upd_last_o      (ref_upd_last),
+      .upd_row_o       (ref_upd_row),
+      .upd_pos_o       (ref_upd_pos),
+      .upd_edge_o      (ref_upd_edge),
+      .upd_q_o         (ref_upd_q)
   );
 
-  dgn_ms_datapath_mutant u_mut (
+  dgn_ms_pass_mutant u_mut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .offset_i        (offset_i),
@@ -78,7 +123,23 @@ module dgn_ms_datapath_equiv_formal
       .app_we_i        (app_we_i),
       .app_waddr_i     (app_waddr_i),
       .app_wdata_i     (app_wdata_i),
-      .idle_o          (mut_idle)
+      .idle_o          (mut_idle),
+      .wr_mag_i        (wr_mag_i),
+      .wr_sign_i       (wr_sign_i),
+      .old_sel_o       (mut_old_sel),
+      .old_valid_o     (mut_old_valid),
+      .old_row_o       (mut_old_row),
+      .old_pos_o       (mut_old_pos),
+      .old_edge_o      (mut_old_edge),
+      .old_mag_i       (old_mag_i),
+      .old_sign_i      (old_sign_i),
+      .upd_valid_o     (mut_upd_valid),
+      .upd_first_o     (mut_upd_first),
+      .upd_last_o      (mut_upd_last),
+      .upd_row_o       (mut_upd_row),
+      .upd_pos_o       (mut_upd_pos),
+      .upd_edge_o      (mut_upd_edge),
+      .upd_q_o         (mut_upd_q)
   );
 
   // PROPERTIES
@@ -97,8 +158,9 @@ module dgn_ms_datapath_equiv_formal
     f_started_q <= 1'b1;
   end
 
-  // The APP memory, check-node unit and shifter are cut out. Both copies see the same free
-  // values at their outputs, which holds as long as their inputs agree, and those are asserted.
+  // The APP memory and shifter are cut out, and the check-node unit is outside the pipeline. Both
+  // copies see the same free values at their outputs, which holds as long as their inputs agree,
+  // and those are asserted.
   // The flops without a reset start with the same contents in both copies, because the copies
   // differ in one line only and a run is compared against itself.
   always_comb begin
@@ -112,8 +174,6 @@ module dgn_ms_datapath_equiv_formal
           && u_ref.weight_q == u_mut.weight_q && u_ref.weight_row_q == u_mut.weight_row_q);
     end
     assume (u_ref.app_rdata == u_mut.app_rdata);
-    assume (u_ref.wr_mag == u_mut.wr_mag && u_ref.wr_sign == u_mut.wr_sign
-        && u_ref.old_mag == u_mut.old_mag && u_ref.old_sign == u_mut.old_sign);
     assume (u_ref.rotated_valid == u_mut.rotated_valid && u_ref.rotated == u_mut.rotated);
   end
 
@@ -132,16 +192,14 @@ module dgn_ms_datapath_equiv_formal
     assert (u_ref.offset_i == u_mut.offset_i && u_ref.op_valid_i == u_mut.op_valid_i
         && u_ref.op_i.writer == u_mut.op_i.writer);
     cnu_old_f :
-    assert (u_ref.valid_q[2] == u_mut.valid_q[2]
-        && (!u_ref.valid_q[2] || (u_ref.kind_q[2] == MS_OP_ITER && !u_ref.fresh_q[2])
-        == (u_mut.kind_q[2] == MS_OP_ITER && !u_mut.fresh_q[2]))
-        && u_ref.row_q[2] == u_mut.row_q[2] && u_ref.pos_q[2] == u_mut.pos_q[2]
-        && u_ref.edge_q[2] == u_mut.edge_q[2]);
+    assert (ref_old_sel == mut_old_sel && (!ref_old_sel || ref_old_valid == mut_old_valid)
+        && ref_old_row == mut_old_row && ref_old_pos == mut_old_pos
+        && ref_old_edge == mut_old_edge);
     cnu_update_f :
-    assert (u_ref.update_valid == u_mut.update_valid && u_ref.first_q[4] == u_mut.first_q[4]
-        && u_ref.last_q[4] == u_mut.last_q[4] && u_ref.row_q[4] == u_mut.row_q[4]
-        && u_ref.pos_q[4] == u_mut.pos_q[4] && u_ref.edge_q[4] == u_mut.edge_q[4]
-        && u_ref.update_q == u_mut.update_q);
+    assert (ref_upd_valid == mut_upd_valid && ref_upd_first == mut_upd_first
+        && ref_upd_last == mut_upd_last && ref_upd_row == mut_upd_row
+        && ref_upd_pos == mut_upd_pos && ref_upd_edge == mut_upd_edge
+        && ref_upd_q == mut_upd_q);
 
     // Shifter inputs
     shift_f :

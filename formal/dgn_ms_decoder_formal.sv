@@ -96,7 +96,7 @@ module dgn_ms_decoder_formal
         clean_h <= u_dut.seq_result.converged && !u_dut.seq_result.aborted;
       end
       if (!rsp_valid) begin
-        crc_h <= u_dut.u_output.crc;
+        crc_h <= u_dut.u_shell.u_output.crc;
       end
     end
   end
@@ -124,7 +124,7 @@ module dgn_ms_decoder_formal
     if (!f_started_q) begin
       assume (!rst_ni);
     end
-    assume (!decode_done || ((u_dut.state_q == MS_DECODE) && u_dut.decode_sent_q));
+    assume (!decode_done || ((u_dut.u_shell.state_q == MS_DECODE) && u_dut.u_shell.decode_sent_q));
   end
 
   always_ff @(posedge clk_i) begin

@@ -17,6 +17,7 @@ module dgn_result_writer_formal
     input logic               rsp_ready_i,
     input logic               stat_clr_i,
     input logic               ms_stat_valid_i,
+    input logic               ms_stat_ready_i,
     input dgn_job_rsp_t       ms_stat_rsp_i,
     input logic               follow_i       // follow the job accepted now
 );
@@ -54,6 +55,7 @@ module dgn_result_writer_formal
       .stat_clr_i     (stat_clr_i),
       .stats_o        (),
       .ms_stat_valid_i(ms_stat_valid_i),
+      .ms_stat_ready_i(ms_stat_ready_i),
       .ms_stat_rsp_i  (ms_stat_rsp_i)
   );
 

@@ -6,10 +6,7 @@ module dgn_ms_decoder
   import dgn_pkg::*;
 (
     input logic clk_i,
-    // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // Job engine
     input  logic                     cmd_valid_i,
@@ -51,159 +48,56 @@ module dgn_ms_decoder
 );
 
   localparam int unsigned OUT_CREDITS = 4;  // decision FIFO entries and sequencer credits
-  localparam logic [COL_W-1:0] ColP0 = COL_W'(KB);
 
   // SUB-UNIT WIRES
-  dgn_ms_state_e                  state_q;
-  dgn_ms_state_e                  state_d;
-  logic                           accept;
-  logic                           list_needed;
-  dgn_ms_job_t                    job;
-  logic             [  COL_W-1:0] last_info;
-  logic             [  COL_W-1:0] last_parity;
-  logic                           aborted;
-  logic                           list_beat;
-  logic                           check_bad;
-  logic                           check_last;
-  logic                           bad_desc;
-  logic                           rd_err;
-  logic                           reads_stopped;
-  logic                           inputs_done;
-  logic                           reads_idle;
-  logic                           col_valid;
-  dgn_col_t                       col;
-  logic                           pass_count;
-  logic                           decisions_valid;
-  logic                           out_start;
-  logic                           out_phase;
-  logic                           count_done;
-  logic                           writes_idle;
-  logic                           count_start_q;
-  logic                           view_done;
-  logic                           decode_pulse;
-  logic                           decode_done;
-  dgn_ms_result_t                 seq_result;
-  logic                           out_pass;
-  logic                           out_all;
-  logic                           out_pass_done;
-  logic                           out_free;
-  logic                           seq_busy;
-  logic             [   EDGE_W:0] seq_edges;
-  logic                           op_valid;
-  dgn_ms_op_t                     op;
-  logic                           wb_valid;
-  logic             [  COL_W-1:0] wb_col;
-  logic                           row_done_valid;
-  dgn_ms_row_done_t               row_done;
-  logic                           dec_valid;
-  logic             [  COL_W-1:0] dec_col;
-  logic             [      Z-1:0] dec_bits;
-  logic                           app_re;
-  logic             [  COL_W-1:0] app_raddr;
-  logic             [Z*APP_W-1:0] app_rdata;
-  logic                           app_we;
-  logic             [  COL_W-1:0] app_waddr;
-  logic             [Z*APP_W-1:0] app_wdata;
-  logic                           datapath_idle;
+  logic                                seq_start;
+  logic                                view_done;
+  logic                                decode_pulse;
+  logic                                decode_done;
+  dgn_ms_result_t                      seq_result;
+  logic                                out_pass;
+  logic                                out_all;
+  logic                                out_free;
+  logic                                seq_abort;
+  logic                                seq_busy;
+  logic                                op_valid;
+  dgn_ms_op_t                          op;
+  logic                                wb_valid;
+  logic             [       COL_W-1:0] wb_col;
+  logic                                row_done_valid;
+  dgn_ms_row_done_t                    row_done;
+  logic             [ MS_OFFSET_W-1:0] offset;
+  logic                                dec_valid;
+  logic             [       COL_W-1:0] dec_col;
+  logic             [           Z-1:0] dec_bits;
+  logic                                app_re;
+  logic             [       COL_W-1:0] app_raddr;
+  logic             [APP_COUNTS_W-1:0] app_rdata;
+  logic                                app_we;
+  logic             [       COL_W-1:0] app_waddr;
+  logic             [     Z*APP_W-1:0] app_wdata;
+  logic                                datapath_idle;
 
-  assign cmd_ready_o = state_q == MS_IDLE;
-  assign accept = cmd_valid_i && cmd_ready_o;
-
-  // INTAKE AND INPUT PASSES
-  dgn_ms_intake u_intake (
+  // SHELL
+  dgn_ms_shell #(
+      .OUT_CREDITS(OUT_CREDITS)
+  ) u_shell (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .state_i          (state_q),
-      .count_start_i    (count_start_q),
-      .list_needed_o    (list_needed),
-      .list_beat_o      (list_beat),
-      .check_bad_o      (check_bad),
-      .check_last_o     (check_last),
-      .inputs_done_o    (inputs_done),
-      .reads_stopped_o  (reads_stopped),
-      .reads_idle_o     (reads_idle),
-      .aborted_o        (aborted),
-      .bad_desc_o       (bad_desc),
-      .rd_err_o         (rd_err),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_i            (cmd_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_o            (rsp_o),
+      .rsp_ready_i      (rsp_ready_i),
       .abort_tag_valid_i(abort_tag_valid_i),
       .abort_tag_i      (abort_tag_i),
-      .job_o            (job),
-      .last_info_o      (last_info),
-      .last_parity_o    (last_parity),
       .rd_req_valid_o   (rd_req_valid_o),
       .rd_req_o         (rd_req_o),
       .rd_req_ready_i   (rd_req_ready_i),
       .rd_beat_valid_i  (rd_beat_valid_i),
       .rd_beat_i        (rd_beat_i),
       .rd_beat_ready_o  (rd_beat_ready_o),
-      .col_valid_o      (col_valid),
-      .col_o            (col),
-      .pass_count_o     (pass_count),
-      .decisions_valid_i(decisions_valid),
-      .app_re_o         (app_re),
-      .app_raddr_o      (app_raddr),
-      .app_rdata_i      (app_rdata),
-      .app_we_o         (app_we),
-      .app_waddr_o      (app_waddr),
-      .app_wdata_o      (app_wdata)
-  );
-
-  // DECODE
-  logic decode_sent_q;
-  logic decode_good;
-  logic output_enter;
-
-  assign decode_pulse = (state_q == MS_DECODE) && !decode_sent_q && !aborted && view_done
-      && !seq_busy && datapath_idle;
-  assign decode_good = seq_result.converged && !seq_result.aborted && !aborted;
-  assign output_enter = (state_q == MS_DECODE) && decode_done && decode_good;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decode_sent_q <= 1'b0;
-    end else if (accept) begin
-      decode_sent_q <= 1'b0;
-    end else if (decode_pulse) begin
-      decode_sent_q <= 1'b1;
-    end
-  end
-
-  // OUTPUT AND COUNT PASSES
-  logic drained;
-
-  assign drained = reads_idle && writes_idle && view_done;
-
-  dgn_ms_output #(
-      .OUT_CREDITS(OUT_CREDITS)
-  ) u_output (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .state_i          (state_q),
-      .cmd_valid_i      (cmd_valid_i),
-      .drained_i        (drained),
-      .output_start_i   (output_enter),
-      .count_start_i    (count_start_q),
-      .out_start_o      (out_start),
-      .out_phase_o      (out_phase),
-      .out_free_o       (out_free),
-      .count_done_o     (count_done),
-      .writes_idle_o    (writes_idle),
-      .last_info_i      (last_info),
-      .last_parity_i    (last_parity),
-      .job_i            (job),
-      .aborted_i        (aborted),
-      .bad_desc_i       (bad_desc),
-      .rd_err_i         (rd_err),
-      .decode_done_i    (decode_done),
-      .result_i         (seq_result),
-      .dec_valid_i      (dec_valid),
-      .dec_bits_i       (dec_bits),
-      .col_valid_i      (col_valid),
-      .col_i            (col),
-      .pass_count_i     (pass_count),
-      .decisions_valid_o(decisions_valid),
       .wr_req_valid_o   (wr_req_valid_o),
       .wr_req_o         (wr_req_o),
       .wr_req_ready_i   (wr_req_ready_i),
@@ -213,90 +107,38 @@ module dgn_ms_decoder
       .wr_rsp_valid_i   (wr_rsp_valid_i),
       .wr_rsp_err_i     (wr_rsp_err_i),
       .wr_rsp_ready_o   (wr_rsp_ready_o),
-      .rsp_o            (rsp_o)
+      .seq_start_o      (seq_start),
+      .seq_view_done_i  (view_done),
+      .seq_decode_o     (decode_pulse),
+      .seq_decode_done_i(decode_done),
+      .seq_result_i     (seq_result),
+      .seq_out_pass_o   (out_pass),
+      .seq_out_all_o    (out_all),
+      .seq_out_free_o   (out_free),
+      .seq_abort_o      (seq_abort),
+      .seq_busy_i       (seq_busy),
+      .offset_o         (offset),
+      .dec_valid_i      (dec_valid),
+      .dec_col_i        (dec_col),
+      .dec_bits_i       (dec_bits),
+      .app_re_o         (app_re),
+      .app_raddr_o      (app_raddr),
+      .app_rdata_i      (app_rdata),
+      .app_we_o         (app_we),
+      .app_waddr_o      (app_waddr),
+      .app_wdata_o      (app_wdata),
+      .datapath_idle_i  (datapath_idle),
+      .busy_o           (busy_o)
   );
 
-  // STAGE CONTROL
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      MS_IDLE: begin
-        if (accept) begin
-          state_d = list_needed ? MS_LIST : MS_INPUT;
-        end
-      end
-      MS_LIST: begin
-        if (list_beat) begin
-          state_d = (rd_beat_i.err || aborted) ? MS_FINISH : MS_CHECK;
-        end
-      end
-      MS_CHECK: begin
-        if (check_bad || aborted) begin
-          state_d = MS_FINISH;
-        end else if (check_last) begin
-          state_d = MS_INPUT;
-        end
-      end
-      MS_INPUT: begin
-        if (inputs_done) begin
-          state_d = reads_stopped ? MS_FINISH : MS_DECODE;
-        end
-      end
-      MS_DECODE: begin
-        if (decode_done) begin
-          state_d = decode_good ? MS_OUTPUT : MS_FINISH;
-        end else if (aborted && !decode_sent_q) begin
-          state_d = MS_FINISH;
-        end
-      end
-      MS_OUTPUT: begin
-        if (!out_phase) begin
-          state_d = aborted ? MS_FINISH : MS_COUNT;
-        end
-      end
-      MS_COUNT: begin
-        if (count_done) begin
-          state_d = MS_FINISH;
-        end
-      end
-      MS_FINISH: begin
-        if (drained) begin
-          state_d = MS_RESPOND;
-        end
-      end
-      MS_RESPOND: begin
-        if (rsp_ready_i) begin
-          state_d = MS_IDLE;
-        end
-      end
-      default: begin
-        state_d = MS_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q       <= MS_IDLE;
-      count_start_q <= 1'b0;
-    end else begin
-      state_q       <= state_d;
-      count_start_q <= (state_q == MS_OUTPUT) && (state_d == MS_COUNT);
-    end
-  end
-
-  assign out_pass    = out_start || count_start_q;
-  assign out_all     = count_start_q;
-  assign busy_o      = state_q != MS_IDLE;
-  assign rsp_valid_o = state_q == MS_RESPOND;
-
   // SEQUENCER AND DATAPATH
+  // The sequencer samples the command fields with its start, straight from the command port.
   dgn_layer_seq #(
       .OUT_CREDITS(OUT_CREDITS)
   ) u_layer_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (accept),
+      .start_i         (seq_start),
       .slot_i          (cmd_i.slot),
       .mb_i            (cmd_i.code.mb),
       .geom_i          (cmd_i.geom),
@@ -307,11 +149,15 @@ module dgn_ms_decoder
       .result_o        (seq_result),
       .out_pass_i      (out_pass),
       .out_all_i       (out_all),
-      .out_pass_done_o (out_pass_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_pass_done_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_free_i      (out_free),
-      .abort_i         (aborted && (state_q == MS_DECODE)),
+      .abort_i         (seq_abort),
       .busy_o          (seq_busy),
-      .edges_o         (seq_edges),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .edges_o         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ct_req_valid_o  (ct_req_valid_o),
       .ct_req_slot_o   (ct_req_slot_o),
       .ct_req_col_o    (ct_req_col_o),
@@ -328,7 +174,7 @@ module dgn_ms_decoder
   dgn_ms_datapath u_datapath (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .offset_i        (job.offset),
+      .offset_i        (offset),
       .op_valid_i      (op_valid),
       .op_i            (op),
       .wb_valid_o      (wb_valid),
@@ -346,58 +192,5 @@ module dgn_ms_decoder
       .app_wdata_i     (app_wdata),
       .idle_o          (datapath_idle)
   );
-
-  logic unused_signals;
-  assign unused_signals = ^{out_pass_done, seq_edges, dec_col};
-
-  // ASSERTIONS
-  `DGN_ASSERT_KNOWN(CmdReadyKnown_A, cmd_ready_o)
-  `DGN_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_o)
-  `DGN_ASSERT_HANDSHAKE(CmdHandshake_A, cmd_valid_i, cmd_ready_o, cmd_i)
-  `DGN_ASSERT_HANDSHAKE(RspHandshake_A, rsp_valid_o, rsp_ready_i, rsp_o)
-
-  // Passes
-  `DGN_ASSERT_NEVER(AppWriteWhileBusy_A, app_we && !datapath_idle)
-  `DGN_ASSERT(DecodeAfterView_A, decode_pulse |-> view_done)
-  `DGN_ASSERT(
-      FailedAtCap_A,
-      (decode_done && !seq_result.converged && !seq_result.aborted) |-> (seq_result.iterations == ITER_COUNT_W'(job.cap)))
-  `DGN_ASSERT(DecodeDoneExpected_A, decode_done |-> ((state_q == MS_DECODE) && decode_sent_q))
-
-  // One response per command
-  logic owed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= 1'b0;
-    end else if (accept) begin
-      owed_q <= 1'b1;
-    end else if (rsp_valid_o && rsp_ready_i) begin
-      owed_q <= 1'b0;
-    end
-  end
-
-  `DGN_ASSERT(ResponseOwed_A, rsp_valid_o |-> owed_q)
-  `DGN_ASSERT_NEVER(AcceptWhileOwed_A, accept && owed_q)
-
-`ifndef SYNTHESIS
-  // Decisions arrive in column order
-  logic [COL_W-1:0] push_col_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_col_q <= '0;
-    end else if (out_start || count_start_q) begin
-      push_col_q <= '0;
-    end else if (dec_valid) begin
-      push_col_q <= (push_col_q == last_info) ? ColP0 : push_col_q + COL_W'(1);
-    end
-  end
-
-  `DGN_ASSERT(DecisionOrder_A, dec_valid |-> (dec_col == push_col_q))
-`endif
-
-  `DGN_COVER(CrcMismatch_C, rsp_valid_o && (rsp_o.status == ST_CRC_MISMATCH))
-  `DGN_COVER(Uncorrectable_C, rsp_valid_o && (rsp_o.status == ST_UNCORRECTABLE))
 
 endmodule

@@ -49,12 +49,12 @@ module dgn_ms_intake
     input  logic     decisions_valid_i,
 
     // APP memory
-    output logic               app_re_o,
-    output logic [  COL_W-1:0] app_raddr_o,
-    input  logic [Z*APP_W-1:0] app_rdata_i,
-    output logic               app_we_o,
-    output logic [  COL_W-1:0] app_waddr_o,
-    output logic [Z*APP_W-1:0] app_wdata_o
+    output logic                    app_re_o,
+    output logic [       COL_W-1:0] app_raddr_o,
+    input  logic [APP_COUNTS_W-1:0] app_rdata_i,
+    output logic                    app_we_o,
+    output logic [       COL_W-1:0] app_waddr_o,
+    output logic [     Z*APP_W-1:0] app_wdata_o
 );
 
   localparam int unsigned BYTE_IDX_W = $clog2(COL_BYTES);
@@ -390,7 +390,7 @@ module dgn_ms_intake
       .last_parity_i(stage_parity_q),
       .pq_i         (cmd_q.geom.pq),
       .bits_i       (stage_bits_q),
-      .word_i       (app_rdata_i),
+      .counts_i     (app_rdata_i),
       .word_o       (app_wdata_o)
   );
 

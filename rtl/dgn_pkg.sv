@@ -69,6 +69,7 @@ package dgn_pkg;
   localparam int unsigned EST_WEIGHT_PER_ROW = 112;  // weight limit per block row, 7/16 of Z
   localparam logic [SYND_WEIGHT_W-1:0] EST_NO_WEIGHT = SYND_WEIGHT_W'(2 ** SYND_WEIGHT_W - 1);  // least weight with no image taking part
   localparam int unsigned REGION_W = 3;  // reads that returned 1, 0..5
+  localparam int unsigned APP_COUNTS_W = Z * REGION_W;  // count fields of an APP word
   localparam int unsigned ROW_SYND_W = 9;  // unsatisfied checks of one row, 0..256
   localparam int unsigned MS_ROW_BOUND = 16;  // cycles a row may add to a pass in the release bound
 

@@ -41,6 +41,7 @@ module dgn_result_writer
 
     // Min-sum results as the job engine takes them
     input logic         ms_stat_valid_i,
+    input logic         ms_stat_ready_i,
     input dgn_job_rsp_t ms_stat_rsp_i
 );
 
@@ -700,12 +701,12 @@ module dgn_result_writer
   assign counted    = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED && !rsp_estimate_q;
   assign fp_step    = result_step(counted, rsp_q);
 
-  // The min-sum result reaches this unit through the engine's response arbiter and the top,
-  // so it is registered before it is counted, one cycle after the fast path's.
+  // The min-sum handshake reaches this unit through the engine's response arbiter, so the
+  // result is registered before it is counted, one cycle after the fast path's.
   logic         ms_counted_q;
   dgn_job_rsp_t ms_stat_q;
 
-  assign ms_counted = ms_stat_valid_i && ms_stat_rsp_i.status != ST_ABORTED;
+  assign ms_counted = ms_stat_valid_i && ms_stat_ready_i && ms_stat_rsp_i.status != ST_ABORTED;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

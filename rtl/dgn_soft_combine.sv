@@ -23,7 +23,7 @@ module dgn_soft_combine
     input logic last_parity_i,
     input logic [PQ_W-1:0] pq_i,
     input logic [Z-1:0] bits_i,
-    input logic [Z*APP_W-1:0] word_i,  // stored word, count in low bits
+    input logic [APP_COUNTS_W-1:0] counts_i,  // count fields of the stored word
     output logic [Z*APP_W-1:0] word_o
 );
 
@@ -53,7 +53,7 @@ module dgn_soft_combine
       logic                shortened;
       logic                punctured;
 
-      previous = first_i ? '0 : word_i[lane*APP_W+:REGION_W];
+      previous = first_i ? '0 : counts_i[lane*REGION_W+:REGION_W];
       count[lane] = previous + REGION_W'(bits_i[lane]);
       index = hard_i ? (HardIndex | INDEX_W'(bits_i[lane])) : INDEX_W'(count[lane]);
 

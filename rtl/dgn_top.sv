@@ -350,7 +350,8 @@ module dgn_top
       .rsp_o          (fp_rsp),
       .rsp_ready_i    (fp_rsp_ready),
       .stat_clr_i     (stat_clr),
-      .ms_stat_valid_i(ms_rsp_valid && ms_rsp_ready),
+      .ms_stat_valid_i(ms_rsp_valid),
+      .ms_stat_ready_i(ms_rsp_ready),
       .ms_stat_rsp_i  (ms_rsp),
       .stats_o        (stats)
   );

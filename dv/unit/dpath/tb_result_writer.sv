@@ -39,6 +39,7 @@ module tb_result_writer;
   logic                     stat_clr;
   dgn_stats_t               stats;
   logic                     ms_stat_valid;
+  logic                     ms_stat_ready;
   dgn_job_rsp_t             ms_stat_rsp;
 
   dgn_result_writer u_dut (
@@ -67,6 +68,7 @@ module tb_result_writer;
       .stat_clr_i     (stat_clr),
       .stats_o        (stats),
       .ms_stat_valid_i(ms_stat_valid),
+      .ms_stat_ready_i(ms_stat_ready),
       .ms_stat_rsp_i  (ms_stat_rsp)
   );
 
@@ -478,10 +480,12 @@ module tb_result_writer;
   int both_counted;
   int ms_aborted;
   int ms_counted;
+  bit ms_stat_phase;  // a lone valid on even cycles, a lone ready on odd ones
 
   always @(posedge clk) begin
     dgn_job_rsp_t r;
     dgn_status_e  pick[7];
+    bit           taken;
     pick = '{ST_OK, ST_UNCORRECTABLE, ST_CRC_MISMATCH, ST_ABORTED, ST_READ_ERROR, ST_WRITE_ERROR,
              ST_BAD_DESC};
     r = '0;
@@ -493,7 +497,12 @@ module tb_result_writer;
       r.synd_weight = (r.status == ST_UNCORRECTABLE) ? SYND_WEIGHT_W'($urandom) : '0;
       r.crc         = $urandom;
     end
-    ms_stat_valid <= rst_n && ms_stat_en && (int'($urandom_range(99)) < ms_stat_pct);
+    // The drawn results take both valid and ready. Between them the halves of the handshake
+    // come alone and must not be counted.
+    taken = rst_n && ms_stat_en && (int'($urandom_range(99)) < ms_stat_pct);
+    ms_stat_valid <= taken || (rst_n && !ms_stat_phase);
+    ms_stat_ready <= taken || (rst_n && ms_stat_phase);
+    ms_stat_phase <= !ms_stat_phase;
     ms_stat_rsp   <= r;
   end
 
@@ -508,7 +517,7 @@ module tb_result_writer;
     bit ms_counts;
     fp_counts = rst_n && rsp_valid && rsp_ready && rsp.status != ST_ABORTED &&
         !tag_estimate[rsp.tag];
-    ms_counts = rst_n && ms_stat_valid && ms_stat_rsp.status != ST_ABORTED;
+    ms_counts = rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.status != ST_ABORTED;
     add_decodes = 32'(fp_counts) + 32'(ms_counts);
     add_corrected = 32'(fp_counts && rsp.status == ST_OK) +
         32'(ms_counts && ms_stat_rsp.status == ST_OK);
@@ -521,7 +530,7 @@ module tb_result_writer;
     add_iters = (fp_counts ? 32'(rsp.iterations) : 32'd0) +
         (ms_counts ? 32'(ms_stat_rsp.iterations) : 32'd0);
     if (fp_counts && ms_counts) both_counted++;
-    if (rst_n && ms_stat_valid && ms_stat_rsp.status == ST_ABORTED) ms_aborted++;
+    if (rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.status == ST_ABORTED) ms_aborted++;
     if (ms_counts) ms_counted++;
     if (stat_clr) begin
       want_stats <= '0;

@@ -27,7 +27,7 @@ module tb_ms_datapath;
   logic [Z-1:0] out_bits;
   logic app_re = 1'b0;
   logic [COL_W-1:0] app_raddr = '0;
-  logic [Z*APP_W-1:0] app_rdata;
+  logic [APP_COUNTS_W-1:0] app_rdata;
   logic app_we = 1'b0;
   logic [COL_W-1:0] app_waddr = '0;
   logic [Z*APP_W-1:0] app_wdata = '0;
@@ -56,6 +56,10 @@ module tb_ms_datapath;
       .app_wdata_i     (app_wdata),
       .idle_o          (idle)
   );
+
+  // The port returns only the count fields, so the full word is read at the memory.
+  logic [Z*APP_W-1:0] app_word;
+  assign app_word = dut.u_pass.app_rdata;
 
   // MODEL STATE
   int q_model[Columns][Lanes];
@@ -259,9 +263,9 @@ module tb_ms_datapath;
         logic [Z-1:0][APP_W-1:0] d;
         c = exp_wb_col.pop_front();
         d = exp_wb_data.pop_front();
-        if (int'(wb_col) != c || dut.update_q !== d) begin
+        if (int'(wb_col) != c || dut.u_pass.update_q !== d) begin
           $error("write-back column %0d (expected %0d) data mismatch %0b", wb_col, c,
-                 dut.update_q !== d);
+                 dut.u_pass.update_q !== d);
           errors++;
         end
       end
@@ -452,9 +456,16 @@ module tb_ms_datapath;
       app_re = 1'b0;
       observe();
       for (int i = 0; i < Lanes; i++) begin
-        if (to_int(app_rdata[i*APP_W+:APP_W]) != q_model[stage_cols[j]][i]) begin
+        if (to_int(app_word[i*APP_W+:APP_W]) != q_model[stage_cols[j]][i]) begin
           $error("column %0d lane %0d holds %0d, expected %0d", stage_cols[j], i, to_int(
-                 app_rdata[i*APP_W+:APP_W]), q_model[stage_cols[j]][i]);
+                 app_word[i*APP_W+:APP_W]), q_model[stage_cols[j]][i]);
+          errors++;
+          break;
+        end
+        if (app_rdata[i*REGION_W+:REGION_W] !== app_word[i*APP_W+:REGION_W]) begin
+          $error("column %0d lane %0d reads count field %0d at the port, %0d in the memory",
+                 stage_cols[j], i, app_rdata[i*REGION_W+:REGION_W],
+                 app_word[i*APP_W+:REGION_W]);
           errors++;
           break;
         end
