@@ -68,7 +68,7 @@ gate-sim: gate-reset-x gate-mix
 
 # EQUIVALENCE OF THE ROUTED UNITS
 # Every unit of the layout status file is proved against its RTL by eqcheck, with the macros
-# and the children laid out apart compared at their pins. Only exit 0 passes.
+# compared at their pins. Only exit 0 passes.
 PNR_STATUS ?= $(BUILD)/pnr/status.txt
 PNR_EQUIV_DIR = $(BUILD)/pnr-equiv
 PNR_EQUIV_BUDGET ?= 3600

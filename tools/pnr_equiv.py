@@ -8,7 +8,9 @@ import subprocess
 import sys
 import time
 
-PHYSICAL_CELLS = ["TAPCELL*", "FILLER*", "DECAP*"]
+# Cells without function or pins, left out of the routed netlist before the proof
+PHYSICAL_RE = re.compile(r"^[ \t]*(?:TAPCELL|FILLER|DECAP)\w*[ \t]+\S+[ \t]*\(([^;]*)\);[ \t]*\n", re.M)
+PORT_RE = re.compile(r"^[ \t]*(input|output|inout)\b(?:[ \t]*\[[^\]]*\])?([^;]*);", re.M)
 VERDICTS = {0: "proved", 1: "not equivalent", 2: "undecided", 3: "netlist refused",
             4: "job refused", 5: "checker failed"}
 # Findings of gatesyn ref that name an x of the reference. The job keeps golden_x: free, so
@@ -34,8 +36,6 @@ def read_status(path):
         for key in ("top", "netlist", "stages", "routed"):
             if key not in fields:
                 sys.exit(f"pnr_equiv: {path}:{number}: no {key}= for unit {words[0]}")
-        boxes = fields.get("boxes", "none")
-        fields["boxes"] = [] if boxes == "none" else boxes.split(",")
         # a unit laid out again appends a new line, and the latest one counts
         units[words[0]] = fields
     return units
@@ -84,6 +84,24 @@ def check(folder, eqcheck):
     return code, seconds, verdict
 
 
+def ports(text):
+    return {name.strip(): kind for kind, names in PORT_RE.findall(text) for name in names.split(",")}
+
+
+def candidate(routed, synthesized, target):
+    """Writes the routed netlist without its physical cells, or returns why it can't be used."""
+    text = open(routed).read()
+    if any(pins.strip() for pins in PHYSICAL_RE.findall(text)):
+        return "a physical cell has pins"
+    before, after = ports(open(synthesized).read()), ports(text)
+    if before != after:
+        names = sorted(name for name in set(before) | set(after) if before.get(name) != after.get(name))
+        return "ports differ from the synthesized netlist: " + ", ".join(
+            f"{name} ({before.get(name, 'none')}, now {after.get(name, 'none')})" for name in names[:8])
+    open(target, "w").write(PHYSICAL_RE.sub("", text))
+    return None
+
+
 def plant_change(source, target):
     """Copy of a netlist with the first AND2 cell turned into an OR2."""
     text = open(source).read()
@@ -124,7 +142,6 @@ def main():
         sys.exit(f"pnr_equiv: {args.status} names no routed unit")
 
     work = os.path.realpath(args.work)
-    repo = os.getcwd()
     rtl_root = os.path.realpath(args.rtl_root)
     print(f"pnr_equiv: references from {args.files} in {rtl_root}", flush=True)
     results = []
@@ -148,7 +165,7 @@ def main():
                    "--findings", os.path.join(folder, "findings.txt")]
         for lib in args.libs:
             command += ["--lib", lib]
-        for box in args.macros + unit["boxes"]:
+        for box in args.macros:
             command += ["--blackbox", box]
         command += ["-f", args.files]
         if run(command, os.path.join(folder, "ref.log"), rtl_root) != 0:
@@ -161,15 +178,10 @@ def main():
             continue
 
         # CANDIDATE
-        command = [sys.executable, os.path.join(repo, "scripts/netlist_rebox.py"),
-                   "--routed", unit["routed"], "--synthesized", unit["netlist"],
-                   "--top", unit["top"], "--boxes", " ".join(unit["boxes"]),
-                   "--out", os.path.join(folder, "in/net.v")]
-        for pattern in PHYSICAL_CELLS:
-            command += ["--drop", pattern]
-        if run(command, os.path.join(folder, "rebox.log"), repo) != 0:
-            results.append((name, unit["top"], -1, time.time() - start, "routed netlist not read: "
-                            + open(os.path.join(folder, "rebox.log")).read().strip()[-200:], False))
+        refused = candidate(unit["routed"], unit["netlist"], os.path.join(folder, "in/net.v"))
+        if refused:
+            results.append((name, unit["top"], -1, time.time() - start, "routed netlist not used: " + refused,
+                            False))
             continue
         shutil.copytree(unit["stages"], os.path.join(folder, "in/stages"), symlinks=False)
 

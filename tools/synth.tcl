@@ -40,7 +40,7 @@ lassign [read_file_list $file_list] sources includes
 foreach dir $includes {
   read_rtl -include $dir
 }
-# Units laid out apart keep their children as black boxes.
+# A parent keeps its children as black boxes.
 if {[info exists ::env(SYN_BLACKBOX)]} {
   foreach module $::env(SYN_BLACKBOX) {
     read_rtl -blackbox $module
@@ -53,6 +53,10 @@ if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
   set_keep_hierarchy {*}$::env(SYN_KEEP)
 }
 set_design_rules -same_polarity
+# Parents that only wire their children write a wire between two ports as an assign.
+if {[info exists ::env(SYN_PORT_BUFFERS)] && $::env(SYN_PORT_BUFFERS) eq "none"} {
+  set_port_buffer -none
+}
 set_reset_inputs $::env(SYN_RESET)
 read_sdc $sdc
 
