@@ -27,8 +27,9 @@ help:
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
 	@echo "make pnr        layout of every unit of syn/pnr/units.mk at 2.5 ns, then the table (outside CI)"
+	@echo "make pnr-wiring each parent of syn/pnr/units.mk with its children as black boxes, which it must only wire"
 	@echo "make pnr-budget port budgets of unit.sdc at both ends of every crossing between units, on the"
-	@echo "               netlists of make pnr-syn-<unit> in PNR_DIR=$(PNR_DIR) (outside CI)"
+	@echo "               netlists of make pnr-syn-<unit> and make pnr-wiring in PNR_DIR=$(PNR_DIR) (outside CI)"
 	@echo "make gate-sim   reset from X and the job mix on the netlist of make synth (outside CI)"
 	@echo "make pnr-equiv  every routed unit of the layout status file against its RTL (outside CI)"
 	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
@@ -370,8 +371,9 @@ include tools/pnr.mk
 include tools/gate.mk
 
 # PORT BUDGET
-# Reads the unit netlists and unit.sdc only, so it synthesizes nothing. The second run removes
-# one entry at a time from copies of unit.sdc, a planted bug, and fails unless it is reported.
+# Reads the unit and parent netlists and unit.sdc only, so it synthesizes nothing. The second
+# run removes one entry at a time from copies of unit.sdc, a planted bug, and fails unless it
+# is reported.
 .PHONY: pnr-budget
 pnr-budget:
 	$(PYTHON) scripts/budget_check.py --build $(PNR_DIR) --units syn/pnr/units.mk --sdc $(PNR_SDC)

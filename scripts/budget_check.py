@@ -4,17 +4,18 @@
 Each unit is timed alone against the budget that unit.sdc gives its ports, so no unit run
 shows when the two ends of a crossing use different entries. This script evaluates unit.sdc
 in tclsh for every unit, with stub commands on the port list of the unit netlist, and
-follows every bit through the box netlists of the parents from the output that drives it to
-each input that receives it. A crossing meets setup when the driver's valid time plus the
-wire and the skew is no later than the receiver's arrival. It meets hold when the driver's
-hold time plus the least wire, less the skew, is no earlier than the receiver's minimum
-input delay.
+follows every bit through the netlists of the parents, which hold their children as black
+boxes, from the unit output that drives it to each unit input that receives it. A crossing
+meets setup when the driver's valid time plus the wire and the skew is no later than the
+receiver's arrival. It meets hold when the driver's hold time plus the least wire, less the
+skew, is no earlier than the receiver's minimum input delay.
 
-Exits 1 on a violation, a missing or unreadable netlist, an error in the Tcl, or a port
-bit without a single driver. Ports of the block are listed with their budget, and unit
-outputs that no unit reads are listed, neither of them judged. With --self-check, the check
-runs on copies of unit.sdc that each lack one entry of a paired crossing, and fails unless
-the copy shows a new violation on that entry's ports.
+Exits 1 on a violation, a missing or unreadable netlist, a parent that holds a cell other
+than its children and tie cells, an error in the Tcl, or a port bit without a single
+driver. Ports of the block are listed with their budget, and unit outputs that no unit reads
+are listed, neither of them judged. With --self-check, the check runs on copies of unit.sdc
+that each lack one entry of a paired crossing, and fails unless the copy shows a new
+violation on that entry's ports. With --wiring, only the netlist of one parent is read.
 """
 
 import argparse
@@ -26,20 +27,26 @@ import sys
 import tempfile
 from collections import defaultdict
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import pnr_ports  # noqa: E402  naming of the ports made from box pins
-
 # Entries that the self-check removes from its copy of unit.sdc. A lost entry breaks its
 # crossing when it is an early output or a late input. A lost late output only tightens the
 # budget of its own unit, so the flip plane is tested on the side of bf_core.
 PLANTED = [
-    ("dgn_ms_datapath", "output_budget", "app_rdata_o*"),
+    ("dgn_ms_pass", "output_budget", "app_rdata_o*"),
     ("dgn_bf_core", "input_budget", "fp_rd_data_i*"),
 ]
 
-BIT_RE = re.compile(r"^(.*?)(?:\[(\d+)\]|__(\d+))$")
-# Scalar wires need no width, and there are hundreds of thousands of them.
-DECL_RE = re.compile(r"\n[ \t]*(?:input|output|wire[ \t]*\[)[^;]*;")
+# NETLIST SYNTAX
+IDENT = r"(?:\\\S+\s|[A-Za-z_][A-Za-z0-9_$]*)"
+BIT_RE = re.compile(r"^(.*?)\[(\d+)\]$")
+PORT_RE = re.compile(r"^[ \t]*(input|output|inout)\b([^;]*);", re.M)
+DECL_RE = re.compile(r"^(input|output|inout|wire)\s+(?:\[(\d+):(\d+)\]\s*)?(.*)$", re.S)
+ITEM_RE = re.compile(r"^(" + IDENT + r")\s*(?:\[(\d+)(?::(\d+))?\])?$")
+CONST_RE = re.compile(r"^(\d*)'[bB]([01_]+)$")
+ASSIGN_RE = re.compile(r"^assign\s+(.*?)\s*=\s*(.*)$", re.S)
+INSTANCE_RE = re.compile(r"^(" + IDENT + r")\s*(?:#\s*\(.*?\)\s*)?(" + IDENT + r")\s*\((.*)\)$", re.S)
+# A constant that a parent ties to a pin of a child is written as a tie cell, which counts
+# as a constant and not as logic of the parent.
+TIE_RE = re.compile(r"^TIE(HI|LO)\w*$")
 
 # Stub commands for unit.sdc, each unit in an interpreter of its own. A command without a
 # stub is an error, so a new command in unit.sdc stops the check until it is modelled here.
@@ -144,6 +151,7 @@ def fail(message):
 
 
 def read_units(path):
+    """Top module of every unit, and the children of every parent."""
     text = re.sub(r"\\\n", " ", open(path).read())
     values = {}
     for line in text.splitlines():
@@ -157,10 +165,11 @@ def read_units(path):
     for unit in values.get("PNR_UNITS", []):
         if len(values.get(f"PNR_TOP_{unit}", [])) != 1:
             fail(f"{path}: no single PNR_TOP_{unit}")
-        units[unit] = (values[f"PNR_TOP_{unit}"][0], values.get(f"PNR_BOXES_{unit}", []))
-    if not units:
-        fail(f"{path}: no PNR_UNITS")
-    return units
+        units[unit] = values[f"PNR_TOP_{unit}"][0]
+    parents = {parent: values.get(f"PNR_CHILDREN_{parent}", []) for parent in values.get("PNR_PARENTS", [])}
+    if not units or not parents or not all(parents.values()):
+        fail(f"{path}: no PNR_UNITS, no PNR_PARENTS, or a parent without PNR_CHILDREN")
+    return units, parents
 
 
 def read_netlist(path):
@@ -173,41 +182,104 @@ def read_netlist(path):
     return text
 
 
-def declarations(text):
-    """Widths of every net, and the direction of every port bit."""
+def net_bits(name, widths):
+    if widths.get(name) is None:
+        return [name]
+    high, low = widths[name]
+    step = 1 if high >= low else -1
+    return [f"{name}[{index}]" for index in range(high, low - step, -step)]
+
+
+def declare(match, widths, ports):
+    """Widths of the names of one declaration, and the direction of each port bit."""
+    kind, high, low, names = match.groups()
+    for name in names.split(","):
+        name = name.strip()
+        widths[name] = (int(high), int(low)) if high is not None else None
+        if kind != "wire":
+            ports.update(dict.fromkeys(net_bits(name, widths), kind))
+
+
+def unit_ports(text):
+    """Direction of every port bit of a unit netlist, and the widths of its ports."""
     widths, ports = {}, {}
-    for declaration in DECL_RE.findall(text):
-        match = pnr_ports.DECL_RE.match(declaration.strip())
-        if not match:
-            fail(f"cannot read the declaration '{declaration.strip()[:80]}'")
-        for name in match.group(5).split(","):
-            name = name.strip()
-            widths[name] = (int(match.group(3)), int(match.group(4))) if match.group(2) else None
-            if match.group(1) != "wire":
-                ports.update(dict.fromkeys(pnr_ports.net_bits(name, None, None, widths), match.group(1)))
+    for match in PORT_RE.finditer(text):
+        declaration = DECL_RE.match(" ".join(match.group(0).split()).rstrip(";"))
+        if not declaration:
+            fail(f"cannot read the declaration '{match.group(0).strip()[:80]}'")
+        declare(declaration, widths, ports)
     return widths, ports
 
 
-def read_parent(text, boxes):
-    """Box instances of a parent, the bits its own cells use and the bits its boxes drive."""
-    instance_re = re.compile(r"^  (" + "|".join(re.escape(box) for box in boxes) + r")(?:__\w+)?\s+"
-                             r"(?:#\(.*?\)\s+)?(" + pnr_ports.IDENT + r")\s*\((.*?)\n  \);\n", re.M | re.S)
-    widths, ports = declarations(text)
-    instances = [(match.group(1), match.group(2).strip(), pnr_ports.parse_connections(match.group(3)))
-                 for match in instance_re.finditer(text)]
-    # Port bits that the parent's cells use, outside the header, the declarations and the boxes
-    rest = DECL_RE.sub("\n", instance_re.sub("", text))
-    names = sorted({BIT_RE.sub(r"\1", bit) if "[" in bit else bit for bit in ports}, key=len, reverse=True)
-    used = set()
-    name_re = re.compile(r"(?<![\w$\\])(" + "|".join(map(re.escape, names)) + r")(\[\d+\])?(?![\w$])")
-    for name, index in name_re.findall(rest[rest.index(";") + 1:]):
-        used.update([name + index] if index else pnr_ports.net_bits(name, None, None, widths))
-    box_driven = set()
-    for box, _, connections in instances:
-        for pin, expr in connections.items():
-            if pnr_ports.pin_direction(box, pin) == "output":
-                box_driven.update(pnr_ports.expression_bits(expr, widths))
-    return widths, ports, instances, used, box_driven
+def expression_bits(expr, widths):
+    """Bits of a connection, most significant first. None stands for a constant bit."""
+    expr = expr.strip()
+    if not expr:
+        return []
+    if expr.startswith("{") and expr.endswith("}"):
+        return [bit for item in expr[1:-1].split(",") if item.strip() for bit in expression_bits(item, widths)]
+    match = CONST_RE.match(expr)
+    if match:
+        return [None] * int(match.group(1) or len(match.group(2).replace("_", "")))
+    match = ITEM_RE.match(expr + (" " if expr.startswith("\\") else ""))
+    if not match or match.group(1).strip() not in widths:
+        fail(f"cannot read the connection '{expr[:60]}'")
+    name, high, low = match.group(1).strip(), match.group(2), match.group(3)
+    if high is None:
+        return net_bits(name, widths)
+    return net_bits(name, {name: (int(high), int(low if low is not None else high))})
+
+
+def pins_of(body):
+    pins = {}
+    for match in re.finditer(r"\.(\w+)\s*\(", body):
+        position, depth = match.end(), 1
+        while depth:
+            depth += {"(": 1, ")": -1}.get(body[position], 0)
+            position += 1
+        pins[match.group(1)] = body[match.end():position - 1]
+    return pins
+
+
+class Parent:
+    """Netlist of a parent that holds only its children as black boxes, ties and wires."""
+
+    def __init__(self, path, top, children):
+        text = read_netlist(path)
+        modules = re.findall(r"^module\s+(" + IDENT + r")", text, re.M)
+        if [module.strip() for module in modules] != [top]:
+            fail(f"{path}: expected the single module {top}, found {modules}")
+        statements = [" ".join(part.split()) for part in text[text.index(";") + 1:text.rindex("endmodule")].split(";")]
+        self.widths, self.ports = {}, {}
+        self.instances, self.assigns, self.ties = [], [], []
+        for statement in filter(None, statements):
+            match = DECL_RE.match(statement)
+            if match:
+                declare(match, self.widths, self.ports)
+        for statement in filter(None, statements):
+            assign, instance = ASSIGN_RE.match(statement), INSTANCE_RE.match(statement)
+            if DECL_RE.match(statement):
+                continue
+            if assign:
+                self.assigns.append([expression_bits(side, self.widths) for side in assign.groups()])
+            elif instance and instance.group(1).strip() in children:
+                cell, name, body = (group.strip() for group in instance.groups())
+                self.instances.append((cell, name, {pin: expression_bits(expr, self.widths)
+                                                    for pin, expr in pins_of(body).items()}))
+            elif instance and TIE_RE.match(instance.group(1)) and len(pins_of(instance.group(3))) == 1:
+                self.ties += [(instance.group(2).strip(), net)
+                              for net in expression_bits(*pins_of(instance.group(3)).values(), self.widths)]
+            else:
+                fail(f"{top} holds '{statement[:80]}', which is neither a child, a tie cell nor a wire")
+        placed = sorted(cell for cell, _, _ in self.instances)
+        if placed != sorted(children):
+            fail(f"{top} places {placed}, and its children are {sorted(children)}")
+        if any(len(left) != len(right) for left, right in self.assigns):
+            fail(f"{top} assigns nets of different widths")
+
+    def summary(self, top):
+        return (f"{top} only wires: {len(self.instances)} children, {len(self.assigns)} assigns, "
+                f"{len(self.ties)} tie cells")
 
 
 def evaluate_sdc(sdc, design):
@@ -248,85 +320,76 @@ def evaluate_sdc(sdc, design):
 
 
 class Design:
-    """Port bits of every unit netlist, joined into nets through the parents' box netlists."""
+    """Port bits of every unit netlist, joined into nets through the parents' netlists."""
 
-    def __init__(self, build, units):
-        self.tops = {unit: top for unit, (top, _) in units.items()}
-        unit_of = {top: unit for unit, top in self.tops.items()}
-        self.ports, widths, originals, parents = {}, {}, {}, {}
-        for unit, (top, boxes) in units.items():
-            widths[unit], self.ports[unit] = declarations(read_netlist(f"{build}/{unit}/syn/{top}_unit.v"))
-            originals[unit] = self.ports[unit]
-            if boxes:
-                parents[unit] = read_parent(read_netlist(f"{build}/{unit}/syn/{top}.v"), boxes)
-                widths[unit], originals[unit] = parents[unit][:2]
+    def __init__(self, build, units, parents):
+        self.tops = units
+        unit_of = {top: unit for unit, top in units.items()}
+        self.ports, widths = {}, {}
+        for unit, top in units.items():
+            widths[top], self.ports[unit] = unit_ports(read_netlist(f"{build}/{unit}/syn/{top}.v"))
+        netlists = {parent: Parent(f"{build}/wiring/{parent}/{parent}.v", parent, children)
+                    for parent, children in parents.items()}
+        for parent, netlist in netlists.items():
+            widths[parent] = netlist.widths
         self.leader, self.roles = {}, {}
-        parent_of, made = {}, defaultdict(set)
+
+        # HIERARCHY
+        placed = [child for children in parents.values() for child in children]
+        roots = [parent for parent in parents if parent not in placed]
+        for child in set(placed) | set(unit_of):
+            if child not in unit_of and child not in parents or placed.count(child) != 1:
+                fail(f"{child} is placed {placed.count(child)} times, and must be a unit or a parent placed once")
+        if len(roots) != 1:
+            fail(f"the parents {roots} are children of no parent, one is expected")
+
+        def key(module, bit):
+            return ("port", unit_of[module], bit) if module in unit_of else ("net", module, bit)
 
         # NETS OF THE PARENTS
-        for parent, (parent_widths, parent_ports, instances, _, _) in parents.items():
-            for bit in parent_ports:
-                self.union(("net", parent, bit), ("port", parent, bit))
-            if sorted(box for box, _, _ in instances) != sorted(units[parent][1]):
-                fail(f"{parent}: box instances {sorted(box for box, _, _ in instances)}")
-            for box, instance, connections in instances:
-                child = unit_of.get(box)
-                if child is None or child in parent_of:
-                    fail(f"{parent}: {box} is no unit, or is placed twice")
-                parent_of[child] = parent
-                for pin, expr in connections.items():
-                    if pin not in widths[child]:
-                        fail(f"{parent}: {instance} connects {pin}, which {box} does not declare")
-                    bits = pnr_ports.net_bits(pin, None, None, widths[child])[::-1]
-                    nets = pnr_ports.expression_bits(expr, parent_widths)[::-1]
+        for parent, netlist in netlists.items():
+            for left, right in netlist.assigns:
+                for target, source in zip(left, right):
+                    self.union(("net", parent, target), self.constant(parent, "assign", target)
+                               if source is None else ("net", parent, source))
+            for cell, net in netlist.ties:
+                self.union(("net", parent, net), self.constant(parent, cell, net))
+            for cell, instance, pins in netlist.instances:
+                for pin, nets in pins.items():
+                    if pin not in widths[cell]:
+                        fail(f"{parent}: {instance} connects {pin}, which {cell} does not declare")
+                    bits = net_bits(pin, widths[cell])
                     if nets and len(nets) != len(bits):
                         fail(f"{parent}: {instance}.{pin} has {len(bits)} bits, {len(nets)} connected")
-                    for index, (bit, net) in enumerate(zip(bits, nets)):
-                        if net is None:
-                            constant = ("constant", parent, instance, pin, index)
-                            self.union(constant, ("port", child, bit))
-                            self.roles[constant] = "driver"
-                            continue
-                        self.union(("net", parent, net), ("port", child, bit))
-                        name = pnr_ports.port_name(instance, pin, index)
-                        if name in self.ports[parent]:
-                            self.union(("net", parent, net), ("port", parent, name))
-                            made[parent].add(name)
+                    for bit, net in zip(bits, nets):
+                        self.union(key(cell, bit), self.constant(parent, instance, bit)
+                                   if net is None else ("net", parent, net))
 
-        # PORTS THAT THE UNIT'S OWN CELLS DRIVE OR READ
-        self.idle = []
+        # DRIVERS AND RECEIVERS
         for unit, ports in self.ports.items():
             for bit, direction in ports.items():
-                if bit == "clk_i":
-                    continue
-                if unit in parents and bit not in made[unit]:
-                    if bit not in originals[unit]:
-                        fail(f"{unit}: {bit} is neither a port of {self.tops[unit]}.v nor made from a box pin")
-                    used, box_driven = parents[unit][3:]
-                    if (bit not in used) if direction == "input" else (bit in box_driven):
-                        self.idle.append((unit, bit))
-                        continue
-                self.roles[("port", unit, bit)] = "driver" if direction == "output" else "receiver"
-
-        # PORTS OF THE BLOCK
-        roots = [unit for unit in units if unit not in parent_of]
-        if len(roots) != 1:
-            fail(f"the units {roots} are boxes of no parent, one is expected")
-        for bit, direction in originals[roots[0]].items():
+                if bit != "clk_i":
+                    self.roles[("port", unit, bit)] = "driver" if direction == "output" else "receiver"
+        for bit, direction in netlists[roots[0]].ports.items():
             if bit != "clk_i":
-                self.union(("block", bit), ("port", roots[0], bit))
+                self.union(("block", bit), ("net", roots[0], bit))
                 self.roles[("block", bit)] = "driver" if direction == "input" else "receiver"
 
         self.groups = defaultdict(list)
-        for key in self.roles:
-            self.groups[self.find(key)].append(key)
+        for member in self.roles:
+            self.groups[self.find(member)].append(member)
 
-    def find(self, key):
-        self.leader.setdefault(key, key)
-        while self.leader[key] != key:
-            self.leader[key] = self.leader[self.leader[key]]
-            key = self.leader[key]
-        return key
+    def constant(self, parent, cell, bit):
+        member = ("constant", parent, cell, bit)
+        self.roles[member] = "driver"
+        return member
+
+    def find(self, member):
+        self.leader.setdefault(member, member)
+        while self.leader[member] != member:
+            self.leader[member] = self.leader[self.leader[member]]
+            member = self.leader[member]
+        return member
 
     def union(self, first, second):
         self.leader[self.find(first)] = self.find(second)
@@ -345,15 +408,19 @@ def check(design, budgets, constants):
             continue
         driver = drivers[0]
         if driver[0] == "constant":
-            result["tied"] += len(receivers)
+            result["tied"] += sum(key[0] == "port" for key in receivers)
             continue
         if not receivers:
             result["unread"].append(driver)
             continue
         if driver[0] == "block":
-            for _, unit, bit in receivers:
-                arrival, minimum, entry = budgets[unit][bit]
-                result["block"].append(("input", f"arrives {arrival:g}, min {minimum:g}", entry, driver[1], unit, bit))
+            for kind, unit, *bit in receivers:
+                if kind == "block":
+                    result["block"].append(("input", "wired to the block output", "no unit", driver[1], kind, unit))
+                    continue
+                arrival, minimum, entry = budgets[unit][bit[0]]
+                result["block"].append(("input", f"arrives {arrival:g}, min {minimum:g}", entry, driver[1],
+                                        unit, bit[0]))
             continue
         output_max, output_min, driver_entry = budgets[driver[1]][driver[2]]
         valid = constants["clock_period"] - output_max
@@ -381,22 +448,21 @@ def buses(bits):
     for bit in bits:
         match = BIT_RE.match(bit)
         if match:
-            style = "[" if match.group(2) is not None else "__["
-            indices[(match.group(1), style)].add(int(match.group(2) or match.group(3)))
+            indices[match.group(1)].add(int(match.group(2)))
         else:
-            indices[(bit, "")]
+            indices[bit]
     names = []
-    for (bus, style), values in sorted(indices.items()):
+    for bus, values in sorted(indices.items()):
         runs = []
         for value in sorted(values, reverse=True):
             if runs and runs[-1][1] == value + 1:
                 runs[-1][1] = value
             else:
                 runs.append([value, value])
-        text = ",".join(f"{high}:{low}" if high != low else f"{high}" for high, low in runs) + "]"
+        text = "[" + ",".join(f"{high}:{low}" if high != low else f"{high}" for high, low in runs) + "]"
         if len(runs) > 4:
-            text = f"{runs[0][0]}..{runs[-1][1]}] ({len(values)} bits in {len(runs)} runs)"
-        names.append(f"{bus}{style}{text}" if style else bus)
+            text = f"[{runs[0][0]}..{runs[-1][1]}] ({len(values)} bits in {len(runs)} runs)"
+        names.append(bus + text if values else bus)
     return ", ".join(names)
 
 
@@ -431,8 +497,6 @@ def report(design, result, sdc, constants, unmatched):
                                         (direction, _, budget, entry), (block_bits, unit_bits) in gather(rows, 2)])
     section("Unit outputs that no unit reads, not timed",
             [f"{unit} {bits}" for (unit,), (bits,) in gather([(owner(key), key[-1]) for key in result["unread"]], 1)])
-    section("Ports of a parent that only pass between its boxes and its own ports, not timed",
-            [f"{unit} {bits}" for (unit,), (bits,) in gather(design.idle, 1)])
     section(f"Patterns of special budgets that match no port of their unit, which {sdc} allows",
             [" ".join(row) for row in unmatched])
     section(f"Violations: {len(result['violations'])}", violation_lines(result["violations"]))
@@ -488,13 +552,21 @@ def self_check(design, sdc, baseline):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
-    parser.add_argument("--build", required=True, help="folder of the layout, holding <unit>/syn/")
+    parser.add_argument("--build", required=True, help="folder of the layout, holding <unit>/syn/ and wiring/")
     parser.add_argument("--units", default="syn/pnr/units.mk")
     parser.add_argument("--sdc", default="syn/pnr/unit.sdc")
     parser.add_argument("--self-check", action="store_true")
+    parser.add_argument("--wiring", metavar="PARENT", help="only check that the netlist of PARENT just wires")
     args = parser.parse_args()
     try:
-        design = Design(args.build, read_units(args.units))
+        units, parents = read_units(args.units)
+        if args.wiring:
+            if args.wiring not in parents:
+                fail(f"{args.wiring} is not in PNR_PARENTS of {args.units}")
+            path = f"{args.build}/wiring/{args.wiring}/{args.wiring}.v"
+            print(f"budget_check: {Parent(path, args.wiring, parents[args.wiring]).summary(args.wiring)}")
+            return 0
+        design = Design(args.build, units, parents)
         budgets, constants, unmatched = evaluate_sdc(args.sdc, design)
         result = check(design, budgets, constants)
         if args.self_check:

@@ -20,11 +20,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The glue of dgn_top is a single gate, too small for rows and a power grid by utilization.
-ifeq ($(DESIGN_NAME),dgn_top)
-export DIE_AREA = 0 0 30 30
-export CORE_AREA = 2 2 28 28
-else ifeq ($(DESIGN_NAME),dgn_ms_datapath)
+ifeq ($(DESIGN_NAME),dgn_ms_pass)
 # Its 67 register files and their halos take about half of the core at this use.
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1

@@ -66,7 +66,7 @@ set late_arrival [expr {$through_valid + $hop}]
 set bf_circs_valid 600
 
 # The busy flag of the core leaves it by default, at 750, and comes back as start_i
-# through the decoder, which gets 250 ps for it. The core has 2500 - 1250 - 250 = 1000 ps.
+# through the control unit, which gets 250 ps for it. The core has 2500 - 1250 - 250 = 1000 ps.
 set core_start_valid [expr {$output_valid + $hop + 250}]
 
 # The read words of the flip plane are valid by 1300, which its last layout needed, and
@@ -78,18 +78,14 @@ set plane_read_valid 1300
 # valid by 1400, and the plane has 2500 - 1400 - 250 = 850 ps for its 340 ps of logic.
 set plane_write_valid 1400
 
-# The memory word of the min-sum engine leaves the datapath at 650 (a register file and a
-# select), passes the shell by 1650 and has 2500 - 1650 - 250 = 600 ps left into the memory.
-# The clock tree of the datapath reaches its register files about 270 ps before its flops,
-# which takes that much from the write into the memory, and the shell needs about 625 ps.
+# The memory word of the min-sum engine leaves the pass pipeline at 650 (a register file and
+# a select), passes the shell by 1650 and has 2500 - 1650 - 250 = 600 ps left into the memory.
+# The clock tree of the pass pipeline reaches its register files about 270 ps before its
+# flops, which takes that much from the write into the memory, and the shell needs about 625 ps.
 set app_read_valid 650
 set app_write_valid 1650
 
-# The glue gate of the top, with its port buffers, takes 120 ps in its layout. The valid
-# behind it is registered in the result writer.
-set glue_delay 150
-
-# Messages of the check-node unit are valid by 1250, and the datapath gets the remaining
+# Messages of the check-node unit are valid by 1250, and the pass pipeline gets the remaining
 # 2500 - 1250 - 250 = 1000 ps for its 700 ps of logic.
 set cnu_message_valid 1250
 
@@ -149,34 +145,28 @@ switch -- $unit {
       "pass through the completion arbiter of the job engine, or feed deep logic there and in the decoder"
     lappend input_budget {ms_stat_rsp_i* wr_beat_ready_i} $through_arrival \
       "890 to 980 ps of logic behind them, from registers"
-    lappend input_budget {ms_stat_valid_i} [expr {$late_arrival + $glue_delay + $hop}] \
-      "driven through the job engine and the glue gate of the top, into a register"
+    lappend input_budget {ms_stat_valid_i ms_stat_ready_i} $late_arrival \
+      "the ready comes through the job engine, and one gate joins them before a register"
   }
-  dgn_top {
-    lappend input_budget {u_ms_decoder__rsp_valid_o* u_job_engine__ms_rsp_ready_o*} $late_arrival \
-      "the ready comes through the job engine"
-    lappend output_budget {u_result_writer__ms_stat_valid_i*} [expr {$late_arrival + $glue_delay}] \
-      "one gate of glue"
-  }
-  dgn_ms_decoder {
+  dgn_ms_shell {
     lappend output_budget {rsp_valid_o rsp_o*} $early_valid \
       "passes through the completion arbiter of the job engine, or feeds deep logic there"
     lappend input_budget {rsp_ready_i} $late_arrival "driven through that arbiter"
-    lappend input_budget {cmd_valid_i wr_beat_ready_i u_datapath__idle_o* u_layer_seq__view_done_o* \
-      u_layer_seq__busy_o*} $through_arrival "pass to the start, decode and output-space inputs of the sequencer"
-    lappend output_budget {u_layer_seq__start_i* u_layer_seq__decode_i* u_layer_seq__out_free_i*} \
-      $through_valid "feedthrough from the inputs above"
-    lappend input_budget {u_datapath__app_rdata_o*} [expr {$app_read_valid + $hop}] \
+    lappend input_budget {cmd_valid_i wr_beat_ready_i datapath_idle_i seq_view_done_i seq_busy_i} \
+      $through_arrival "pass to the start, decode and output-space inputs of the sequencer"
+    lappend output_budget {seq_start_o seq_decode_o seq_out_free_o} $through_valid \
+      "feedthrough from the inputs above"
+    lappend input_budget {app_rdata_i*} [expr {$app_read_valid + $hop}] \
       "the soft combining and the passes turn the read word into the write word of the same cycle"
-    lappend output_budget {u_datapath__app_wdata_i*} $app_write_valid "the same path, 625 ps in the shell"
+    lappend output_budget {app_wdata_o*} $app_write_valid "the same path, 625 ps in the shell"
   }
-  dgn_ms_datapath {
+  dgn_ms_pass {
     lappend output_budget {app_rdata_o*} $app_read_valid "passes through the shell to app_wdata_i"
     lappend input_budget {app_wdata_i*} [expr {$app_write_valid + $hop}] "the same path, back into the memory"
     lappend output_budget {idle_o} $early_valid "passes through the shell to the sequencer"
-    lappend output_budget {u_cnu__old_*_i* u_cnu__upd_*_i* out_bits_o* wb_valid_o} $early_valid \
+    lappend output_budget {old_*_o* upd_*_o* out_bits_o* wb_valid_o} $early_valid \
       "feed up to 1,330 ps of logic in the check-node unit"
-    lappend input_budget {u_cnu__wr_mag_o* u_cnu__wr_sign_o* u_cnu__old_mag_o* u_cnu__old_sign_o*} \
+    lappend input_budget {wr_mag_i* wr_sign_i* old_mag_i* old_sign_i*} \
       [expr {$cnu_message_valid + $hop}] "the check-node unit selects them after its registers"
   }
   dgn_ms_cnu {
@@ -191,16 +181,16 @@ switch -- $unit {
     lappend output_budget {view_done_o busy_o} $early_valid "pass through the shell to decode_i"
     lappend input_budget {start_i decode_i out_free_i} $late_arrival "driven through the shell"
   }
-  dgn_bf_decoder {
+  dgn_bf_control {
     lappend input_budget {cmd_valid_i} $through_arrival "passes to rd_soon_o"
     lappend output_budget {rd_soon_o} $through_valid "feedthrough from cmd_valid_i"
-    lappend output_budget {u_core__start_i*} $core_start_valid "feedthrough from the busy flag of the core"
+    lappend output_budget {core_start_o} $core_start_valid "feedthrough from the busy flag of the core"
     lappend output_budget {ct_ld_req_valid_o ct_ld_slot_o* ct_ld_col_o* ct_ld_plane_o} $early_valid \
       "pass through the arbiter of the code table"
     lappend input_budget {ct_ld_req_ready_i} $late_arrival "driven through that arbiter"
     lappend input_budget {col_rd_valid_i col_rd_col_i*} $through_arrival \
       "790 to 940 ps of logic behind them, from registers of the result writer"
-    lappend input_budget {u_flip_plane__col_flips_o*} [expr {$plane_read_valid + $hop}] \
+    lappend input_budget {flip_col_i*} [expr {$plane_read_valid + $hop}] \
       "the column select of the flip plane, into registers"
   }
   dgn_bf_flip_plane {
@@ -215,7 +205,7 @@ switch -- $unit {
     lappend input_budget {ct_bf_circs_i*} [expr {$bf_circs_valid + $hop}] \
       "1,430 ps of logic behind it, into the flips of the lanes"
     lappend input_budget {start_i} [expr {$core_start_valid + $hop}] \
-      "driven through the decoder from busy_o"
+      "driven through the control unit from busy_o"
     lappend output_budget {fp_wr_flips_o*} $plane_write_valid \
       "the lane flips or the punctured start, into the write of the flip plane"
     lappend input_budget {fp_rd_data_i*} [expr {$plane_read_valid + $hop}] "the word select of the flip plane"
