@@ -35,11 +35,19 @@ Units and data flow
    * - ``dgn_encoder``
      - Parity accumulation for encode jobs
    * - ``dgn_bf_decoder``
-     - Fast-path loader, channel planes, flip plane, flipping core with the syndrome sets
+     - Fast-path decoder: wires ``dgn_bf_control``, ``dgn_bf_core`` and ``dgn_bf_flip_plane``
+   * - ``dgn_bf_control``
+     - Loader, channel planes, plane states, dispatch to the core, reports and column reads
+   * - ``dgn_bf_core``, ``dgn_bf_lane``, ``dgn_bf_syndrome``
+     - Flipping core with its eight lanes and the two syndrome sets
+   * - ``dgn_bf_flip_plane``
+     - Flip plane of one bit per codeword bit
    * - ``dgn_result_writer``
      - Fast-path output, CRC check, corrected-bit count, statistics
    * - ``dgn_ms_decoder``
-     - Min-sum engine: stage control, decode command, sequencer and datapath instances
+     - Min-sum engine: wires ``dgn_ms_shell``, ``dgn_layer_seq`` and ``dgn_ms_datapath``
+   * - ``dgn_ms_shell``
+     - Stage control, decode command, intake, output and soft combining
    * - ``dgn_ms_intake``
      - Min-sum job intake, abort, image list check, image reads and input passes
    * - ``dgn_ms_output``
@@ -49,8 +57,11 @@ Units and data flow
    * - ``dgn_layer_seq``, ``dgn_ms_view``
      - Code view of a stage, layer order, scoreboard, issue window, termination
    * - ``dgn_ms_datapath``
-     - Pass pipeline with ``dgn_app_mem``, ``dgn_circ_shift``, ``dgn_ms_msg`` and
-       ``dgn_ms_cnu``
+     - Wires ``dgn_ms_pass`` and ``dgn_ms_cnu``
+   * - ``dgn_ms_pass``
+     - Pass pipeline with ``dgn_app_mem`` and ``dgn_circ_shift``
+   * - ``dgn_ms_cnu``
+     - Check-node unit with ``dgn_ms_msg``, row state and edge signs
 
 Data flow of a decode on the fast path:
 
@@ -96,7 +107,7 @@ the other. The channel plane keeps the read data unchanged for the whole job.
 The syndrome sets (``dgn_bf_syndrome``) are instantiated in the flipping core, so that
 the core's read of a set and its update of it both stay within the core's layout unit.
 The loader's columns, circulants, set and valid reach them from its registers, and its
-clear is registered in ``dgn_bf_decoder`` before it crosses.
+clear is registered in ``dgn_bf_control`` before it crosses.
 
 Flip plane
 ----------
@@ -162,7 +173,10 @@ Stop rule
 
 The core stops after the drain that finds a zero syndrome, or after the iteration that
 reaches the cap. A job that fails releases both planes at once. The syndrome weight is
-counted from the syndrome set, and the outcome goes to the result writer as
+counted from the syndrome set one row a cycle. Each cycle of the count moves the set down
+by one row through the core's update path, so the popcount always reads row 0 and no
+select of a row by the counter spans the 5,120 bits of the set. The set is not read again
+after the count. The outcome goes to the result writer as
 ``BF_CONVERGED``, ``BF_FAILED``, ``BF_READ_ERR`` or ``BF_ABORTED``.
 
 Result writer

@@ -111,6 +111,8 @@ module dgn_bf_core
   (* keep *) logic          syn_set_q;
   logic [MB_MAX-1:0][Z-1:0] syndrome;
   logic [MB_MAX-1:0]        row_nonzero;
+  logic                     weight_shift;
+  logic [MB_MAX-1:0][Z-1:0] weight_update;
 
   // The set select fans out to every syndrome bit. It is taken from a kept copy of set_q, so
   // synthesis cannot join them, and set_q drives the decoder's plane control alone.
@@ -162,6 +164,7 @@ module dgn_bf_core
   assign issue      = state_q == CORE_ITER;
   assign last_issue = issue && word_q == last_word;
   assign check_more = state_q == CORE_CHECK && nonzero_q && iter_q != cap_q;
+  assign weight_shift = state_q == CORE_WEIGHT;
 
   always_comb begin
     state_d = state_q;
@@ -396,8 +399,16 @@ module dgn_bf_core
   // SYNDROME AND FLIP PLANE WRITES
   assign syn_active    = state_q != CORE_IDLE;
   assign syn_set_o     = set_q;
-  assign syn_valid     = wb_valid_q || state_q == CORE_PUNCT;
-  assign syn_update    = (state_q == CORE_PUNCT) ? punct_update : lane_update;
+  assign syn_valid     = wb_valid_q || state_q == CORE_PUNCT || weight_shift;
+
+  always_comb begin
+    syn_update = lane_update;
+    if (state_q == CORE_PUNCT) begin
+      syn_update = punct_update;
+    end else if (weight_shift) begin
+      syn_update = weight_update;
+    end
+  end
 
   assign fp_clear_o    = state_q == CORE_CLEAR;
   assign fp_wr_valid_o = wb_valid_q || state_q == CORE_PUNCT;
@@ -405,23 +416,24 @@ module dgn_bf_core
   assign fp_wr_flips_o = (state_q == CORE_PUNCT) ? punct_word : lane_flips;
 
   // SYNDROME WEIGHT
-  // One row a cycle. The selected row and its popcount are registered in turn, because the
-  // set select fans out to every syndrome bit and the two steps do not fit one period.
+  // One row a cycle. Every cycle of the count moves the set down by one row through the
+  // core's own update path, so the count always reads row 0. A select of any row by a
+  // counter would draw all 5,120 bits of the set to one place, which crowded the routing
+  // of the core. Nothing reads the set after the count. Row 0 and its popcount are
+  // registered in turn, because the set select fans out to every syndrome bit.
   logic [         PopW-1:0] row_pop_q;
   logic                     row_pop_valid_q;
   logic [            Z-1:0] pop_row_q;
   logic                     pop_row_valid_q;
   logic [SYND_WEIGHT_W-1:0] weight_q;
   logic [         PopW-1:0] row_pop_d;
-  logic [            Z-1:0] pop_row;
 
   always_comb begin
-    pop_row = '0;
-    for (int r = 0; r < MB_MAX; r++) begin
-      if (weight_row_q == ROW_W'(r)) begin
-        pop_row = syndrome[r];
-      end
+    for (int r = 0; r < MB_MAX - 1; r++) begin
+      weight_update[r] = syndrome[r] ^ syndrome[r+1];
     end
+    weight_update[MB_MAX-1] = syndrome[MB_MAX-1];
+
     row_pop_d = '0;
     for (int j = 0; j < Z; j++) begin
       row_pop_d = row_pop_d + PopW'(pop_row_q[j]);
@@ -429,7 +441,7 @@ module dgn_bf_core
   end
 
   always_ff @(posedge clk_i) begin
-    pop_row_q <= pop_row;
+    pop_row_q <= syndrome[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -468,6 +480,7 @@ module dgn_bf_core
                     state_q == CORE_CHECK && cap_q == '0 && state_d == CORE_ITER)
   `DGN_ASSERT(ConvergedZeroWeight_A, done_o && converged_q |-> weight_q == '0)
   `DGN_ASSERT(IssueBackToBack_A, issue && !last_issue |=> issue)
+  `DGN_ASSERT_NEVER(WriteBackInCount_A, weight_shift && wb_valid_q)
   `DGN_ASSERT_KNOWN(StateKnown_A, state_q)
   `DGN_ASSERT_KNOWN(SyndromeValidKnown_A, syn_valid)
   `DGN_ASSERT(SetCopy_A, syn_set_q == set_q)
