@@ -504,7 +504,7 @@ M30_OUT := $(BUILD)/formal/m30
 formal-m30:
 	@rm -rf $(M30_OUT) && mkdir -p $(M30_OUT)
 	$(PYTHON) formal/equiv_mutant.py --id M30 --out $(M30_OUT)/mutants/m30/dgn_bf_core_mutant.sv
-	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_bf_core.sv --line 249 --old "word_q <= word_q + BF_WORD_W'(1);" \
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_bf_core.sv --line 248 --old "word_q <= word_q + BF_WORD_W'(1);" \
 	  --new "word_q <= word_q + BF_WORD_W'(2);" --out $(M30_OUT)/mutants/check/dgn_bf_core_mutant.sv
 	@M30_MUTANTS=$(abspath $(M30_OUT))/mutants $(SBY) -f --prefix $(M30_OUT)/run formal/m30_equiv.sby control \
 	  > $(M30_OUT)/control.log 2>&1 \

@@ -173,10 +173,10 @@ Stop rule
 
 The core stops after the drain that finds a zero syndrome, or after the iteration that
 reaches the cap. A job that fails releases both planes at once. The syndrome weight is
-counted from the syndrome set one row a cycle. Each cycle of the count moves the set down
-by one row through the core's update path, so the popcount always reads row 0 and no
-select of a row by the counter spans the 5,120 bits of the set. The set is not read again
-after the count. The outcome goes to the result writer as
+counted from the syndrome set one row a cycle, through the row select of lane 0, which is
+idle during the count. The core gives the lane the four rows of the block that holds the
+counted row, with zero shifts, and takes the counted row from the lane's views. No select
+of the count's own spans the 5,120 bits of the set. The outcome goes to the result writer as
 ``BF_CONVERGED``, ``BF_FAILED``, ``BF_READ_ERR`` or ``BF_ABORTED``.
 
 Result writer

@@ -188,6 +188,16 @@ module dgn_bf_core_equiv_formal
     assume (u_ref.syndrome == u_mut.syndrome && u_ref.row_nonzero == u_mut.row_nonzero);
   end
 
+  // The weight count reads the set through the view of lane 0, which is a free output when
+  // the lanes are cut out. The view depends only on the set and on the lane's circulants and
+  // group select, so it is equal where those are, which weight_lane_h checks in the count.
+  always_comb begin
+    if (u_ref.lane_circs[0] == u_mut.lane_circs[0]
+        && u_ref.lane_view_group[0] == u_mut.lane_view_group[0]) begin
+      assume (u_ref.lane_view[0] == u_mut.lane_view[0]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     results_f : assert (prop_results);
     syndrome_f : assert (prop_syndrome);
@@ -215,6 +225,9 @@ module dgn_bf_core_equiv_formal
     weight_h :
     assert ((!u_ref.pop_row_valid_q || u_ref.pop_row_q == u_mut.pop_row_q)
         && (!u_ref.row_pop_valid_q || u_ref.row_pop_q == u_mut.row_pop_q));
+    weight_lane_h :
+    assert (!u_ref.weight_borrow || (u_ref.lane_circs[0] == u_mut.lane_circs[0]
+        && u_ref.lane_view_group[0] == u_mut.lane_view_group[0]));
     word_h : assert (!u_ref.busy_o || u_ref.word_q == u_mut.word_q);
     fetch_h :
     assert (!u_ref.dec_valid_q || (u_ref.dec_word_q == u_mut.dec_word_q

@@ -111,8 +111,6 @@ module dgn_bf_core
   (* keep *) logic          syn_set_q;
   logic [MB_MAX-1:0][Z-1:0] syndrome;
   logic [MB_MAX-1:0]        row_nonzero;
-  logic                     weight_shift;
-  logic [MB_MAX-1:0][Z-1:0] weight_update;
 
   // The set select fans out to every syndrome bit. It is taken from a kept copy of set_q, so
   // synthesis cannot join them, and set_q drives the decoder's plane control alone.
@@ -160,11 +158,12 @@ module dgn_bf_core
   logic                 issue;
   logic                 last_issue;
   logic                 check_more;
+  logic                 weight_borrow;
 
-  assign issue      = state_q == CORE_ITER;
-  assign last_issue = issue && word_q == last_word;
-  assign check_more = state_q == CORE_CHECK && nonzero_q && iter_q != cap_q;
-  assign weight_shift = state_q == CORE_WEIGHT;
+  assign issue         = state_q == CORE_ITER;
+  assign last_issue    = issue && word_q == last_word;
+  assign check_more    = state_q == CORE_CHECK && nonzero_q && iter_q != cap_q;
+  assign weight_borrow = state_q == CORE_WEIGHT;
 
   always_comb begin
     state_d = state_q;
@@ -316,24 +315,51 @@ module dgn_bf_core
   // flips of word k-1. This lag is part of the algorithm and must not be bypassed.
   // The two critical paths are here: row select, rotate, count and compare into the lane
   // registers, then rotate back, the eight-lane XOR and the syndrome XOR into the set.
-  logic [BF_LANES-1:0][     Z-1:0]            lane_flips;
-  logic [BF_LANES-1:0][GROUPS-1:0]            back_valid;
-  logic [BF_LANES-1:0][GROUPS-1:0][ROW_W-1:0] back_row;
-  logic [BF_LANES-1:0][GROUPS-1:0][    Z-1:0] back;
+  logic           [BF_LANES-1:0][      Z-1:0]            lane_flips;
+  logic           [BF_LANES-1:0][ GROUPS-1:0]            back_valid;
+  logic           [BF_LANES-1:0][ GROUPS-1:0][ROW_W-1:0] back_row;
+  logic           [BF_LANES-1:0][ GROUPS-1:0][    Z-1:0] back;
+
+  logic           [BF_LANES-1:0]                         lane_valid;
+  dgn_col_circs_t [BF_LANES-1:0]                         lane_circs;
+  logic           [BF_LANES-1:0][GROUP_W-1:0]            lane_view_group;
+  logic           [BF_LANES-1:0][      Z-1:0]            lane_view;
+  dgn_col_circs_t                                        weight_circs;
 
   assign fp_rd_word_o = dec_word_q;
+
+  // Rows 4k to 4k+3 of the count, unrotated, as the four views of lane 0
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      weight_circs[g].valid = 1'b1;
+      weight_circs[g].row   = {weight_row_q[ROW_W-1:GROUP_W], GROUP_W'(g)};
+      weight_circs[g].shift = '0;
+    end
+  end
+
+  // Lane 0 is idle in the count, which borrows its row select
+  always_comb begin
+    lane_circs         = ct_bf_circs_i;
+    lane_circs[0]      = weight_borrow ? weight_circs : ct_bf_circs_i[0];
+    lane_view_group    = '0;
+    lane_view_group[0] = weight_row_q[GROUP_W-1:0];
+  end
+
+  assign lane_valid = {BF_LANES{dec_valid_q}} & lane_active_q;
 
   for (genvar l = 0; l < BF_LANES; l++) begin : g_lane
     dgn_bf_lane u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .valid_i       (dec_valid_q && lane_active_q[l]),
-        .circs_i       (ct_bf_circs_i[l]),
+        .valid_i       (lane_valid[l]),
+        .circs_i       (lane_circs[l]),
         .syndrome_i    (syndrome),
         .flips_i       (fp_rd_data_i[l]),
         .threshold_i   (lane_threshold_q[l]),
         .stored_bytes_i(lane_stored_q[l]),
         .punct_byte_i  (lane_punct_q[l]),
+        .view_group_i  (lane_view_group[l]),
+        .view_o        (lane_view[l]),
         .flips_o       (lane_flips[l]),
         .back_valid_o  (back_valid[l]),
         .back_row_o    (back_row[l]),
@@ -399,16 +425,8 @@ module dgn_bf_core
   // SYNDROME AND FLIP PLANE WRITES
   assign syn_active    = state_q != CORE_IDLE;
   assign syn_set_o     = set_q;
-  assign syn_valid     = wb_valid_q || state_q == CORE_PUNCT || weight_shift;
-
-  always_comb begin
-    syn_update = lane_update;
-    if (state_q == CORE_PUNCT) begin
-      syn_update = punct_update;
-    end else if (weight_shift) begin
-      syn_update = weight_update;
-    end
-  end
+  assign syn_valid     = wb_valid_q || state_q == CORE_PUNCT;
+  assign syn_update    = (state_q == CORE_PUNCT) ? punct_update : lane_update;
 
   assign fp_clear_o    = state_q == CORE_CLEAR;
   assign fp_wr_valid_o = wb_valid_q || state_q == CORE_PUNCT;
@@ -416,11 +434,10 @@ module dgn_bf_core
   assign fp_wr_flips_o = (state_q == CORE_PUNCT) ? punct_word : lane_flips;
 
   // SYNDROME WEIGHT
-  // One row a cycle. Every cycle of the count moves the set down by one row through the
-  // core's own update path, so the count always reads row 0. A select of any row by a
-  // counter would draw all 5,120 bits of the set to one place, which crowded the routing
-  // of the core. Nothing reads the set after the count. Row 0 and its popcount are
-  // registered in turn, because the set select fans out to every syndrome bit.
+  // One row a cycle, read through the row select of lane 0. A select of its own would draw
+  // all 5,120 bits of the set to one place, which crowded the routing of the core. The row
+  // and its popcount are registered in turn, because the set select fans out to every
+  // syndrome bit.
   logic [         PopW-1:0] row_pop_q;
   logic                     row_pop_valid_q;
   logic [            Z-1:0] pop_row_q;
@@ -429,11 +446,6 @@ module dgn_bf_core
   logic [         PopW-1:0] row_pop_d;
 
   always_comb begin
-    for (int r = 0; r < MB_MAX - 1; r++) begin
-      weight_update[r] = syndrome[r] ^ syndrome[r+1];
-    end
-    weight_update[MB_MAX-1] = syndrome[MB_MAX-1];
-
     row_pop_d = '0;
     for (int j = 0; j < Z; j++) begin
       row_pop_d = row_pop_d + PopW'(pop_row_q[j]);
@@ -441,7 +453,7 @@ module dgn_bf_core
   end
 
   always_ff @(posedge clk_i) begin
-    pop_row_q <= syndrome[0];
+    pop_row_q <= lane_view[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -469,6 +481,9 @@ module dgn_bf_core
   assign iterations_o  = ITER_COUNT_W'(iter_q);
   assign synd_weight_o = weight_q;
 
+  logic unused_views;  // lanes 1 to 7
+  assign unused_views = ^lane_view[BF_LANES-1:1];
+
   // ASSERTIONS
   `DGN_ASSERT(StartOnlyIdle_A, start_i |-> state_q == CORE_IDLE)
   `DGN_ASSERT(CapNonZero_A, start_i && !estimate_i |-> cap_i != '0)
@@ -480,7 +495,8 @@ module dgn_bf_core
                     state_q == CORE_CHECK && cap_q == '0 && state_d == CORE_ITER)
   `DGN_ASSERT(ConvergedZeroWeight_A, done_o && converged_q |-> weight_q == '0)
   `DGN_ASSERT(IssueBackToBack_A, issue && !last_issue |=> issue)
-  `DGN_ASSERT_NEVER(WriteBackInCount_A, weight_shift && wb_valid_q)
+  `DGN_ASSERT_NEVER(WriteBackInCount_A, weight_borrow && wb_valid_q)
+  `DGN_ASSERT_NEVER(BorrowedLaneIdle_A, weight_borrow && lane_valid[0])
   `DGN_ASSERT_KNOWN(StateKnown_A, state_q)
   `DGN_ASSERT_KNOWN(SyndromeValidKnown_A, syn_valid)
   `DGN_ASSERT(SetCopy_A, syn_set_q == set_q)

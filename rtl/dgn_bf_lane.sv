@@ -20,6 +20,10 @@ module dgn_bf_lane
     input logic [COL_BYTES_W-1:0] stored_bytes_i,  // bytes below this may flip
     input logic [COL_BYTES_W-1:0] punct_byte_i,  // bytes from this one are punctured
 
+    // View of one group, read in the same cycle
+    input  logic [GROUP_W-1:0] view_group_i,
+    output logic [      Z-1:0] view_o,
+
     // Write-back stage
     output logic [     Z-1:0]            flips_o,
     output logic [GROUPS-1:0]            back_valid_o,
@@ -58,6 +62,8 @@ module dgn_bf_lane
       view[g] = rotl(row, circs_i[g].shift);
     end
   end
+
+  assign view_o = view[view_group_i];
 
   // COUNT AND COMPARE
   logic [Z-1:0] flips_d;
