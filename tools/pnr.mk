@@ -42,8 +42,7 @@ pnr-$(1): $(call pnr_netlist,$(1))
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(call pnr_flow,$(1))) \
 	  DESIGN_NAME=$(PNR_TOP_$(1)) DESIGN_NICKNAME=$(1) FLOW_VARIANT=base \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_netlist,$(1))) \
-	  OPENROAD_EXE=$$$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
-	  POST_DETAIL_ROUTE_TCL=$(abspath tools/route_finish.tcl) finish \
+	  OPENROAD_EXE=$$$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish \
 	  > $(call pnr_flow,$(1))/flow.log 2>&1; rc=$$$$?; \
 	  echo "layout_s $$$$(( $$$$(date +%s) - start ))" > $(call pnr_flow,$(1))/time.txt; \
 	  if [ $$$$rc -ne 0 ]; then tail -30 $(call pnr_flow,$(1))/flow.log; fi; \
