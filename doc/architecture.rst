@@ -509,8 +509,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 766,391 bits (235,895 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 1,609 under the limit. The stores as built:
+``make synth`` counts 766,366 bits (235,870 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 1,634 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -554,10 +554,10 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 23,389
    * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
-     - 15,509
+     - 15,484
    * - Total
      - 
-     - 766,391
+     - 766,366
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -565,7 +565,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 1,609 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 1,634 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -591,43 +591,43 @@ units of the top kept as modules):
      - 34,545
      - 83
      - 15,322
-     - 45,761
+     - 45,750
    * - ``dgn_bf_decoder``
-     - 65,901
-     - 19,280
+     - 65,876
+     - 19,273
      - 8
      - 2,202
-     - 59,843
+     - 59,366
    * - ``dgn_axi_mgr``
      - 23,389
      - 6,891
      - 0
      - 0
-     - 5,543
+     - 5,580
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,343
+     - 3,303
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,485
+     - 4,342
    * - ``dgn_job_engine``
      - 5,017
      - 1,517
      - 16
      - 1,319
-     - 1,602
+     - 1,603
    * - ``dgn_result_writer``
      - 2,575
      - 805
      - 0
      - 0
-     - 1,188
+     - 1,194
    * - ``dgn_regs``
      - 424
      - 161
@@ -635,7 +635,10 @@ units of the top kept as modules):
      - 0
      - 142
 
-The block's cell area is 211,458 um2, 93 um2 of it in cells outside the units. Moving the code table from 22,880 reset flops with
+The block's cell area is 210,824 um2, 91 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. The weight count of the flipping core
+through lane 0 (*Stop rule*) took about 480 um2 of logic out of ``dgn_bf_decoder``
+against the row select it replaced (211,458 um2 before). Moving the code table from 22,880 reset flops with
 four read ports into register files, before the min-sum engine was added, changed the
 block from 121,406 to 110,239 um2 and from 204,283 to 218,121 counted bits: the 16 new
 macros count at full capacity and the flipping core keeps two copies in flops, while the

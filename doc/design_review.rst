@@ -376,12 +376,12 @@ reference register of the unit.
        reference register up to the child's own insertion after the parent's, 400 ps at WC
        for ``ms_cnu`` under ``ms_datapath``
      - Not a fault
-     - The clock pin of every laid-out child is wired to its parent's clock port, and
-       ``scripts/pnr_ports.py`` leaves that wire between the units, so no child sits in its
-       parent's clock tree. All fourteen units are clocked at their own ports by the
-       block's tree, and the assembly rule covers each of them.
-     - ``scripts/pnr_ports.py`` (the unit's own ports make no box port) and the clock range
-       of each parent in the ``make pnr`` table. Neither is a pass or fail check.
+     - Every unit of the layout is a leaf of the hierarchy, and the parents only wire their
+       children, so no parent has a clock tree and no child sits in one. All thirteen units
+       are clocked at their own ports by the block's tree, and the assembly rule covers each
+       of them.
+     - ``make pnr-wiring``, which fails when a parent's netlist, synthesized with its
+       children as black boxes, holds any cell but the children and tie cells.
    * - 44
      - A special budget lost or renamed at one end of a crossing fell back to the default.
        The flip plane's read words, valid by 1,300 ps, would meet a receiver that takes
@@ -389,7 +389,8 @@ reference register of the unit.
        pass
      - Serious
      - ``make pnr-budget`` evaluates ``unit.sdc`` for every unit on the ports of its
-       synthesized netlist, follows every crossing through the parents' netlists, and fails
+       synthesized netlist, follows every crossing through the wiring netlists of the
+       parents (``make pnr-wiring``), and fails
        on a crossing whose setup or hold shares do not add up and on a port bit without a
        single driver. Unit outputs that no unit reads are listed but not judged.
        It checks itself on a copy of the constraints with one entry removed.

@@ -75,8 +75,9 @@ every stage. No data corruption is known. A min-sum job can wait without bound b
 fast path that leaves no gaps on a channel. The other later work of the requirements is
 not built (*Known issues*).
 
-Release 1.1 is not signed off, because `make pnr` fails on one unit, `bf_core`. The
-criteria of a release stand as follows:
+Every criterion of a release passes on the current RTL, as the table gives. The release
+keeps the weaknesses listed under *Known issues*, among them the unbounded wait of the
+min-sum engine above.
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -86,9 +87,10 @@ criteria of a release stand as follows:
 | Mutants, every row killed or proved equivalent, at most two waived | pass | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
 | Storage at most 768,000 bits, clock by the synthesis estimate | pass | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | fails: 13 of 14 units meet every criterion, and `bf_core` ends its route with 12 router DRC violations and no timing report after it (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass: all 14 routed netlists proved, `bf_core` with its 12 violations left in the wiring | `make pnr-equiv` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all 13 units meet every criterion in one call (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | pass: all 13 routed netlists proved | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass | `make pnr-budget` |
+| The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
 
 | Target of the requirements | Figure | Measured by |
@@ -96,13 +98,13 @@ criteria of a release stand as follows:
 | Fast path at least 3.0 GB/s per instance | 5.36 and 5.39 GB/s (seeds 1 and 2) | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | 13,757 cycles with and without soft jobs on seed 1, 13,732 with and without on seed 2 | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 766,391 bits, 19.96 per bit | `make synth` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 766,366 bits, 19.96 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 26 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK` | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 269 ps to spare, and by 13 of the 14 laid-out units; `bf_core` -3.4 ps after global routing, and not known after its route (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 266 ps to spare, and by all 13 laid-out units at WC and at BC, the least setup slack +5.8 ps (`code_table`) and the least hold slack +4.5 ps (`ms_seq`) (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -139,12 +141,12 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 269 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +147.8 ps, no negative slack, in the code table from its APB request register to the read data of its tail store, through nets of fanout up to 44 that synthesis leaves to the layout to buffer (see *Known issues*) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,391 bits (235,895 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 211,458 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
-| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 14 units meet every criterion under the port budget counted from reference registers; `bf_core` left -3.4 ps at WC after global routing and 12 router DRC violations after three router calls, and has no timing after the route (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | all 14 routed units proved, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 266 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +16.1 ps, no negative slack, from the code table's information-column flag of a lane (`bf_info_q`) through that lane of the flipping core to its flip register (see *Known issues*) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,366 bits (235,870 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 210,824 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | all 13 units meet every criterion in one call of 1,510 s, under the port budget counted from reference registers (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | all 13 routed units proved, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,920 cycles against a bound of 26,568 (15,798 alone); the loads alone at 6.84 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
@@ -362,13 +364,15 @@ fixed-point comparison above.
 
 `make pnr` (outside CI) lays the block out unit by unit on the ASAP7 platform of
 OpenROAD-flow-scripts at the 2.5 ns clock. The block is 1.36 million cells by `make synth`,
-far past what one layout takes on an 8-core machine, so each unit that `dgn_top`
-instantiates is synthesized and laid out alone, and the two decoders are split further.
-A unit is synthesized with its separately laid-out children as black boxes, and every
-other module below it is flattened into it, so the logic of each module lies in exactly
-one unit. The pins of a black box become ports of the unit where the unit's own cells
-meet them (`scripts/pnr_ports.py`), and wires that run from one box to another or
-straight to a block port belong to no unit.
+far past what one layout takes on an 8-core machine, so the block is laid out as thirteen
+units. Every unit is a leaf of the hierarchy: a unit of the top, or a leaf of the two
+decoders, which are split further. Every module below a unit is flattened into it, so the
+logic of each module lies in exactly one unit. The parents (`dgn_top`, `dgn_bf_decoder`,
+`dgn_ms_decoder` and `dgn_ms_datapath`) only instantiate and wire their children. `make
+pnr-wiring` synthesizes each parent with its children as black boxes and without port
+buffers, and fails if the netlist holds any cell but the children and tie cells. A unit's
+ports are therefore the ports of its own module, and every wire between units belongs to
+a parent.
 
 The settings are in `syn/pnr/`: the unit list (`units.mk`), the flow configuration
 (`config.mk`), one constraints file for every unit (`unit.sdc`), the choice of the
@@ -437,11 +441,10 @@ layout of the whole block has checked:
 
 - The clock reaches the reference registers of all units within 50 ps of each other, at
   WC and at BC separately. Each unit's port gets the edge earlier by its reference's
-  arrival, which the table gives at both corners. Every laid-out child's clock pin is
-  wired to its parent's clock port outside the parent's cells, so the children are
-  balanced like any other unit.
-- A wire from one unit's pin to another's, glue of the top included, takes at most 200 ps
-  at WC. Its least delay is taken as 0.
+  arrival, which the table gives at both corners. The parents have no cells, so every
+  unit's clock pin is reached by the block's own tree.
+- A wire from one unit's pin to another's takes at most 200 ps at WC. Its least delay is
+  taken as 0.
 - The block's own ports keep the same budget towards the system around it, counted from
   the edge at the units' references. The system delivers the block's clock pin with the
   insertion that the block's tree gives the references, at each corner, as it would for a
@@ -463,32 +466,35 @@ cover them:
 
 | Crossing | Driving side | Receiving side | Reason |
 |---|---|---|---|
-| Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_datapath` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_decoder` read-soon, `ms_decoder` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
-| Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_datapath` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_decoder` column read, `result_writer` statistics record, `ms_cnu` operands | 790 to 1,360 ps of logic on the receiving side |
+| Ready and valid feedthroughs | early outputs: `axi_mgr` write-beat ready and write response, `regs` abort, `code_table` slot status, request and response valids of the clients, `ms_seq` and `ms_pass` status | feedthrough windows: `encoder` write-beat to read-beat ready, `job_engine` dispatch, retire and completion arbitration, `result_writer` write response ready, `code_table` request arbiter, `bf_control` read-soon, `ms_shell` start, decode and output space of the sequencer; behind them 1,200 | A few gates pass a valid or ready on in the same cycle |
+| Deep logic behind a register | early outputs of `regs` (configuration, code table requests), `axi_mgr` (error record), `result_writer` (response, column read), client responses, `bf_core` code table lookups, `ms_pass` operands of the check-node unit | inputs at 700: `job_engine` configuration and responses, `regs` error record, `code_table` requests and lookups, `bf_control` column read, `result_writer` statistics record, `ms_cnu` operands | 790 to 1,360 ps of logic on the receiving side |
 | Circulants of the flipping core | `code_table` `bf_circs_o` by 600 | `bf_core` `ct_bf_circs_i` at 850, leaving 1,650 | 1,430 ps into the flips of the lanes |
-| Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_decoder` passes it by 1,250, `bf_core` `start_i` at 1,500 | The decoder starts the core from its busy flag |
+| Start of the flipping core | `bf_core` `busy_o` by 750 | `bf_control` passes it to `core_start_o` by 1,250, `bf_core` `start_i` at 1,500 | The control unit starts the core from its busy flag |
 | Write of the flip plane | `bf_core` `fp_wr_flips_o` by 1,400 | `bf_flip_plane` `wr_flips_i` at 1,650 | The punctured start selects a syndrome row by the code geometry, about 960 ps after the registers, and the plane needs about 340 ps |
-| Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_decoder` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
-| Memory word of the min-sum engine | `ms_datapath` `app_rdata_o` by 650 | `ms_decoder` passes it by 1,650, `ms_datapath` `app_wdata_i` at 1,900 | Soft combining and passes turn the read word into the write word in about 625 ps, and the register files of the datapath see the clock about 270 ps before its flops |
-| Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_datapath` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
-| Statistics of min-sum completions | `job_engine` `ms_rsp_ready_o` by 950, glue of the top by 1,350 | `result_writer` `ms_stat_valid_i` at 1,600 | Arbiter and glue gate, into a register of the result writer |
+| Read words of the flip plane | `bf_flip_plane` `rd_data_o` and `col_flips_o` by 1,300 | `bf_core` `fp_rd_data_i` and `bf_control` `flip_col_i` at 1,550 | A select of 12 cells over 38.9 kbit of flops, 1,273 ps in the last layout |
+| Memory word of the min-sum engine | `ms_pass` `app_rdata_o` (the 768 bits of region counts) by 650 | `ms_shell` turns `app_rdata_i` into `app_wdata_o` by 1,650, `ms_pass` `app_wdata_i` at 1,900 | Soft combining and passes turn the read word into the write word in about 625 ps, and the register files of `ms_pass` see the clock about 270 ps before its flops |
+| Messages of the check-node unit | `ms_cnu` by 1,250 | `ms_pass` at 1,500 | A select of up to 12 cells after registers spread over 360 um |
+| Statistics of min-sum completions | `job_engine` `ms_rsp_ready_o` by 950 | `result_writer` `ms_stat_valid_i` and `ms_stat_ready_i` at 1,200 | The ready comes through the arbiter of the job engine, and the result writer joins the two in one gate before a register |
 
 The times and reasons stand beside each entry in `unit.sdc`. A pattern that matches no
 port of a unit does nothing, so the entries hold when a struct grows or a port moves to
 another unit.
 
 `make pnr-budget` checks that both ends of every crossing use matching entries, which no
-unit run can see. It reads the netlists of `make pnr-syn-<unit>` from `PNR_DIR`, evaluates
-`unit.sdc` for each unit with stub commands in Tcl, and follows every port bit through the
-box netlists of the parents from the unit that drives it to each unit that receives it.
+unit run can see. It reads the netlists of `make pnr-syn-<unit>` and `make pnr-wiring` from
+`PNR_DIR`, evaluates `unit.sdc` for each unit with stub commands in Tcl, and follows every
+port bit through the wiring of the parents from the unit that drives it to each unit that
+receives it.
 Every crossing must meet the setup and hold sums above. The target fails on a violation,
 a missing netlist, an error in `unit.sdc` or a port bit without a single driver. Ports of
 the block, unit outputs that no unit reads and patterns that match no port are listed but
 not judged. A second run removes one paired entry from a copy of `unit.sdc` (the read word
-of `ms_datapath`, then the read word of the flip plane at `bf_core`) and fails unless the
+of `ms_pass`, then the read word of the flip plane at `bf_core`) and fails unless the
 check reports the broken crossing. The target runs outside CI and synthesizes nothing.
-On the netlists of `make pnr-syn-<unit>`, `make pnr-budget` found 18,814
-crossing bits between 58 pairs of units with no violation, and caught both removed entries.
+On the netlists of `make pnr-syn-<unit>` and `make pnr-wiring` of the current RTL, `make
+pnr-budget` found 18,871 crossing bits between 55 pairs of units with no violation, and
+caught both removed entries (768 setup violations into `ms_shell` and 2,048 into
+`bf_core`).
 
 `syn/pnr/port_survey.tcl` times the netlist of `make pnr-syn-<unit>` against the budget
 at one corner with an ideal clock, and lists every bus of ports with its worst path, the
@@ -500,14 +506,14 @@ Under the overlapping budget (*Under the overlapping budget*), three crossings d
 one period with room for the layout:
 
 - The statistics of min-sum completions in `result_writer`. The completion valid of the
-  min-sum shell passes the arbiter of the job engine and the glue gate of the top, and
-  left 950 ps for 950 ps of counting. `result_writer` now registers `ms_stat_valid_i`
-  and `ms_stat_rsp_i` before it counts them, which delays the statistics by one cycle and
-  changes nothing else. The special budget of that input is kept.
+  min-sum shell passed the arbiter of the job engine and a glue gate of the top, and
+  left 950 ps for 950 ps of counting. `result_writer` now registers the statistics
+  before it counts them, which delays them by one cycle and changes nothing else, and
+  the glue gate has since moved into the result writer.
 - The syndrome update of `bf_core` into the syndrome sets. The sets now lie in
   `bf_core`, and the entries of the old ports are gone.
-- The messages of `ms_cnu` into `ms_datapath`. With the budget counted from the clock
-  port, `ms_cnu` presented `old_mag_o` about 1,540 ps after its port, and the datapath has
+- The messages of `ms_cnu` into the pass pipeline. With the budget counted from the clock
+  port, `ms_cnu` presented `old_mag_o` about 1,540 ps after its port, and the pipeline has
   700 ps of logic behind it, so the two sides and one hop came to about 2,490 ps. Counted
   from the reference registers, `ms_cnu` has its messages valid by 1,250 and both units
   meet their shares (*Results*), so no stage was added and the pipeline of the min-sum
@@ -515,42 +521,41 @@ one period with room for the layout:
 
 ### Partition
 
-Cells and area are those of the unit's synthesis in `make pnr`, before placement, with its
-black boxes left out.
+Cells and area are those of the unit's synthesis in `make pnr`, before placement.
 
-| Unit | Top module | Black boxes | Cells | Area um2 | Why it stands alone |
-|---|---|---|---|---|---|
-| `bf_core` | `dgn_bf_core` | | 347,135 | 41,935 | The eight lanes of the flipping core, most of the decoder's logic, and the syndrome sets they read and update |
-| `bf_flip_plane` | `dgn_bf_flip_plane` | | 196,189 | 30,153 | 38.9 kbit of flops with a word and a column select |
-| `bf_decoder` | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 48,739 | 9,604 | Loader, channel planes (8 register files), plane control |
-| `ms_cnu` | `dgn_ms_cnu` | | 421,296 | 65,854 | Row state (76.8 kbit), both message units and the edge signs (16 register files) |
-| `ms_datapath` | `dgn_ms_datapath` | `dgn_ms_cnu` | 58,923 | 18,256 | APP memory (67 register files), rotator and pass pipeline |
-| `ms_seq` | `dgn_layer_seq` | | 50,372 | 7,360 | Sequencer with its code view |
-| `ms_decoder` | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 42,792 | 5,092 | Shell with its pass modules, soft combining and rate matchers |
-| `axi_mgr` | `dgn_axi_mgr` | | 88,261 | 13,196 | Unit of the top |
-| `code_table` | `dgn_code_table` | | 49,416 | 8,754 | Unit of the top (16 register files) |
-| `encoder` | `dgn_encoder` | | 47,555 | 6,517 | Unit of the top |
-| `job_engine` | `dgn_job_engine` | | 22,402 | 4,476 | Unit of the top (16 register files) |
-| `result_writer` | `dgn_result_writer` | | 13,389 | 1,998 | Unit of the top |
-| `regs` | `dgn_regs` | | 1,966 | 308 | Unit of the top |
-| `top` | `dgn_top` | all eight units | 9 | 0.1 | The glue of the top, a single gate |
-| Sum | | | 1,388,444 | 213,500 | `make synth`: 211,458 um2 for the whole block |
+| Unit | Top module | Cells | Area um2 | Why it stands alone |
+|---|---|---|---|---|
+| `ms_cnu` | `dgn_ms_cnu` | 421,296 | 65,854 | Row state (76.8 kbit), both message units and the edge signs (16 register files) |
+| `bf_core` | `dgn_bf_core` | 345,617 | 41,646 | The eight lanes of the flipping core, most of the decoder's logic, and the syndrome sets they read and update |
+| `ms_pass` | `dgn_ms_pass` | 57,412 | 18,247 | APP memory (67 register files), rotator and pass pipeline |
+| `bf_control` | `dgn_bf_control` | 49,066 | 9,618 | Loader, channel planes (8 register files), plane control, reports and column reads |
+| `bf_flip_plane` | `dgn_bf_flip_plane` | 196,189 | 30,153 | 38.9 kbit of flops with a word and a column select |
+| `axi_mgr` | `dgn_axi_mgr` | 88,261 | 13,196 | Unit of the top |
+| `ms_seq` | `dgn_layer_seq` | 50,372 | 7,360 | Sequencer with its code view |
+| `ms_shell` | `dgn_ms_shell` | 40,587 | 4,857 | Shell with its pass modules, soft combining and rate matchers |
+| `code_table` | `dgn_code_table` | 49,416 | 8,754 | Unit of the top (16 register files) |
+| `encoder` | `dgn_encoder` | 47,555 | 6,517 | Unit of the top |
+| `job_engine` | `dgn_job_engine` | 22,402 | 4,476 | Unit of the top (16 register files) |
+| `result_writer` | `dgn_result_writer` | 13,445 | 2,002 | Unit of the top |
+| `regs` | `dgn_regs` | 1,966 | 308 | Unit of the top |
+| Sum | | 1,383,584 | 212,987 | `make synth`: 210,824 um2 for the whole block |
 
 The units add up to 1.0% more area than the block built at once, because synthesis no
 longer optimizes across their ports and sizes each port path for its share of the period.
 
-We split the bit-flipping decoder three ways. Its flipping core and its flip plane are
-each close to 200,000 cells or more, and before the split the rest of the decoder, with the
-plane inside, synthesized to 328,260 cells. The syndrome sets lie in `bf_core`, because the core reads and updates them in
-every cycle, and with the sets outside it both paths crossed the unit's ports. The loader
-reaches them with a column, its circulants and three control bits, all from registers. The min-sum
-engine splits at the datapath and the sequencer, as the engine's own structure does, and
-its check-node unit is a unit alone. `ms_cnu` and `bf_core` stay above the 250,000 cells
-we aim at. The row state and message units of `ms_cnu` work lane by lane, so it can only be
-split into lane slices, which takes a change of `dgn_ms_cnu` into slice modules. The eight
-lanes of `bf_core` all read and update the same syndrome sets, so a split of its lanes
-moves that traffic onto unit ports. The pass modules of
-`dgn_ms_decoder` are flattened into its shell, so a new pass module changes no setting.
+We split the bit-flipping decoder three ways below the parent that wires them. Its
+flipping core and its flip plane are each close to 200,000 cells or more, and the rest of
+the decoder, its control, is a unit of its own. The syndrome sets lie in `bf_core`,
+because the core reads and updates them in every cycle, and with the sets outside it both
+paths crossed the unit's ports. The loader in `bf_control` reaches them with a column, its
+circulants and three control bits, all from registers. The min-sum engine splits into its
+shell, its sequencer, its pass pipeline and its check-node unit, as the engine's own
+structure does. `ms_cnu` and `bf_core` stay above the 250,000 cells we aim at. The row
+state and message units of `ms_cnu` work lane by lane, so it can only be split into lane
+slices, which takes a change of `dgn_ms_cnu` into slice modules. The eight lanes of
+`bf_core` all read and update the same syndrome sets, so a split of its lanes moves that
+traffic onto unit ports. The pass modules of the shell are flattened into `ms_shell`, so a
+new pass module changes no setting.
 
 ### Register file pins
 
@@ -580,70 +585,69 @@ orientations of the macro placer.
 
 | Unit | Register files | DRC before | DRC with the keepout |
 |---|---|---|---|
-| `bf_decoder` | 8 of 128 x 64 | 468 | 0 |
-| `ms_datapath` | 28 of 128 x 64, 39 of 32 x 46 | 1,439 at 30% core use, nets unrouted | 0 at 40% and at 45% |
+| `bf_decoder` (now `bf_control`) | 8 of 128 x 64 | 468 | 0 |
+| `ms_datapath` (now `ms_pass`) | 28 of 128 x 64, 39 of 32 x 46 | 1,439 at 30% core use, nets unrouted | 0 at 40% and at 45% |
 | `ms_cnu` | 16 of 128 x 64 | 2,205 | 0 |
 
-The counts are the router's DRC violations at the end of `make pnr-<unit>`. The rows of
-the table below were routed with earlier forms of the keepout, which overlapped the
-stripes or came closer to them than metal spacing. `drt::check_drc` lists those places on
-the routed units (2 in `bf_decoder`, 17 in `ms_datapath`), although the keepout is no metal
-and is not written to GDS. The router leaves them out of its count.
+The counts are the router's DRC violations at the end of `make pnr-<unit>`, on the
+partition of that time, in which the register files of `bf_control` and `ms_pass` lay in
+their parents' units. The layouts under the overlapping budget (*Earlier layouts*) were
+routed with earlier forms of the keepout, which overlapped the stripes or came closer to
+them than metal spacing.
 
 ### Results
 
-The table comes from `scripts/pnr_table.py` over the latest layout of every unit, after
-the route. Cells and area are those of the routed unit, with its buffers, clock tree and
-tie cells and without taps and fillers. Reference is the clock arrival at the unit's
-reference register after its clock port, the latest at WC and the earliest at BC, and
-clock is the range over all its register clock pins, from the earliest at BC to the
-latest at WC. Time is synthesis and layout of the unit in seconds, on four cores, beside
-other jobs on the 8-core machine. The thirteen rows that meet every criterion come from
-one call of `make pnr` (`PNR_JOBS=2`, `PNR_CORES=4`) on the current settings.
+The table comes from `scripts/pnr_table.py` over one call of `make pnr` (`PNR_JOBS=2`,
+`PNR_CORES=4`) on the current RTL and settings, after the route. Cells and area are those
+of the routed unit, with its buffers, clock tree and tie cells and without taps and
+fillers. Reference is the clock arrival at the unit's reference register after its clock
+port, the latest at WC and the earliest at BC, and clock is the range over all its register
+clock pins, from the earliest at BC to the latest at WC. Time is synthesis and layout of
+the unit in seconds, on four cores, while a CI run shared the 8-core machine.
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ms_cnu | 479,019 | 16 | 131,760 | 71,462 | 54 | 214.6 | 0.0 | 21.9 | 703.4 | 39.9 | 643/370 | 166-655 | 0 | 0 | 0 | 681 | met |
-| ms_datapath | 83,376 | 67 | 42,574 | 21,419 | 50 | 47.8 | 0.0 | 10.1 | 278.1 | 20.4 | 554/294 | 151-570 | 0 | 0 | 0 | 284 | met |
-| bf_decoder | 58,732 | 8 | 19,230 | 10,593 | 55 | 7.5 | 0.0 | 10.0 | 133.3 | 64.4 | 318/163 | 69-324 | 0 | 0 | 0 | 115 | met |
-| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 303 | met |
-| axi_mgr | 101,134 | 0 | 26,349 | 14,400 | 55 | 177.8 | 0.0 | 6.8 | 318.4 | 45.5 | 237/132 | 121-242 | 0 | 0 | 0 | 216 | met |
-| ms_seq | 52,913 | 0 | 14,664 | 7,677 | 52 | 216.1 | 0.0 | 4.5 | 338.0 | 46.8 | 197/107 | 100-200 | 0 | 0 | 0 | 140 | met |
-| ms_decoder | 50,936 | 0 | 10,153 | 5,679 | 56 | 39.1 | 0.0 | 5.4 | 147.6 | 46.5 | 147/80 | 74-151 | 0 | 0 | 0 | 129 | met |
-| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 133 | met |
-| encoder | 52,690 | 0 | 13,001 | 6,983 | 54 | 46.9 | 0.0 | 13.8 | 151.6 | 63.9 | 189/103 | 98-190 | 0 | 0 | 0 | 159 | met |
-| job_engine | 27,162 | 16 | 9,532 | 5,252 | 55 | 16.0 | 0.0 | 8.3 | 134.0 | 43.0 | 253/132 | 66-263 | 0 | 0 | 0 | 116 | met |
-| result_writer | 16,125 | 0 | 3,971 | 2,249 | 57 | 66.5 | 0.0 | 9.7 | 164.5 | 52.9 | 136/72 | 70-139 | 0 | 0 | 0 | 80 | met |
-| regs | 3,132 | 0 | 608 | 403 | 66 | 252.0 | 0.0 | 9.1 | 359.5 | 46.2 | 84/43 | 41-86 | 0 | 0 | 0 | 58 | met |
-| top | 5 | 0 | 665 | 7 | 1 | 12.7 | 0.0 | 10.2 | 86.4 | 71.3 | 0/0 | 0-0 | 0 | 0 | 0 | 51 | met |
+| ms_cnu | 479,019 | 16 | 131,760 | 71,462 | 54 | 214.6 | 0.0 | 21.9 | 703.4 | 39.9 | 643/370 | 166-655 | 0 | 0 | 0 | 663 | met |
+| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 833 | met |
+| ms_pass | 79,511 | 67 | 42,507 | 21,185 | 50 | 47.1 | 0.0 | 8.0 | 291.9 | 36.5 | 533/285 | 138-537 | 0 | 0 | 0 | 152 | met |
+| bf_control | 57,813 | 8 | 19,282 | 10,474 | 54 | 52.1 | 0.0 | 11.5 | 155.5 | 41.7 | 335/177 | 85-347 | 0 | 0 | 0 | 106 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 329 | met |
+| axi_mgr | 101,134 | 0 | 26,349 | 14,400 | 55 | 177.8 | 0.0 | 6.8 | 318.4 | 45.5 | 237/132 | 121-242 | 0 | 0 | 0 | 197 | met |
+| ms_seq | 52,913 | 0 | 14,664 | 7,677 | 52 | 216.1 | 0.0 | 4.5 | 338.0 | 46.8 | 197/107 | 100-200 | 0 | 0 | 0 | 106 | met |
+| ms_shell | 48,822 | 0 | 9,680 | 5,525 | 57 | 47.0 | 0.0 | 8.7 | 152.7 | 56.4 | 147/80 | 76-149 | 0 | 0 | 0 | 107 | met |
+| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 141 | met |
+| encoder | 52,690 | 0 | 13,001 | 6,983 | 54 | 46.9 | 0.0 | 13.8 | 151.6 | 63.9 | 189/103 | 98-190 | 0 | 0 | 0 | 158 | met |
+| job_engine | 27,162 | 16 | 9,532 | 5,252 | 55 | 16.0 | 0.0 | 8.3 | 134.0 | 43.0 | 253/132 | 66-263 | 0 | 0 | 0 | 101 | met |
+| result_writer | 16,467 | 0 | 3,975 | 2,272 | 57 | 50.9 | 0.0 | 9.0 | 154.5 | 58.0 | 125/65 | 64-128 | 0 | 0 | 0 | 68 | met |
+| regs | 3,132 | 0 | 608 | 403 | 66 | 252.0 | 0.0 | 9.1 | 359.5 | 46.2 | 84/43 | 41-86 | 0 | 0 | 0 | 42 | met |
 
-Total: 1,199,108 cells, 188,022 um2 of cells and macros, 2465 s
+Total: 1,596,995 cells, 233,836 um2 of cells and macros, 3003 s
 
-`make pnr` fails, because `bf_core` ends its route with 12 router DRC violations. The
-other thirteen units meet every criterion: every net routed, no router DRC violation, and
-no negative setup or hold slack at WC or at BC. `bf_core` has no row, because 8 of its 12
-violations are shorts, and the extraction of the final report keeps no parasitics for a
-layout with shorts, so its timing after the route is not known. Its routed netlist is
-proved equal to its RTL (*Gate-level runs and equivalence*).
+`make pnr` passes: every one of the thirteen units meets every criterion, with every net
+routed, no router DRC violation, and no negative setup or hold slack at WC or at BC. The
+call took 1,510 s from start to end. It synthesized the units two at a time, then laid
+out `ms_cnu` and `bf_core` side by side and the other eleven units one after another in
+the two slots as they freed. The router of every unit ended its first call with no
+violation, so the further router calls of `route_again.tcl` did not run. The call also had
+a hook that would have run the router's own finishing step on violations left after them.
+It never acted, and it has since been removed, so the call ran exactly the commands of the
+current settings. The times of the rows add up to more than the call because of the two
+slots.
 
-The thirteen routed units add up to 350,791 um2 of core and 188,022 um2 of routed cell
-area, macros included, and the floorplan of `bf_core` adds 83,807 um2 of core, so the
-fourteen units take 434,598 um2 of core. `make synth` gives 211,458 um2 of cell area for
-the whole block, and the units' own syntheses in `make pnr` add up to 213,500 um2
-(*Partition*).
-
-The one call of `make pnr` ran the units in two job slots. In one, `bf_core` was laid out
-at 40% core use, a trial since reverted (below). The other slot took the remaining
-thirteen units one after another, and the last of them ended 2,440 s after the start of
-the call. We stopped the layout of `bf_core` in detailed routing after 5,016 s of the
-call, and the call then printed the table and failed on it. The call ran beside a CI run,
-`make pnr-equiv` and a second layout of `bf_core`. A call in which `bf_core` routes to
-its end takes about as long as the layout of `bf_core` alone, about 6,400 s with the
-further router calls below, and has not been run in one piece.
+The thirteen units take 432,840 um2 of core and 233,836 um2 of routed cell area, macros
+included. `make synth` gives 210,824 um2 of cell area for the whole block, and the units'
+own syntheses in `make pnr` add up to 212,987 um2 (*Partition*). The rows of `ms_cnu`,
+`bf_flip_plane`, `axi_mgr`, `ms_seq`, `code_table`, `encoder`, `job_engine` and `regs`
+equal those of their layouts before the parents were made to only wire, because their RTL
+and settings did not change. `bf_control`, `ms_pass`, `ms_shell` and `result_writer` are
+new layouts of moved or changed logic, and `bf_core` is run 8 below.
 
 #### The flipping core
 
-`bf_core` was laid out six times under the budget counted from reference registers:
+`bf_core` closed on its seventh layout under the budget counted from reference registers,
+and the eighth is the current one. Run 7 was part of an earlier call of `make pnr` on the
+RTL of its time, in which all thirteen units met every criterion (2,393 s), and run 8 is
+part of the call above. The first six ended short:
 
 | Run | Settings | After global routing, WC | Detailed routing | End |
 |---|---|---|---|---|
@@ -653,30 +657,71 @@ further router calls below, and has not been run in one piece.
 | 4 | 50%, as run 2, one call of the router | -3.4 ps | 105 violations after 23 iterations, when the count stopped falling | ended, no timing report |
 | 5 | 50%, as run 4, with further router calls | -3.4 ps | 12 violations after three calls (105, 12, 12) | ended, no timing report |
 | 6 | 50%, placement density 0.52 instead of 0.60 | -20.3 ps | 1,737 violations after 15 iterations | stopped |
+| 7 | 50%, as run 4, weight count with the set moving down a row a cycle (below) | +11.8 ps | 0 violations after one call | met, +90.1 ps at WC, hold +3.5 ps at BC |
+| 8 | 50%, as run 4, weight count through the row select of lane 0 (below) | +11.9 ps | 0 violations after one call | met, +88.5 ps at WC, hold +13.4 ps at BC |
 
-At 40% the global placement kept its target density of 0.60, so the cells took the same
-room as at 50%, only farther from the ports, and the longer wires cost 165 ps of setup
-while the router found more violations, not fewer. The violations of run 4 lie in the
-middle of the core (`5_route_drc.rpt`), under
-cells with many pins such as `OA332x1` and `AO332x1`, at places the router reports as
-having more nets than tracks. A further call of the router starts from the wires already
-laid and clears most of them, so `syn/pnr/route_again.tcl` (`POST_DETAIL_ROUTE_TCL`) calls
-it again, up to four calls in all, while violations remain and their count falls. In
-every other unit the first call ends with none, so the hook does nothing there and their
-rows stand.
+The twelve violations of run 5 were eight shorts, two end-of-line keepouts, one end-of-line
+spacing and one cut spacing, all on one vertical line at x = 142.5 to 143.2 um, the middle
+of the core, between y = 130 and 182 um. To find what narrowed the routing there, we laid
+the core out again to global routing on the RTL and settings of run 4 and read the
+database along that line:
 
-Run 5 went on from the global route of run 4 with the hook, since every step before the
-route gave the same results in runs 2 and 4. Its routed netlist is the same file as that of
-run 4. The steps up to global routing take about 1,400 s and the route with its three calls
-4,983 s, on six cores, so a layout of `bf_core` on the current settings takes about
-6,400 s. The twelve violations that remain are eight shorts, two end-of-line keepouts, one
-end-of-line spacing and one cut spacing, and all lie on one vertical line at x = 142.5 to
-143.2 um, the middle of the core, between y = 130 and 182 um. We have not found what
-narrows the routing there. In run 6 a lower placement density spread the cells further,
-which cost 17 ps of setup after global routing and left more violations at the same
-iteration than run 4, so we stopped it.
+- No pin lies near it. The 4,958 pins sit on the four die edges, 47 to 241 um along each,
+  at one-track spacing, and 4,096 of them are the read and write words of the flip plane.
+  The clock pin is at x = 140.8 um on the top edge and the root buffer of the clock tree at
+  (138.1, 211.1) um, so the wider clock wires end above the line.
+- The line is a pair of M5 power stripes, VSS at x = 142.69 to 142.81 um and VDD at 142.88
+  to 143.00 um, the pair of the platform's grid (one every 5.4 um) nearest the middle of
+  the core. About 3,300 via shapes tie it to the M2 rails in every row, 0.54 um apart, and
+  block M3 and M4 beside it.
+- The middle of the core was short of tracks all round. Global routing ended with 348,096
+  tracks of overflow, M4 at 94.9% and M6 at 97.3% of their capacity, and the horizontal
+  layers worst, while the cells filled only about 30% of the rows in the middle against
+  80% next to the pins. The lanes' flip registers sit in clusters of 2 to 45 um next to
+  the pins of their flip-plane words, and the syndrome bits are spread over the whole
+  core by quarters of the row (about 100 um either way), so every lane reads across the
+  middle.
+- 2,656 nets had a route guide across the strip, nearly all of them horizontal. Traced to
+  their nearest registers, 866 led into the weight count or the zero test of the syndrome
+  (787 into the weight count's row select, 136 of them into that select alone), 663 into
+  the syndrome sets (the lanes' and the loader's updates), 327 into the lanes' flips and
+  271 came from the circulant inputs.
+  The weight count selected one of 20 rows by a counter, a select of all 5,120 bits whose
+  256 row registers were placed around the middle (x = 166 +- 48, y = 135 +- 51 um) to meet
+  the popcount, and its own nets were 5% of the core's wiring.
 
-#### Earlier runs under this budget
+So the narrowing is no single object. It is the most crowded spot of the core, where the
+stripe pair and its vias take the last tracks, and the weight count's select drew bits
+from the whole core into it. Run 7 took the select away: the count read row 0 alone while
+the set moved down a row a cycle through the core's update path. The estimate of global
+placement at its most crowded 5% fell from 1.243 to 1.174 of the horizontal capacity,
+global routing ended with 213,913 tracks of overflow instead of 348,096 (M4 92.7%, M6
+94.3%), and the router ended its first call with no violation. That count cost about
+990 um2 of logic, an XOR and a wider update select on every syndrome bit. Run 8 has the
+current form (*Dungun-LDPC microarchitecture*, *Stop rule*): lane 0, which is idle during
+the count, is given the rows of the counted row's block with zero shifts, and the count
+takes the row from the lane's views. It needs no select of its own and no change of the
+set, and `bf_core` synthesizes to 41,646 um2 against 41,935 um2 with the old select and
+42,539 um2 in run 7. With it, global placement put its most crowded 5% at 1.067 of the horizontal
+capacity, and global routing ended with 24,305 tracks of overflow (M4 75.6%, M6 77.4%) and
+5.80 m of wire, against 348,096 tracks and 7.45 m before run 7 and 213,913 tracks and
+7.08 m in run 7. Neither form changes a result or a cycle. In both runs the router ended its first call
+with no violation, so the further calls of `route_again.tcl` had nothing to do.
+
+We also tried a core 1.12 times taller than wide, on the RTL of run 4, to global routing.
+It lowered the horizontal layers (M4 91.5%, M6 93.6%) but raised the vertical ones, and
+the overflow grew to 377,804 tracks, so the core stays square. A power grid with M5 pairs
+10.8 um apart and clear of the middle was started as a further step and stopped once run 7
+had met, so the core keeps the platform's grid.
+
+### Earlier layouts
+
+The layouts below used the partition of their time, in which `bf_decoder`, `ms_decoder`,
+`ms_datapath` and `top` were units that held logic beside their children, laid out with
+the children as black boxes. Their logic is now in `bf_control`, `ms_shell`, `ms_pass` and
+`result_writer`.
+
+#### Under this budget
 
 An earlier call of `make pnr` on this budget, with the special budgets before the last
 three changes, ran three units at a time on three cores each. Eleven of the thirteen units
@@ -703,7 +748,7 @@ clock tree step, so a port path into a register file gets about 270 ps less than
 share. The memory word of `ms_datapath` is the one that needed more. We have not looked at
 which pins they are in the other units.
 
-### Under the overlapping budget
+#### Under the overlapping budget
 
 The rows below were laid out under the first port budget, in which outputs left by 60%
 of the period and inputs arrived at 40%, with minimum delays of 5% on both sides. They
@@ -782,7 +827,7 @@ from synthesis to the route, mostly in hold buffers. The units ran as separate m
 targets, two or three at a time, while other jobs loaded the machine (load 10 to 30 on 8
 cores), and `bf_decoder` had 2 cores. Their rows add up to 15,964 s.
 
-### Under the port-referenced additive budget
+#### Under the port-referenced additive budget
 
 Before the reference registers, the same shares counted from the edge at each unit's
 clock port. `make pnr` was started once under that budget and stopped after the clock
@@ -818,10 +863,11 @@ models of the kit in `$(FLOW_HOME)` and the register file models of `rtl/macros/
   same test runs at RTL in `make test`.
 
 `make pnr-equiv` reads the layout status file (`PNR_STATUS`), which names for each routed
-unit its top module, the children laid out apart, its synthesized netlist, the stages
-folder of that synthesis and the routed netlist. The equivalence checker proves each routed
-netlist equal to the RTL of its top, with the register file macros and the children laid
-out apart compared at their pins as black boxes. Only a proof counts as a pass. A
+unit its top module, its synthesized netlist, the stages folder of that synthesis and the
+routed netlist. The equivalence checker proves each routed netlist equal to the RTL of its
+top, with the register file macros compared at their pins as black boxes. A routed netlist
+whose ports differ from those of the synthesized one fails before the check. Only a proof
+counts as a pass. A
 difference, an undecided proof, a spent time budget (one hour a unit by default,
 `PNR_EQUIV_BUDGET`) or a missing file fails the unit. The target then checks a copy of the
 smallest proved unit with one AND2 cell turned into an OR2 and fails unless the checker
@@ -829,89 +875,66 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 2 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 2 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 37 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 42 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 12 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 11 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 161 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 133 s |
 
-These figures come from a run on the netlist of the current RTL by `make synth` (101 s),
-on an 8-core machine beside a layout, where the whole of `make gate-sim` took 85 s. The job mix
-holds no estimate.
+These figures come from a run on the netlist of the current RTL by `make synth`, on the
+8-core machine while two layouts and a CI run shared it, which is why the runs took longer
+than their 2 to 42 s on an idle machine. The job mix holds no estimate.
 
-Equivalence of the routed units of *Layout*, *Results* (`make pnr-equiv` over the layout
-status file, which names the latest layout of every unit). The thirteen units of the one
-call of `make pnr` were proved in one call of `make pnr-equiv` (531 s on two threads,
-beside two layouts of `bf_core` and a CI run), and `bf_core` in a call of its own on the
-routed netlist of its run 4, which is the same file as that of run 5. Cells are those of
-the routed unit, and proof time is the checker's alone.
+Equivalence of the routed units of *Layout*, *Results* (`make pnr-equiv` over the status
+file of that call of `make pnr`). All thirteen units were proved in one call of `make
+pnr-equiv` on three threads, and the checker found the planted change in the copy of
+`regs`. Cells are those of the routed unit, and proof time is the checker's alone.
 
-| Unit | Top | Children laid out apart | Routed cells (macros) | Result | Proof time |
-|---|---|---|---|---|---|
-| top | `dgn_top` | the eight units of the top | 5 | proved | 2 s |
-| regs | `dgn_regs` | none | 3,132 | proved | 2 s |
-| code_table | `dgn_code_table` | none | 54,129 (16) | proved | 24 s |
-| job_engine | `dgn_job_engine` | none | 27,162 (16) | proved | 11 s |
-| axi_mgr | `dgn_axi_mgr` | none | 101,134 | proved | 33 s |
-| encoder | `dgn_encoder` | none | 52,690 | proved | 42 s |
-| result_writer | `dgn_result_writer` | none | 16,125 | proved | 13 s |
-| ms_seq | `dgn_layer_seq` | none | 52,913 | proved | 25 s |
-| ms_decoder | `dgn_ms_decoder` | `dgn_layer_seq`, `dgn_ms_datapath` | 50,936 | proved | 23 s |
-| ms_datapath | `dgn_ms_datapath` | `dgn_ms_cnu` | 83,376 (67) | proved | 33 s |
-| ms_cnu | `dgn_ms_cnu` | none | 479,019 (16) | proved | 228 s |
-| bf_decoder | `dgn_bf_decoder` | `dgn_bf_core`, `dgn_bf_flip_plane` | 58,732 (8) | proved | 25 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | none | 219,755 | proved | 69 s |
-| bf_core | `dgn_bf_core` | none | 429,436 | proved | 303 s |
-| planted change in a copy of top | `dgn_top` | | | caught, exit 1 | 2 s |
-| planted change in a copy of bf_core | `dgn_bf_core` | | | caught, exit 1 | 371 s |
+| Unit | Top | Routed cells (macros) | Result | Proof time |
+|---|---|---|---|---|
+| ms_cnu | `dgn_ms_cnu` | 479,019 (16) | proved | 124 s |
+| ms_pass | `dgn_ms_pass` | 79,511 (67) | proved | 16 s |
+| bf_core | `dgn_bf_core` | 404,448 | proved (reference findings: x) | 127 s |
+| bf_control | `dgn_bf_control` | 57,813 (8) | proved (reference findings: x) | 21 s |
+| axi_mgr | `dgn_axi_mgr` | 101,134 | proved | 33 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | 219,755 | proved | 39 s |
+| ms_seq | `dgn_layer_seq` | 52,913 | proved (reference findings: x) | 19 s |
+| ms_shell | `dgn_ms_shell` | 48,822 | proved (reference findings: x) | 18 s |
+| code_table | `dgn_code_table` | 54,129 (16) | proved | 11 s |
+| encoder | `dgn_encoder` | 52,690 | proved (reference findings: x) | 15 s |
+| job_engine | `dgn_job_engine` | 27,162 (16) | proved | 5 s |
+| result_writer | `dgn_result_writer` | 16,467 | proved (reference findings: x) | 6 s |
+| regs | `dgn_regs` | 3,132 | proved | 1 s |
+| planted change in a copy of regs | `dgn_regs` | | caught, exit 1 | 4 s |
 
-The references of `dgn_bf_decoder`, `dgn_layer_seq`, `dgn_ms_decoder`, `dgn_encoder` and
-`dgn_result_writer` hold an unknown constant (x). Their proofs keep such an x free, so the
-netlist had to agree whatever value it takes.
+The references of `dgn_bf_core`, `dgn_bf_control`, `dgn_layer_seq`, `dgn_ms_shell`,
+`dgn_encoder` and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such
+an x free, so the netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes. The layout of `bf_core` ends with router DRC
-violations, as listed below, and every other target is met.
+Every test of `make test` passes, and every target and release criterion is met.
 
 Features not built yet, weaknesses and open checks:
 
 - The later work of the requirements other than the read-threshold estimate is not built:
   two sectors interleaved in the min-sum pipeline, XOR parity recovery across dies, an
   error-floor post-processor and an 8 KiB codeword.
-- `make pnr` fails on `bf_core`, after six layouts under the port budget counted from
-  reference registers (*Layout*, *The flipping core*). Its best figures are -3.4 ps of
-  setup at WC after global routing, at 50% core use, and 12 router DRC violations after
-  three router calls, eight of them shorts, all on one vertical line in the middle of its
-  core. With shorts the final report keeps no parasitics, so its timing after the route
-  is not known. A lower core use and a lower placement density both made it worse. A
-  split of its eight lanes, or a look at what narrows the routing on that line, is the
-  next step. Under the overlapping budget its routed layout, on the RTL before the
-  syndrome sets moved into it, missed by 114.6 ps.
 - The layout is checked unit by unit. The rules for assembling the units (the clock at
   every unit's reference register within 50 ps at WC and at BC, wires between units
   within 200 ps, and the block's own ports counted from the references) are not checked
   by any layout of the whole block (*Port budget*).
-- `make pnr` has not run in one piece on the current settings. Its last call laid out the
-  thirteen other units in 2,440 s and `bf_core` at 40% core use, a trial since reverted,
-  which we stopped after 5,016 s. `bf_core` on the current settings was laid out in two
-  steps (run 4, then run 5 from its global route), about 6,400 s in all.
 - Some clock trees clock a few register pins well before the unit's reference, up to
-  201 ps at BC in `ms_cnu`. In `ms_datapath` these are its register files, about 270 ps
+  201 ps at BC in `ms_cnu`. In `ms_pass` these are its register files, about 270 ps
   before its flops at WC, so a port path into them has that much less than its share.
   The budget of the memory word was split for it.
-- `ms_datapath` drives 1,024 bits of `app_rdata_o` that the min-sum shell never reads
-  (`make pnr-budget` lists them). The block's synthesis removes them, but in the layout
-  they keep output ports and their part of the read select.
-- `ms_cnu` (479,019 routed cells) and `bf_core` (429,436) stay above the size we aim at
+- `ms_cnu` (479,019 routed cells) and `bf_core` (404,448) stay above the size we aim at
   for one layout. A split into lane slices is not done for either.
-- The units with black boxes still need `scripts/pnr_ports.py` and
-  `scripts/netlist_rebox.py`, because `dgn_bf_decoder`, `dgn_ms_decoder` and
-  `dgn_ms_datapath` hold logic beside their laid-out children.
 - The worst slack of `make synth` before placement moves with the nets of high fanout that
-  synthesis leaves unbuffered for the layout: +147.8 ps now, in the code table, and
-  -111.1 ps in the job engine on the RTL before the flipping core kept its set register
-  copy apart. The synthesis estimate of the layout, which counts those buffers, meets the
-  clock with 269 ps to spare.
+  synthesis leaves unbuffered for the layout: +16.1 ps now, into a flip register of the
+  flipping core, +147.8 ps on the RTL before its new weight count, and -111.1 ps in the
+  job engine on the RTL before the flipping core kept its set register copy apart. The
+  synthesis estimate of the layout, which counts those buffers, meets the clock with
+  266 ps to spare.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
   again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
@@ -919,7 +942,7 @@ Features not built yet, weaknesses and open checks:
   a min-sum write burst is on W, or a memory that returns bursts out of order. Only the
   in-order case at a fixed latency is measured. The min-sum engine waits without bound
   while the fast path leaves no gaps on a channel.
-- The storage count is 766,391 bits, 1,609 under the limit, so no store can move from
+- The storage count is 766,366 bits, 1,634 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
@@ -954,9 +977,6 @@ Features not built yet, weaknesses and open checks:
 - Mutant M30 (the reset value of the core's word register) is waived. `make formal-m30`
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
-- In the routed netlist of a unit with black boxes, the box pins are ports named
-  `<instance>__<pin>__<bit>`, and a wire from a box straight to another box or to a block
-  port belongs to no unit.
 - The gate-level runs simulate the netlist before placement, without delays, and their
   job mix holds no estimate.
 - The job engine's proof covers safety only: nothing is lost, doubled or answered without
