@@ -117,10 +117,9 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone with an empty home folder it took 31 min from start
-to end on an otherwise idle 8-core machine, `make mutants` included, 83 min at a lower
-priority beside two or three layouts, and 36 min at a lower priority beside one call of
-`make pnr` and its equivalence check. Most of it goes to the Verilator coverage runs of the top-level tests and the
+CI runs `.ci/run`. On a clean clone of the current tree with an empty home folder it took
+20 min from start to end on an otherwise idle 8-core machine, `make mutants` included, and
+36 min at a lower priority beside one call of `make pnr` and its equivalence check. Most of it goes to the Verilator coverage runs of the top-level tests and the
 layer sequencer's proofs, which run beside them. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
