@@ -236,8 +236,9 @@ Submission entry
 ----------------
 
 The entry is 16 little-endian dwords. Reserved bits are ignored, and so are fields the
-opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST and LLR, and an
-estimate ignores FIRST, LAST, SCHED, CRC and LLR).
+opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST, LLR, NSRC and
+CHECK, an estimate ignores FIRST, LAST, SCHED, CRC, LLR, NSRC and CHECK, a decode ignores NSRC
+and CHECK, and an XOR job ignores SLOT, FIRST, LAST, NIMG, SCHED, PQ and LLR).
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +251,7 @@ estimate ignores FIRST, LAST, SCHED, CRC and LLR).
    * - 0
      - 7:0
      - OPCODE
-     - ``0x01`` encode, ``0x02`` decode, ``0x03`` estimate
+     - ``0x01`` encode, ``0x02`` decode, ``0x03`` estimate, ``0x04`` XOR
    * - 0
      - 31:16
      - CID
@@ -275,6 +276,14 @@ estimate ignores FIRST, LAST, SCHED, CRC and LLR).
      - 17:16
      - SCHED
      - Flip threshold schedule, selects ``BF_SCHED0`` to ``BF_SCHED3``
+   * - 1
+     - 30:24
+     - NSRC
+     - Sources of an XOR job, 1 to 64
+   * - 1
+     - 31
+     - CHECK
+     - An XOR job compares its CRC with CRC
    * - 2
      - 2:0
      - SIZE
@@ -290,16 +299,17 @@ estimate ignores FIRST, LAST, SCHED, CRC and LLR).
    * - 3
      - 31:0
      - CRC
-     - Expected CRC-32 of a decode
+     - Expected CRC-32 of a decode or of an XOR job with CHECK set
    * - 4, 5
      - 63:0
      - IMG0
-     - Image 0 of a decode or an estimate, or source of an encode (40-bit address in a
-       64-bit field)
+     - Image 0 of a decode or an estimate, source of an encode, or source 0 of an XOR job
+       (40-bit address in a 64-bit field)
    * - 6, 7
      - 63:0
      - IMGLIST
-     - Address of a 32-byte list of four 64-bit addresses, images 1 to 4
+     - Address of a list of 64-bit addresses: images 1 to 4 (32 bytes), or sources 1 to
+       NSRC - 1 of an XOR job
    * - 8, 9
      - 63:0
      - DST
@@ -319,7 +329,7 @@ Descriptor checks
 A fetched entry is checked before any data access. An entry that fails completes
 at once as ``BAD_DESC``, with no data access and no use count. The checks are:
 
-* OPCODE is not 1, 2 or 3,
+* OPCODE is not 1, 2, 3 or 4,
 * MQ > 8 or PQ > 32,
 * IMG0 or DST is not 32-byte aligned, or has a bit set in 63:40,
 * the destination range overlaps the source range (for a decode
@@ -342,6 +352,10 @@ A decode is also a bad descriptor when:
 * NIMG is 0 or above 5,
 * LAST is 2 (soft) and NIMG is 1,
 * NIMG > 1 and IMGLIST is not 32-byte aligned or has a bit set in 63:40.
+
+An XOR job is checked by its own rules in place of the address and overlap checks above
+(see `XOR jobs`_), and names no slot, so it never completes as ``BAD_SLOT`` and takes no use
+count.
 
 An entry that passes these checks but names a slot whose ``SLOT_STATUS.ENABLED`` is 0 at
 fetch completes at once as ``BAD_SLOT``, with no data access and no use count.
@@ -404,7 +418,8 @@ Completion entry
    * - 2
      - 31:0
      - CRC
-     - Decode: CRC-32 of the data written. Encode: CRC-32 of the input data and metadata
+     - Decode and XOR job: CRC-32 of the data written. Encode: CRC-32 of the input data and
+       metadata
    * - 3
      - 11:0
      - SQ_HEAD
@@ -418,14 +433,15 @@ Completion entry
      - 
      - Written as 0
 
-STAGE is 0 for encodes, estimates and jobs that complete at fetch.
+STAGE is 0 for encodes, estimates, XOR jobs and jobs that complete at fetch.
 
 Job statuses
 ------------
 
 A decode completes as ``OK`` only when its syndrome is zero and its CRC matches. An
-estimate never completes as ``OK``, and a decode never as ``ESTIMATED``. Counts and CRC
-not named in the table are 0.
+estimate never completes as ``OK``, and a decode never as ``ESTIMATED``. An XOR job with
+CHECK set completes as ``OK`` only when the CRC of the bytes it wrote matches CRC. Counts
+and CRC not named in the table are 0.
 
 .. list-table::
    :header-rows: 1
@@ -478,6 +494,9 @@ not named in the table are 0.
      - ``ESTIMATED``
      - Holds the estimate record
      - SYNDROME = LEAST of the record
+
+An XOR job uses ``OK``, ``CRC_MISMATCH``, ``ABORTED``, ``READ_ERROR``, ``WRITE_ERROR`` and
+``BAD_DESC`` with the meanings given in `XOR outcomes`_.
 
 When a stage meets several of these outcomes, the first in this order is reported:
 ``BAD_DESC``, ``ABORTED``, ``READ_ERROR``, ``UNCORRECTABLE``, ``WRITE_ERROR``, then
@@ -837,6 +856,124 @@ single write beat. An estimate of NIMG images therefore costs the fast path at m
 NIMG sector loads plus the list read latency, and writes 32 bytes where a decode writes
 S + M.
 
+XOR jobs
+========
+
+An XOR job (opcode 4) builds the byte-wise XOR of 1 to 64 buffers of user data. The
+controller uses it across the sectors of a stripe: on the write path it builds the user
+data of a parity sector, which an ordinary encode job then encodes, and on the read path
+it rebuilds a lost member from the corrected data of the others and of the parity sector.
+The job runs on the min-sum engine, waits in the min-sum queue in order with min-sum
+stages, and holds one tag until its completion. It names no code slot and takes no use
+count.
+
+Sources and destination
+-----------------------
+
+Each source is a buffer of S + M bytes, data then metadata, the layout a decode writes to
+its destination. Source 0 is at IMG0, and source j (1 to NSRC - 1) is at list entry j - 1,
+the 64-bit little-endian address at IMGLIST + 8 (j - 1). The list holds NSRC - 1 entries.
+It is read in 32-byte beats of four entries as the job goes, and the entries of its last
+beat beyond entry NSRC - 2 are ignored. PQ is ignored, and so is the code slot.
+
+Byte i of the destination (0 <= i < S + M) is the XOR of byte i of every source. The job
+writes exactly those S + M bytes at DST. Every source and list read completes before the
+first destination write, so the destination may overlap a source or the list.
+
+Checks
+------
+
+At fetch an XOR job completes at once as ``BAD_DESC``, with no data access, when:
+
+* NSRC is 0 or above 64,
+* MQ > 8,
+* IMG0 or DST is not 32-byte aligned, has a bit set in 63:40, or its buffer
+  ``[A, A + S + M)`` ends above 2^40,
+* NSRC > 1 and IMGLIST is not 32-byte aligned, has a bit set in 63:40, or the list
+  ``[IMGLIST, IMGLIST + 8 (NSRC - 1))`` ends above 2^40.
+
+An XOR job has no overlap check. Each list entry in use is checked when its beat arrives,
+by the rule for IMG0 above (32-byte aligned, bits 63:40 clear, the buffer ending at or
+below 2^40). A failing entry ends the job as ``BAD_DESC``: the engine requests no further
+read, the reads in flight drain and their beats are dropped, and nothing is written.
+Sources before the failing entry may have been read.
+
+Processing
+----------
+
+The engine reads the sources in order, each as one transfer of B = ceil((S + M) / 32)
+beats, with the list beats among them. All its reads use one read ID, with at most two
+bursts of at most 16 beats outstanding, so their data returns in the order requested.
+Source 0 is written into the accumulator, one bit of every APP memory word of the
+information columns, and every later source is XORed into it in place at one column a
+cycle. Bytes of the last beat beyond S + M are cleared, and columns beyond the last
+information column are never read or written.
+
+After the last column of the last source, an output pass streams the accumulator through
+the min-sum output path, which computes CRC-32 over the S + M bytes and writes them to DST
+in bursts through the min-sum write client. There are no iterations, messages or count
+pass.
+
+XOR outcomes
+------------
+
+When a job meets several outcomes, the first in this order is reported: ``BAD_DESC``,
+``ABORTED``, ``READ_ERROR``, ``WRITE_ERROR``, then ``OK`` or ``CRC_MISMATCH``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Status
+     - Destination
+     - Completion fields
+   * - ``OK``
+     - Holds the S + M bytes of the XOR
+     - CRC of the written bytes. With CHECK set it equals CRC
+   * - ``CRC_MISMATCH``
+     - Holds the S + M bytes of the XOR
+     - CRC of the written bytes, which differs from CRC. Only with CHECK set
+   * - ``ABORTED``
+     - Untouched, except when the abort met the start of the output pass
+       (`Concurrent requests`_)
+     - None
+   * - ``READ_ERROR``
+     - Untouched
+     - None
+   * - ``WRITE_ERROR``
+     - Undefined within its range
+     - None
+   * - ``BAD_DESC``
+     - Untouched
+     - None
+
+STAGE, ITERATIONS, CORRECTED and SYNDROME are 0. A read error on a source or on a list beat
+ends the job as ``READ_ERROR``: no further read is requested, the reads in flight drain
+and nothing is written. Entries of a list beat with an error response are not checked.
+
+An abort that finds the job before its output pass begins stops its read requests at once.
+The beats still due are dropped, and the job completes as ``ABORTED`` once they have
+drained. The job's result is committed when its output pass begins, so an abort after that
+is ``LATE`` and the job completes normally (`Abort`_).
+
+The engine takes its next job only when no read of the previous one is in flight, so no
+beat of one job reaches another. XOR jobs are not counted in the ``STAT_*`` registers.
+
+Engine time
+-----------
+
+An XOR job holds the min-sum engine for its reads, paced by memory, and one output pass.
+Let R be the cycles from a read burst's AR handshake to its first R beat, and K the job's
+read bursts, K <= NSRC (ceil(B / 16) + 1) + ceil((NSRC - 1) / 4). With a memory that then
+delivers each burst's beats back to back, accepts writes without wait and answers each
+write within R cycles, and with no other client on the channels, the engine accepts the
+job and answers it within
+
+  T = (K + 2) (R + 24) + 2 B + 64 cycles.
+
+Min-sum stages queued behind it wait that long. Under a busy fast path the engine's reads
+and writes go after the fast path's, within the bound of `Min-sum wait bound`_.
+
 AXI usage
 =========
 
@@ -894,14 +1031,15 @@ Ordering and limits:
   ``m_axi_awready_i``. W bursts keep the order of their AW addresses, with no beats of
   another burst in between,
 * read arbitration is loader, ring fetch, encoder, min-sum in that priority, with at most
-  two min-sum bursts outstanding,
+  two min-sum bursts outstanding, except for the grant of `Min-sum wait bound`_,
 * a min-sum read burst is also held back while the loader or the ring fetch has a
   transfer waiting or bursts not yet issued, while a ring fetch burst is outstanding, and
   while a bit-flipping sector waits to load and one of the fast path's two input buffers
   is free or holds a sector that is being reported or written out,
 * write arbitration is per burst, fast path, completion, encoder, min-sum in that
   priority, and a min-sum write burst is also held back while the fast path has a write
-  transfer waiting, bursts not yet issued or beats buffered,
+  transfer waiting, bursts not yet issued or beats buffered, except for the grant of
+  `Min-sum wait bound`_,
 * responses are matched by ID, and responses with different IDs may arrive in any order
   AXI4 allows, including R beats of different IDs interleaved,
 * ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy.
@@ -920,6 +1058,30 @@ Error responses:
   the response of its first failing beat. A write burst counts once, with its B response.
 
 A job that failed still drains the reads and writes it issued before it completes.
+
+Min-sum wait bound
+------------------
+
+The min-sum engine (decode stages and XOR jobs) has the lowest priority on both channels,
+so a fast path that keeps a request on a channel in every cycle would hold it back for
+ever. Each channel therefore counts the cycles in which a min-sum burst is ready and not
+granted. A min-sum read burst is ready when its transfer has a burst left to issue and
+fewer than two min-sum read bursts are outstanding, and a min-sum write burst is ready
+when all its data is buffered. The count restarts at 0 when a min-sum burst is granted
+and when no min-sum burst is ready.
+
+When the count of a channel reaches ``MS_WAIT`` = 2,048 cycles, the next burst granted on
+that channel is the waiting min-sum burst, ahead of every other client and whatever the
+hold-back rules above say. Only that one burst goes first, and the count then starts
+again. The limit of 16 outstanding bursts per direction still applies.
+
+A min-sum burst therefore waits at most ``MS_WAIT`` cycles plus the time until the
+channel can take a burst (a free slot of the 16 outstanding, and for writes the end of
+the W burst in progress). Under a saturated channel the fast path gives up at most one
+burst of at most 16 beats in every ``MS_WAIT`` cycles, under 1% of the channel. Under the
+conditions of the fast-path target (80-cycle read latency, random backpressure, sectors
+back to back) the fast path leaves gaps often enough that no min-sum burst waits that
+long, so the fast path never yields a cycle.
 
 Registers
 =========
@@ -1254,7 +1416,7 @@ abort came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR
 ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up their CORRECTED and
 ITERATIONS fields. When both decoders hand over a result in the same cycle, both are
 counted. A ``BAD_DESC`` from the image-list check counts in ``STAT_DECODES`` only. Jobs
-that complete at fetch are not counted.
+that complete at fetch and XOR jobs are not counted.
 
 ERR_INFO
 --------
@@ -1493,7 +1655,8 @@ tags at once.
 * Each matching tag whose result is not yet committed is marked aborted, and the status
   becomes FOUND. A result is committed in the cycle the engine accepts the unit's
   response handshake for the tag. Jobs that complete at fetch (``BAD_DESC``,
-  ``BAD_SLOT``, pending abort) are committed at fetch.
+  ``BAD_SLOT``, pending abort) are committed at fetch. An XOR job is committed in the
+  cycle its output pass begins.
 * If tags matched but all were committed, the status becomes LATE and the jobs complete
   normally.
 * If no tag matched, PENDING is set and the current ``SQ_TAIL`` is latched. The first
@@ -1520,6 +1683,9 @@ entry always gets one completion.
    * - The engine accepting the job's response
      - Order free. Either FOUND with ``ABORTED``, or LATE with the normal completion.
        ABORT_STATUS always agrees with the completion.
+   * - The start of an XOR job's output pass
+     - Order free. Either FOUND with ``ABORTED``, the destination untouched or holding the
+       result, or LATE with the normal completion
    * - The engine committing an estimate that ends at its list (read error or bad entry)
      - Order free. Either FOUND with ``ABORTED``, or LATE with the list's outcome. Once the
        completion is written and the tag is free, the abort finds no tag, as below.

@@ -428,6 +428,8 @@ module dgn_job_dispatch
           geom: read_desc.geom,
           stage: read_soft_q ? STAGE_SOFT : STAGE_HARD,
           nimg: read_desc.nimg,
+          nsrc: '0,
+          check: 1'b0,
           img0: {read_desc.img0, LINE_LSB'(0)},
           imglist: {read_desc.imglist, LINE_LSB'(0)},
           dst: {read_desc.dst, LINE_LSB'(0)},

@@ -67,6 +67,7 @@ module dgn_job_engine
     input  logic         ms_rsp_valid_i,
     input  dgn_job_rsp_t ms_rsp_i,
     output logic         ms_rsp_ready_o,
+    input  logic         ms_xor_commit_i,  // the running XOR job's output pass begins
 
     output logic             abort_tag_valid_o,
     output logic [TAG_W-1:0] abort_tag_o
@@ -557,7 +558,7 @@ module dgn_job_engine
 
   // The AXI manager idle flag is combined with this unit's idle by the registers
   logic unused_inputs;
-  assign unused_inputs = axi_idle_i;
+  assign unused_inputs = ^{axi_idle_i, ms_xor_commit_i};
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(FpRspReadyKnown_A, fp_rsp_ready_o)

@@ -17,6 +17,8 @@ module dgn_ms_decoder
     input  logic                     rsp_ready_i,
     input  logic                     abort_tag_valid_i,
     input  logic         [TAG_W-1:0] abort_tag_i,
+    output logic                     rsp_xor_o,     // the response is an XOR job's
+    output logic                     xor_commit_o,  // the running XOR job's output pass begins
 
     // Code table
     output logic                        ct_req_valid_o,
@@ -90,6 +92,8 @@ module dgn_ms_decoder
       .rsp_valid_o      (rsp_valid_o),
       .rsp_o            (rsp_o),
       .rsp_ready_i      (rsp_ready_i),
+      .rsp_xor_o        (rsp_xor_o),
+      .xor_commit_o     (xor_commit_o),
       .abort_tag_valid_i(abort_tag_valid_i),
       .abort_tag_i      (abort_tag_i),
       .rd_req_valid_o   (rd_req_valid_o),

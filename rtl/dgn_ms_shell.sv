@@ -22,6 +22,8 @@ module dgn_ms_shell
     input  logic                     rsp_ready_i,
     input  logic                     abort_tag_valid_i,
     input  logic         [TAG_W-1:0] abort_tag_i,
+    output logic                     rsp_xor_o,
+    output logic                     xor_commit_o,
 
     // Read client
     output logic       rd_req_valid_o,
@@ -280,6 +282,8 @@ module dgn_ms_shell
   end
 
   assign busy_o         = state_q != MS_IDLE;
+  assign rsp_xor_o      = 1'b0;
+  assign xor_commit_o   = 1'b0;
   assign rsp_valid_o    = state_q == MS_RESPOND;
 
   // SEQUENCER AND DATAPATH

@@ -73,6 +73,11 @@ package dgn_pkg;
   localparam int unsigned ROW_SYND_W = 9;  // unsatisfied checks of one row, 0..256
   localparam int unsigned MS_ROW_BOUND = 16;  // cycles a row may add to a pass in the release bound
 
+  // XOR jobs
+  localparam int unsigned XOR_SOURCES_MAX = 64;
+  localparam int unsigned SRC_COUNT_W = 7;  // sources of a job, 1..64
+  localparam int unsigned LIST_BEAT_ENTRIES = COL_BYTES / 8;  // 64-bit addresses a list beat
+
   // Soft-bit tables in APP units (8 units per unit of LLR). Message code i stands for
   // 2 atanh((2i + 1) / 32), and |Q| takes code i when it reaches MS_QUANT_EDGE[i], the
   // rounded 2 atanh(i / 16). Channel magnitude j stands for 2 atanh((2j + 1) / 16).
@@ -110,6 +115,8 @@ package dgn_pkg;
   localparam int unsigned RD_CLIENTS = 4;
   localparam int unsigned WR_CLIENTS = 4;
   localparam int unsigned MS_RD_MAX_OUTSTANDING = 2;
+  localparam int unsigned MS_WAIT = 2048;  // cycles a ready min-sum burst waits before it goes first
+  localparam int unsigned MS_WAIT_W = $clog2(MS_WAIT + 1);
 
   // Read clients (ID[3:2])
   localparam int unsigned RD_RING = 0;
@@ -238,13 +245,15 @@ package dgn_pkg;
   typedef enum logic [7:0] {
     OP_ENCODE   = 8'h01,
     OP_DECODE   = 8'h02,
-    OP_ESTIMATE = 8'h03
+    OP_ESTIMATE = 8'h03,
+    OP_XOR      = 8'h04
   } dgn_opcode_e;
 
   typedef enum logic [1:0] {
     STAGE_BF   = 2'd0,
     STAGE_HARD = 2'd1,
-    STAGE_SOFT = 2'd2
+    STAGE_SOFT = 2'd2,
+    STAGE_XOR  = 2'd3   // min-sum engine command kind only, never a completion's STAGE
   } dgn_stage_e;
 
   typedef enum logic [3:0] {
@@ -293,7 +302,9 @@ package dgn_pkg;
     logic [MQ_W-1:0] mq;
     logic [0:0] dw2_rsvd_b;
     logic [SIZE_W-1:0] size;
-    logic [13:0] dw1_rsvd_c;
+    logic check;  // XOR: compare the CRC
+    logic [SRC_COUNT_W-1:0] nsrc;  // XOR: sources
+    logic [5:0] dw1_rsvd_c;
     logic [1:0] sched;
     logic [0:0] dw1_rsvd_b;
     logic [2:0] nimg;
@@ -409,14 +420,16 @@ package dgn_pkg;
     logic [AXI_ADDR_W-1:0] dst;
   } dgn_enc_cmd_t;
 
-  // Min-sum job, one stage
+  // Min-sum job, one stage or one XOR job
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [SLOT_W-1:0] slot;
     dgn_slot_cfg_t code;
     dgn_geom_t geom;
-    dgn_stage_e stage;  // STAGE_HARD or STAGE_SOFT
+    dgn_stage_e stage;  // STAGE_HARD, STAGE_SOFT or STAGE_XOR
     logic [NIMG_W-1:0] nimg;
+    logic [SRC_COUNT_W-1:0] nsrc;  // XOR: sources, img0 is source 0 and imglist the others
+    logic check;  // XOR: OK only on a matching CRC
     logic [AXI_ADDR_W-1:0] img0;
     logic [AXI_ADDR_W-1:0] imglist;
     logic [AXI_ADDR_W-1:0] dst;

@@ -42,7 +42,8 @@ module dgn_result_writer
     // Min-sum results as the job engine takes them
     input logic         ms_stat_valid_i,
     input logic         ms_stat_ready_i,
-    input dgn_job_rsp_t ms_stat_rsp_i
+    input dgn_job_rsp_t ms_stat_rsp_i,
+    input logic         ms_stat_xor_i  // an XOR job's response, never counted
 );
 
   localparam int unsigned COL_BUF_DEPTH = 4;  // covers the read latency and the credit return
@@ -762,7 +763,8 @@ module dgn_result_writer
 
   logic unused_counts;
   assign unused_counts = ^{
-    buf_count, result_count, out_job_count, track_count, least_count, least_in_ready, job_i.plane
+    buf_count, result_count, out_job_count, track_count, least_count, least_in_ready, job_i.plane,
+    ms_stat_xor_i
   };
 
   // ASSERTIONS

@@ -134,6 +134,8 @@ module dgn_top
   logic                              ms_rsp_valid;
   dgn_job_rsp_t                      ms_rsp;
   logic                              ms_rsp_ready;
+  logic                              ms_rsp_xor;
+  logic                              ms_xor_commit;
   logic                              ms_busy;
   logic                              abort_tag_valid;
   logic             [     TAG_W-1:0] abort_tag;
@@ -286,6 +288,7 @@ module dgn_top
       .ms_rsp_valid_i   (ms_rsp_valid),
       .ms_rsp_i         (ms_rsp),
       .ms_rsp_ready_o   (ms_rsp_ready),
+      .ms_xor_commit_i  (ms_xor_commit),
       .abort_tag_valid_o(abort_tag_valid),
       .abort_tag_o      (abort_tag)
   );
@@ -353,6 +356,7 @@ module dgn_top
       .ms_stat_valid_i(ms_rsp_valid),
       .ms_stat_ready_i(ms_rsp_ready),
       .ms_stat_rsp_i  (ms_rsp),
+      .ms_stat_xor_i  (ms_rsp_xor),
       .stats_o        (stats)
   );
 
@@ -400,6 +404,8 @@ module dgn_top
       .rsp_ready_i      (ms_rsp_ready),
       .abort_tag_valid_i(abort_tag_valid),
       .abort_tag_i      (abort_tag),
+      .rsp_xor_o        (ms_rsp_xor),
+      .xor_commit_o     (ms_xor_commit),
       .ct_req_valid_o   (ct_ms_valid),
       .ct_req_slot_o    (ct_ms_slot),
       .ct_req_col_o     (ct_ms_col),
