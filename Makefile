@@ -164,7 +164,8 @@ TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full
   crc_mismatch reset bad_desc throughput random spec ms_hard ms_soft escalate ms_layer_share \
   ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft ct_window_wait gate_mix \
   est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
-  est_throughput
+  est_throughput xor_stripe xor_mismatch xor_sizes xor_errors xor_abort xor_bad xor_reorder ms_wait \
+  xor_random xor_reset
 
 define top_test
 TOP_TESTS += top_$(1)

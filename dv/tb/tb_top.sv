@@ -902,6 +902,8 @@ module tb_top;
   `include "tb_tests_ms.svh"
   `include "tb_tests_gate.svh"
   `include "tb_tests_est.svh"
+  `include "tb_tests_xor.svh"
+  `include "tb_tests_xor_load.svh"
 
   // TEST SELECTION
   // Each test runs in an initial block of its own. Verilator inlines every task, and one block
@@ -940,7 +942,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput", "test_xor_stripe", "test_xor_mismatch", "test_xor_sizes", "test_xor_errors", "test_xor_abort", "test_xor_bad", "test_xor_reorder", "test_ms_wait", "test_xor_random", "test_xor_reset"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -995,6 +997,16 @@ module tb_top;
   `TB_TEST(test_est_mix, "test_est_mix")
   `TB_TEST(test_est_throughput, "test_est_throughput")
   `TB_TEST(test_est_err_after_halt, "test_est_err_after_halt")
+  `TB_TEST(test_xor_stripe, "test_xor_stripe")
+  `TB_TEST(test_xor_mismatch, "test_xor_mismatch")
+  `TB_TEST(test_xor_sizes, "test_xor_sizes")
+  `TB_TEST(test_xor_errors, "test_xor_errors")
+  `TB_TEST(test_xor_abort, "test_xor_abort")
+  `TB_TEST(test_xor_bad, "test_xor_bad")
+  `TB_TEST(test_xor_reorder, "test_xor_reorder")
+  `TB_TEST(test_ms_wait, "test_ms_wait")
+  `TB_TEST(test_xor_random, "test_xor_random")
+  `TB_TEST(test_xor_reset, "test_xor_reset")
 
   // ESTIMATE COVER POINTS
   // Each fires in the cycle after take_completion counted a record or outcome.
