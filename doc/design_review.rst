@@ -13,7 +13,10 @@ from a review of the layout budget and the read-threshold estimate, and rows 34 
 from a review of the estimate job's design, the partition of the bit-flipping decoder and
 the port budget. Row 42 was found by layout runs under that budget, and rows 43 to 51
 come from a review of its replacement, which counts every unit's port delays from a
-reference register of the unit.
+reference register of the unit. Rows 52 to 55 come from a review of XOR parity recovery
+and the min-sum wait bound. That reviewer also recounted the storage, the spacing of the
+read-modify-write at the smallest sector and the wait bound under the fast-path target
+conditions, and found no fault there.
 
 .. list-table::
    :header-rows: 1
@@ -453,3 +456,43 @@ reference register of the unit.
      - The hook legalizes and checks placement after each repair, and the table takes the
        reference arrivals from the timing of the routed unit.
      - ``syn/pnr/clock_reference.tcl``, ``syn/pnr/unit_report.tcl``
+   * - 52
+     - A 64-source 4 KiB XOR (8,320 read beats) beside back-to-back 4 KiB sectors at
+       80-cycle latency. With long min-sum bursts every sector load queues behind up to 256
+       min-sum beats on R, about 884 cycles a sector (1.85 GB/s) against the 546-cycle
+       budget. A cap in bursts is no cap in beats
+     - Serious
+     - The min-sum reader keeps at most two bursts of at most 16 beats in flight (32 beats),
+       as its reads already were, and the fast-path throughput is measured with an XOR job
+       in flight.
+     - ``make test-top_throughput``, which runs a 64-source 4 KiB + 64 B XOR job beside the
+       sectors
+   * - 53
+     - Min-sum reads on several IDs return out of order or interleaved and corrupt the
+       in-place accumulator. Source 0 at S = 512 crosses a 4 KiB page and splits into bursts
+       A and B, source 1's burst C returns before B, and B's plain first write erases
+       source 1's share. Image 0 of a soft decode at small sizes is hit the same way
+     - Serious
+     - Every min-sum read uses one read ID, so the memory returns its bursts in order and
+       never interleaves them, and an assertion checks that its beats arrive in issue order.
+     - test_xor_reorder (a memory that reorders and interleaves across IDs, with that XOR
+       job and a soft decode whose image 0 crosses 4 KiB), the beat-order assertion of the
+       min-sum reader
+   * - 54
+     - An 8-source XOR at S = 512 is aborted after source 3 with source 4's burst in flight,
+       and a soft decode is next in the queue. Its first beats are source 4's
+     - Serious
+     - An abort stops new requests at once, late beats are dropped, and the engine takes a
+       job only with no read in flight.
+     - test_xor_abort (an abort with reads in flight followed by a queued soft decode and a
+       queued XOR job), the min-sum unit test, and the start assertion of the min-sum engine
+   * - 55
+     - An XOR of three sources without check whose list entry 2 lies 16 bytes off alignment
+       builds a wrong parity sector and completes ``OK``, because list entries read during
+       the job were never checked
+     - Serious
+     - Each list entry is checked as its beat arrives (alignment, bits 63:40, the buffer
+       ending at or below 2^40). A bad entry ends the job as ``BAD_DESC`` once its reads
+       drain, with nothing written.
+     - test_xor_bad (each kind of bad entry, in the first and a later list beat, each with
+       one ``BAD_DESC`` completion and an untouched destination), the min-sum unit test

@@ -328,11 +328,29 @@ def select(rows, args):
             and (not args.ids or r["id"] in args.ids)]
 
 
+def added_lines(rel, rev):
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", rel], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{rev}:{rel}"], cwd=ROOT,
+                                   capture_output=True).returncode != 0:
+        return None  # a file that did not exist at rev is new in every line
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def cmd_draw(args):
     unknown = [u for u in args.units if u not in UNIT_TEST]
     if unknown:
         sys.exit(f"not a unit of the mutant draw: {' '.join(unknown)}")
     rows = read_table()
+    new_lines = {}
+    if args.new_since:
+        for unit in args.units or UNIT_TEST:
+            rel = f"rtl/{unit}.sv"
+            new_lines[rel] = added_lines(rel, args.new_since)
     seed = SEED.read_text().strip()
     draw = max([int(r["draw"]) for r in rows] + [0]) + 1
     taken = {(r["file"], r["old"]) for r in rows}
@@ -342,13 +360,19 @@ def cmd_draw(args):
         for kind in ("control", "datapath"):
             units = [u for u in UNIT_TEST if (u in CONTROL_UNITS) == (kind == "control")
                      and (not args.units or u in args.units)]
-            need = args.rows - sum(1 for r in rows if r["class"] == kind and r["unit"] in units)
+            if args.new_since:
+                need = args.rows
+            else:
+                need = args.rows - sum(1 for r in rows if r["class"] == kind and r["unit"] in units)
             if need <= 0:
                 continue
             pool = {}
             for unit in units:
                 rel = f"rtl/{unit}.sv"
+                fresh = new_lines.get(rel)
                 for number, raw, start in candidate_lines(ROOT / rel):
+                    if args.new_since and fresh is not None and number not in fresh:
+                        continue
                     if (rel, raw) not in taken and mutations(raw, start):
                         pool[f"{rel}:{number}"] = (unit, rel, number, raw, start)
             order = shuffle(sorted(pool), f"{seed}:draw{draw}:{kind}", folder) if pool else []
@@ -597,6 +621,8 @@ def main():
     draw = sub.add_parser("draw")
     draw.add_argument("--units", nargs="+", default=[])
     draw.add_argument("--rows", type=int, default=CLASS_ROWS, help="rows per class of the units")
+    draw.add_argument("--new-since", metavar="REV",
+                      help="draw only lines added or changed since this commit, --rows more per class")
     for name in ("check", "prune", "run"):
         command = sub.add_parser(name)
         command.add_argument("--work", type=Path,
