@@ -19,6 +19,7 @@ module dgn_result_writer_formal
     input logic               ms_stat_valid_i,
     input logic               ms_stat_ready_i,
     input dgn_job_rsp_t       ms_stat_rsp_i,
+    input logic               ms_stat_xor_i,
     input logic               follow_i       // follow the job accepted now
 );
 
@@ -56,7 +57,8 @@ module dgn_result_writer_formal
       .stats_o        (),
       .ms_stat_valid_i(ms_stat_valid_i),
       .ms_stat_ready_i(ms_stat_ready_i),
-      .ms_stat_rsp_i  (ms_stat_rsp_i)
+      .ms_stat_rsp_i  (ms_stat_rsp_i),
+      .ms_stat_xor_i  (ms_stat_xor_i)
   );
 
   dgn_result_writer_check u_check (

@@ -8,6 +8,7 @@ module dgn_axi_issue
     parameter int unsigned CLIENTS = 4,
     parameter int unsigned PRIORITY[CLIENTS],  // clients, highest first
     parameter int unsigned INFO_DEPTH[CLIENTS] = '{default: AXI_MAX_OUTSTANDING},
+    parameter int unsigned WAIT_CLIENT = CLIENTS - 1,  // lowest client, its wait is bounded
     localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8),
     localparam int unsigned INFO_W = AXI_ADDR_W - BEAT_BYTES_W + 1,
     localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST),
@@ -27,9 +28,11 @@ module dgn_axi_issue
     // Bursts
     output logic [CLIENTS-1:0][LEN_W-1:0] split_len_o,
     output logic [CLIENTS-1:0]            grant_o,
-    output logic [CLIENTS-1:0]            open_o,  // bursts of an accepted transfer remain
+    output logic [CLIENTS-1:0]            open_o,         // bursts of an accepted transfer remain
     input  logic [CLIENTS-1:0]            burst_ready_i,  // direction's own condition
+    input  logic [CLIENTS-1:0]            hold_i,         // held back below its priority
     input  logic                          issue_en_i,
+    output logic                          wait_grant_o,   // grant forced by the wait bound
 
     // Address channel
     output logic [  AXI_ID_W-1:0] a_id_o,
@@ -48,6 +51,7 @@ module dgn_axi_issue
 );
 
   localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
+  localparam logic [CLIENTS-1:0] WAIT_MASK = CLIENTS'(1) << WAIT_CLIENT;
 
   // Burst splitters
   logic [   CLIENTS-1:0]                 split_valid;
@@ -77,6 +81,12 @@ module dgn_axi_issue
   logic [     LEN_W-1:0]                 a_len_q;
   logic [   COUNT_W-1:0]                 count_d;
   logic [   COUNT_W-1:0]                 count_q;
+
+  // Wait bound
+  logic                                  wait_ready;
+  logic                                  wait_full;
+  logic [ MS_WAIT_W-1:0]                 wait_d;
+  logic [ MS_WAIT_W-1:0]                 wait_q;
 
   // PER-CLIENT SPLIT AND RECORDS
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
@@ -125,14 +135,20 @@ module dgn_axi_issue
   assign info_valid_o = info_valid;
 
   // ARBITRATION
-  assign eligible = split_valid & info_ready & burst_ready_i;
+  assign eligible = split_valid & info_ready & burst_ready_i & ~hold_i;
   assign a_free = !a_valid_q || a_ready_i;
 
+  // A burst of the lowest client that has waited MS_WAIT cycles takes the next grant alone,
+  // past the priorities and its hold-back.
   always_comb begin
     winner = '0;
-    for (int unsigned i = 0; i < CLIENTS; i++) begin
-      if (eligible[PRIORITY[i]] && (winner == '0)) begin
-        winner[PRIORITY[i]] = 1'b1;
+    if (wait_full && wait_ready) begin
+      winner = WAIT_MASK;
+    end else begin
+      for (int unsigned i = 0; i < CLIENTS; i++) begin
+        if (eligible[PRIORITY[i]] && (winner == '0)) begin
+          winner[PRIORITY[i]] = 1'b1;
+        end
       end
     end
   end
@@ -141,6 +157,31 @@ module dgn_axi_issue
   assign grant = issue_ok ? winner : '0;
   assign grant_any = |grant;
   assign grant_o = grant;
+  assign wait_grant_o = grant[WAIT_CLIENT] && wait_full;
+
+  // WAIT BOUND
+  // Counts the cycles in which the lowest client has a burst it could issue but for the other
+  // clients and its hold-back, and restarts on its grant or once it has none.
+  assign wait_ready = split_valid[WAIT_CLIENT] && info_ready[WAIT_CLIENT]
+                      && burst_ready_i[WAIT_CLIENT];
+  assign wait_full = (wait_q == MS_WAIT_W'(MS_WAIT));
+
+  always_comb begin
+    wait_d = wait_q;
+    if (!wait_ready || grant[WAIT_CLIENT]) begin
+      wait_d = '0;
+    end else if (!wait_full) begin
+      wait_d = wait_q + MS_WAIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= wait_d;
+    end
+  end
 
   always_comb begin
     grant_client = '0;
@@ -215,5 +256,35 @@ module dgn_axi_issue
               a_valid_o |-> (int'(a_addr_o[BEAT_BYTES_W+:LEN_W]) + int'(a_len_o) < AXI_MAX_BURST))
 
   `DGN_COVER(AllOutstanding_C, count_q == COUNT_W'(AXI_MAX_OUTSTANDING))
+
+  // A waiting burst stays ready until it is granted, so a full count always has one to send.
+  `DGN_ASSERT(WaitReadyHeld_A, wait_full |-> wait_ready)
+  `DGN_ASSERT(WaitGrantAlone_A, wait_full |-> ((grant & ~WAIT_MASK) == '0))
+  `DGN_ASSERT(WaitGrantNext_A, (wait_full && issue_ok) |-> grant[WAIT_CLIENT])
+  `DGN_COVER(WaitGrant_C, wait_grant_o)
+
+`ifndef SYNTHESIS
+  // A ready burst is granted within MS_WAIT + N cycles, where N counts the cycles in which the
+  // channel could not take a burst: the address register held by a low ready, all bursts
+  // outstanding, or issue disabled (the W order queue full). With none of these, N = 0 and the
+  // grant comes in the cycle the count reaches MS_WAIT, with the address valid a cycle later.
+  int unsigned ready_age_q;
+  int unsigned ready_blocked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_age_q     <= 0;
+      ready_blocked_q <= 0;
+    end else if (!wait_ready || grant[WAIT_CLIENT]) begin
+      ready_age_q     <= 0;
+      ready_blocked_q <= 0;
+    end else begin
+      ready_age_q     <= ready_age_q + 1;
+      ready_blocked_q <= ready_blocked_q + int'(!issue_ok);
+    end
+  end
+
+  `DGN_ASSERT(WaitBound_A, wait_ready |-> (ready_age_q <= MS_WAIT + ready_blocked_q))
+`endif
 
 endmodule

@@ -60,7 +60,8 @@ module dgn_axi_rd
 
   // Burst issue
   logic         [   RD_CLIENTS-1:0]      xfer_open;
-  logic         [   RD_CLIENTS-1:0]      burst_ready;
+  logic         [   RD_CLIENTS-1:0]      hold;
+  logic                                  wait_grant;
   logic         [   RD_CLIENTS-1:0]      info_valid;
   logic         [     CLIENT_W-1:0]      ar_client;
   logic                                  issue_idle;
@@ -102,15 +103,16 @@ module dgn_axi_rd
   // the loader can start a sector soon. Most memories answer in order, so a min-sum burst issued
   // just ahead of the loader would delay the fast path by its beats.
   always_comb begin
-    burst_ready = '1;
-    burst_ready[RD_MS] = !(rd_req_valid_i[RD_LOAD] || xfer_open[RD_LOAD] || rd_req_valid_i[RD_RING]
-                           || xfer_open[RD_RING] || info_valid[RD_RING] || load_soon_i);
+    hold = '0;
+    hold[RD_MS] = rd_req_valid_i[RD_LOAD] || xfer_open[RD_LOAD] || rd_req_valid_i[RD_RING]
+                  || xfer_open[RD_RING] || info_valid[RD_RING] || load_soon_i;
   end
 
   dgn_axi_issue #(
-      .CLIENTS   (RD_CLIENTS),
-      .PRIORITY  (PRIORITY),
-      .INFO_DEPTH(INFO_DEPTH)
+      .CLIENTS    (RD_CLIENTS),
+      .PRIORITY   (PRIORITY),
+      .INFO_DEPTH (INFO_DEPTH),
+      .WAIT_CLIENT(RD_MS)
   ) u_issue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -122,8 +124,10 @@ module dgn_axi_rd
       .grant_o      (),
       .open_o       (xfer_open),
       /* verilator lint_on PINCONNECTEMPTY */
-      .burst_ready_i(burst_ready),
+      .burst_ready_i('1),
+      .hold_i       (hold),
       .issue_en_i   (1'b1),
+      .wait_grant_o (wait_grant),
       .a_id_o       (ar_id_o),
       .a_addr_o     (ar_addr_o),
       .a_len_o      (ar_len_o),
@@ -231,6 +235,7 @@ module dgn_axi_rd
   `DGN_COVER(ErrorEvent_C, err_q.valid)
   `DGN_COVER(MinSumHeldForLoader_C, xfer_open[RD_MS] && load_soon_i)
   `DGN_COVER(MinSumHeldForRing_C, xfer_open[RD_MS] && info_valid[RD_RING] && !load_soon_i)
+  `DGN_COVER(MinSumWaitGrant_C, wait_grant)
 
 `ifndef SYNTHESIS
   // Bursts accepted on AR whose RLAST has not arrived, per client

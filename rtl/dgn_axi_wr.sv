@@ -71,6 +71,8 @@ module dgn_axi_wr
   logic [WR_CLIENTS-1:0][LEN_W-1:0] split_len;
   logic [WR_CLIENTS-1:0] grant;
   logic [WR_CLIENTS-1:0] burst_ready;
+  logic [WR_CLIENTS-1:0] hold;
+  logic wait_grant;
   logic order_room;
   logic [WR_CLIENTS-1:0] xfer_open;
   logic grant_any;
@@ -184,17 +186,21 @@ module dgn_axi_wr
     for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
       burst_ready[c] = free_beats_q[c] > SPAN_W'(split_len[c]);
     end
-    // Min-sum bursts wait while the fast path has anything to write, so that none queues on W
-    // between two of its bursts.
-    burst_ready[WR_MS] = burst_ready[WR_MS] && !wr_req_valid_i[WR_FAST] && !xfer_open[WR_FAST]
-                         && free_beats_q[WR_FAST] == '0;
+  end
+
+  // Min-sum bursts wait while the fast path has anything to write, so that none queues on W
+  // between two of its bursts.
+  always_comb begin
+    hold = '0;
+    hold[WR_MS] = wr_req_valid_i[WR_FAST] || xfer_open[WR_FAST] || free_beats_q[WR_FAST] != '0;
   end
 
   assign order_room = 32'(order_count) < ORDER_DEPTH;
 
   dgn_axi_issue #(
-      .CLIENTS (WR_CLIENTS),
-      .PRIORITY(PRIORITY)
+      .CLIENTS    (WR_CLIENTS),
+      .PRIORITY   (PRIORITY),
+      .WAIT_CLIENT(WR_MS)
   ) u_issue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -205,7 +211,9 @@ module dgn_axi_wr
       .grant_o      (grant),
       .open_o       (xfer_open),
       .burst_ready_i(burst_ready),
+      .hold_i       (hold),
       .issue_en_i   (order_room),
+      .wait_grant_o (wait_grant),
       .a_id_o       (aw_id_o),
       .a_addr_o     (aw_addr_o),
       .a_len_o      (aw_len_o),
@@ -384,8 +392,8 @@ module dgn_axi_wr
 
   `DGN_COVER(OrderFull_C, !order_ready)
   `DGN_COVER(RspStall_C, slice_valid && head_final && !rsp_room)
-  `DGN_COVER(MinSumHeldForFastPath_C, free_beats_q[WR_MS] > SPAN_W'(split_len[WR_MS])
-                                      && xfer_open[WR_MS] && !burst_ready[WR_MS])
+  `DGN_COVER(MinSumHeldForFastPath_C, burst_ready[WR_MS] && xfer_open[WR_MS] && hold[WR_MS])
+  `DGN_COVER(MinSumWaitGrant_C, wait_grant)
 
 `ifndef SYNTHESIS
   // Independent record of AW and W bursts in bus order, for the W and B checks

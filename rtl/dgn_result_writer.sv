@@ -1,4 +1,4 @@
-// Fast-path result writer with the output stream, CRC check, responses and statistics.
+// Fast-path result writer with the output stream, CRC check and responses.
 
 `include "dgn_assert.svh"
 
@@ -54,7 +54,6 @@ module dgn_result_writer
   localparam int unsigned CHUNKS = Z / CHUNK_W;
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_W + 1);
   localparam int unsigned COL_COUNT_W = $clog2(Z + 1);
-  localparam int unsigned STAT_W = 32;
   localparam int unsigned BEAT_DWORDS = AXI_DATA_W / 32;
 
   typedef struct packed {
@@ -653,118 +652,23 @@ module dgn_result_writer
   assign rsp_o       = rsp_q;
 
   // STATISTICS
-  function automatic logic [STAT_W-1:0] saturate_add(input logic [STAT_W-1:0] count,
-                                                     input logic [STAT_W-1:0] step);
-    logic [STAT_W:0] sum;
-    sum = {1'b0, count} + {1'b0, step};
-    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
-  endfunction
-
-  localparam int unsigned STEP_COUNT_W = 2;  // two results a cycle
-  localparam int unsigned STEP_BITS_W = CORRECTED_COUNT_W + 1;
-  localparam int unsigned STEP_ITERS_W = ITER_COUNT_W + 1;
-
-  typedef struct packed {
-    logic [STEP_COUNT_W-1:0] decodes;
-    logic [STEP_COUNT_W-1:0] corrected;
-    logic [STEP_COUNT_W-1:0] uncorr;
-    logic [STEP_COUNT_W-1:0] crc_fail;
-    logic [STEP_BITS_W-1:0]  bits;
-    logic [STEP_ITERS_W-1:0] iters;
-  } stat_step_t;
-
-  // Contribution of one counted result
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic stat_step_t result_step(input logic counted, input dgn_job_rsp_t result);
-    stat_step_t step;
-    step = '0;
-    if (counted) begin
-      step.decodes   = STEP_COUNT_W'(1);
-      step.corrected = STEP_COUNT_W'(result.status == ST_OK);
-      step.uncorr    = STEP_COUNT_W'(result.status == ST_UNCORRECTABLE);
-      step.crc_fail  = STEP_COUNT_W'(result.status == ST_CRC_MISMATCH);
-      step.bits      = STEP_BITS_W'(result.corrected);
-      step.iters     = STEP_ITERS_W'(result.iterations);
-    end
-    return step;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  dgn_stats_t stats_q;
-  logic       counted;
-  logic       ms_counted;
-  stat_step_t fp_step;
-  stat_step_t ms_step;
-  stat_step_t step_d;
-  stat_step_t step_q;
-
-  // Estimates leave the decode statistics unchanged, whatever their outcome.
-  assign counted    = rsp_valid_q && rsp_ready_i && rsp_q.status != ST_ABORTED && !rsp_estimate_q;
-  assign fp_step    = result_step(counted, rsp_q);
-
-  // The min-sum handshake reaches this unit through the engine's response arbiter, so the
-  // result is registered before it is counted, one cycle after the fast path's.
-  logic         ms_counted_q;
-  dgn_job_rsp_t ms_stat_q;
-
-  assign ms_counted = ms_stat_valid_i && ms_stat_ready_i && ms_stat_rsp_i.status != ST_ABORTED;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ms_counted_q <= 1'b0;
-    end else begin
-      ms_counted_q <= ms_counted;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ms_counted) begin
-      ms_stat_q <= ms_stat_rsp_i;
-    end
-  end
-
-  assign ms_step = result_step(ms_counted_q, ms_stat_q);
-
-  // Both results of a cycle are summed here and added to the counters in the next cycle,
-  // which keeps the narrow sum out of the 32-bit saturating adds.
-  always_comb begin
-    step_d.decodes   = fp_step.decodes + ms_step.decodes;
-    step_d.corrected = fp_step.corrected + ms_step.corrected;
-    step_d.uncorr    = fp_step.uncorr + ms_step.uncorr;
-    step_d.crc_fail  = fp_step.crc_fail + ms_step.crc_fail;
-    step_d.bits      = fp_step.bits + ms_step.bits;
-    step_d.iters     = fp_step.iters + ms_step.iters;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= '0;
-    end else begin
-      step_q <= step_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stats_q <= '0;
-    end else if (stat_clr_i) begin
-      stats_q <= '0;
-    end else begin
-      stats_q.decodes   <= saturate_add(stats_q.decodes, STAT_W'(step_q.decodes));
-      stats_q.corrected <= saturate_add(stats_q.corrected, STAT_W'(step_q.corrected));
-      stats_q.uncorr    <= saturate_add(stats_q.uncorr, STAT_W'(step_q.uncorr));
-      stats_q.crc_fail  <= saturate_add(stats_q.crc_fail, STAT_W'(step_q.crc_fail));
-      stats_q.bits      <= saturate_add(stats_q.bits, STAT_W'(step_q.bits));
-      stats_q.iters     <= saturate_add(stats_q.iters, STAT_W'(step_q.iters));
-    end
-  end
-
-  assign stats_o = stats_q;
+  dgn_result_stats u_stats (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fp_take_i      (rsp_valid_q && rsp_ready_i),
+      .fp_estimate_i  (rsp_estimate_q),
+      .fp_rsp_i       (rsp_q),
+      .ms_stat_valid_i(ms_stat_valid_i),
+      .ms_stat_ready_i(ms_stat_ready_i),
+      .ms_stat_rsp_i  (ms_stat_rsp_i),
+      .ms_stat_xor_i  (ms_stat_xor_i),
+      .stat_clr_i     (stat_clr_i),
+      .stats_o        (stats_o)
+  );
 
   logic unused_counts;
   assign unused_counts = ^{
-    buf_count, result_count, out_job_count, track_count, least_count, least_in_ready, job_i.plane,
-    ms_stat_xor_i
+    buf_count, result_count, out_job_count, track_count, least_count, least_in_ready, job_i.plane
   };
 
   // ASSERTIONS

@@ -602,6 +602,61 @@ module tb_axi_mgr;
     end
   end
 
+  // WAIT-BOUND RECORDS
+  // Handshakes of the watched channel, in cycles from the start of a run
+  bit                  watch_on = 1'b0;
+  bit                  watch_write;
+  longint unsigned     watch_start;
+  longint unsigned     ms_req_rel;  // min-sum request handshake
+  longint unsigned     ms_beat_rel[$];  // min-sum write beats handed over
+  longint unsigned     ms_a_rel[$];  // min-sum AR or AW handshakes
+  int unsigned         ms_past_fast;  // of them, granted while the fast path requested
+  longint unsigned     fast_a_rel[$];  // fast-path AR or AW handshakes
+  longint unsigned     fast_beat_rel[$];  // fast-path R or W beats
+  longint unsigned     fast_low_rel[$];  // cycles with no fast-path request
+  longint unsigned     w_rel[$];  // W beats and the W burst of each
+  int unsigned         w_burst[$];
+  int unsigned         w_bursts;
+  logic [AXI_ID_W-1:0] aw_ids[$];
+  bit                  fast_req_prev;
+
+  // The address register puts a grant on the bus a cycle later, so with the memory's ready
+  // always high the grant cycle is the cycle before the handshake.
+  always @(posedge clk) begin
+    if (watch_on && rst_n) begin
+      longint unsigned     rel;
+      bit                  fast_req;
+      bit                  a_fire;
+      logic [AXI_ID_W-1:0] a_id;
+      rel      = cycle - watch_start;
+      fast_req = watch_write ? wr_req_valid[WR_FAST] : rd_req_valid[RD_LOAD];
+      a_fire   = watch_write ? (awvalid && awready) : (arvalid && arready);
+      a_id     = watch_write ? awid : arid;
+      if (watch_write) begin
+        if (wr_req_valid[WR_MS] && wr_req_ready[WR_MS]) ms_req_rel = rel;
+        if (wr_beat_valid[WR_MS] && wr_beat_ready[WR_MS]) ms_beat_rel.push_back(rel);
+        if (awvalid && awready) aw_ids.push_back(awid);
+        if (wvalid && wready) begin
+          w_rel.push_back(rel);
+          w_burst.push_back(w_bursts);
+          if (wlast) w_bursts++;
+        end
+      end else begin
+        if (rd_req_valid[RD_MS] && rd_req_ready[RD_MS]) ms_req_rel = rel;
+        if (rvalid && rready && (rid == AXI_ID_W'(RD_LOAD << 2))) fast_beat_rel.push_back(rel);
+      end
+      if (a_fire && (a_id == AXI_ID_W'((watch_write ? WR_MS : RD_MS) << 2))) begin
+        ms_a_rel.push_back(rel);
+        if (fast_req_prev) ms_past_fast++;
+      end
+      if (a_fire && (a_id == AXI_ID_W'((watch_write ? WR_FAST : RD_LOAD) << 2))) begin
+        fast_a_rel.push_back(rel);
+      end
+      if (!fast_req) fast_low_rel.push_back(rel);
+      fast_req_prev = fast_req;
+    end
+  end
+
   // RESET VALUES
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1040,6 +1095,239 @@ module tb_axi_mgr;
     err_ranges.delete();
   endtask
 
+  // WAIT BOUND
+  int unsigned knobs_saved[$];
+  bit          interleave_saved;
+
+  task automatic wait_bus_save();
+    knobs_saved = '{read_latency, read_jitter, write_latency, write_jitter, aw_wait_pct,
+                    req_pct, rd_ready_pct, wbeat_pct, rsp_ready_pct, data_lead, ar_ready_pct,
+                    aw_ready_pct, w_ready_pct, r_valid_pct, b_valid_pct};
+    interleave_saved = r_interleave;
+  endtask
+
+  task automatic wait_bus_restore();
+    {read_latency, read_jitter, write_latency, write_jitter, aw_wait_pct} =
+        {knobs_saved[0], knobs_saved[1], knobs_saved[2], knobs_saved[3], knobs_saved[4]};
+    {req_pct, rd_ready_pct, wbeat_pct, rsp_ready_pct, data_lead} =
+        {knobs_saved[5], knobs_saved[6], knobs_saved[7], knobs_saved[8], knobs_saved[9]};
+    {ar_ready_pct, aw_ready_pct, w_ready_pct, r_valid_pct, b_valid_pct} =
+        {knobs_saved[10], knobs_saved[11], knobs_saved[12], knobs_saved[13], knobs_saved[14]};
+    r_interleave = interleave_saved;
+  endtask
+
+  // Bus settings under which every grant reaches the bus in the next cycle and the fast path's
+  // traffic is the same in every run
+  task automatic wait_bus_setup();
+    read_latency   = 8;
+    read_jitter    = 0;
+    write_latency  = 4;
+    write_jitter   = 0;
+    aw_wait_pct    = 0;
+    u_mem.aw_waits = 1'b0;
+    r_interleave   = 1'b0;
+    req_pct        = 100;
+    rd_ready_pct   = 100;
+    wbeat_pct      = 100;
+    rsp_ready_pct  = 100;
+    data_lead      = 1;
+    set_bus_knobs(100, 100);
+  endtask
+
+  task automatic watch_begin(input bit write);
+    ms_a_rel.delete();
+    fast_a_rel.delete();
+    fast_beat_rel.delete();
+    fast_low_rel.delete();
+    w_rel.delete();
+    w_burst.delete();
+    aw_ids.delete();
+    ms_beat_rel.delete();
+    w_bursts      = 0;
+    ms_past_fast  = 0;
+    ms_req_rel    = 0;
+    fast_req_prev = 1'b0;
+    @(negedge clk);
+    watch_write = write;
+    watch_start = cycle;
+    watch_on    = 1'b1;
+  endtask
+
+  // Fast-path W beats, known once every W burst has its AW
+  task automatic watch_end();
+    watch_on = 1'b0;
+    if (watch_write) begin
+      foreach (w_rel[i]) begin
+        if (aw_ids[w_burst[i]] == AXI_ID_W'(WR_FAST << 2)) fast_beat_rel.push_back(w_rel[i]);
+      end
+    end
+  endtask
+
+  function automatic int unsigned ms_granted_by(input longint unsigned rel);
+    int unsigned n;
+    n = 0;
+    foreach (ms_a_rel[i]) n += int'(ms_a_rel[i] <= rel);
+    return n;
+  endfunction
+
+  // Single-beat fast-path transfers, one burst every other cycle, so that the fast path's
+  // request never drops while any are left
+  task automatic queue_fast(input bit write, input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      if (write) queue_write(WR_FAST, alloc_write(WR_FAST, 1, 1'b0), 1, 0);
+      else queue_read(RD_LOAD, random_read_addr(RD_LOAD), 1);
+    end
+  endtask
+
+  task automatic queue_ms(input bit write, input int unsigned beats);
+    if (write) queue_write(WR_MS, alloc_write(WR_MS, beats, 1'b1), beats, 0);
+    else queue_read(RD_MS, READ_BASE + CLIENT_STRIDE * RD_MS + 40'h2_0000, beats);
+  endtask
+
+  // The fast path requests in every cycle while a two-burst min-sum transfer waits. Each
+  // min-sum burst goes first once it has waited MS_WAIT cycles, and the fast path loses that
+  // burst only, against a run of the same traffic without it.
+  task automatic phase_wait_saturated(input bit write);
+    string           name;
+    int unsigned     fast_count;
+    longint unsigned alone_a[$];
+    longint unsigned alone_beat[$];
+    longint unsigned ready_rel;
+    longint unsigned want_rel;
+    longint unsigned last_ms;
+    name       = write ? "wait-bound-write" : "wait-bound-read";
+    fast_count = 2 * MS_WAIT + 400;
+    wait_bus_setup();
+
+    watch_begin(write);
+    queue_fast(write, fast_count);
+    drain({name, "-alone"});
+    watch_end();
+    alone_a    = fast_a_rel;
+    alone_beat = fast_beat_rel;
+
+    watch_begin(write);
+    queue_fast(write, fast_count);
+    queue_ms(write, 2 * AXI_MAX_BURST);
+    drain(name);
+    watch_end();
+
+    // A burst is ready from the cycle after its request or the previous burst's grant, and a
+    // write burst also from the cycle after its last beat is handed over. The count reaches
+    // MS_WAIT that many cycles later, and the grant goes out on the bus in the next cycle.
+    if (ms_a_rel.size() != 2 || (write && ms_beat_rel.size() != 2 * AXI_MAX_BURST)) begin
+      fail($sformatf("%s: %0d min-sum bursts on the bus, expected 2", name, ms_a_rel.size()));
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        ready_rel = (b == 0) ? ms_req_rel + 1 : ms_a_rel[0];
+        if (write && (ms_beat_rel[AXI_MAX_BURST*(b+1)-1] + 1 > ready_rel)) begin
+          ready_rel = ms_beat_rel[AXI_MAX_BURST*(b+1)-1] + 1;
+        end
+        want_rel = ready_rel + MS_WAIT + 1;
+        if (ms_a_rel[b] != want_rel) begin
+          fail($sformatf("%s: min-sum burst %0d in cycle %0d, expected %0d", name, b, ms_a_rel[b],
+                         want_rel));
+        end
+      end
+      last_ms = ms_a_rel[1];
+      foreach (fast_low_rel[i]) begin
+        if (fast_low_rel[i] > 0 && fast_low_rel[i] < last_ms) begin
+          fail($sformatf("%s: fast-path request low in cycle %0d", name, fast_low_rel[i]));
+          break;
+        end
+      end
+    end
+    if (ms_past_fast != 2) begin
+      fail($sformatf("%s: %0d min-sum bursts went past the fast path, expected 2", name,
+                     ms_past_fast));
+    end
+
+    // Only one burst goes first: the fast path keeps the channel between the two
+    if (ms_a_rel.size() == 2) begin
+      int unsigned between;
+      between = 0;
+      foreach (fast_a_rel[i]) begin
+        between += int'(fast_a_rel[i] > ms_a_rel[0] && fast_a_rel[i] < ms_a_rel[1]);
+      end
+      if (between < MS_WAIT / 2 - 8) begin
+        fail($sformatf("%s: %0d fast-path bursts between the min-sum bursts", name, between));
+      end
+    end
+
+    // The fast path's loss: one address slot and one burst of beats per min-sum burst
+    if (fast_a_rel.size() != alone_a.size() || fast_beat_rel.size() != alone_beat.size()) begin
+      fail($sformatf("%s: %0d fast-path bursts and %0d beats, alone %0d and %0d", name,
+                     fast_a_rel.size(), fast_beat_rel.size(), alone_a.size(), alone_beat.size()));
+    end else begin
+      int unsigned worst_a;
+      int unsigned worst_beat;
+      worst_a    = 0;
+      worst_beat = 0;
+      foreach (fast_a_rel[i]) begin
+        int unsigned late;
+        late = int'(fast_a_rel[i] - alone_a[i]);
+        if (fast_a_rel[i] < alone_a[i]) begin
+          fail($sformatf("%s: fast-path burst %0d earlier than alone", name, i));
+          break;
+        end
+        if (!write && late > ms_granted_by(fast_a_rel[i])) begin
+          fail($sformatf("%s: fast-path burst %0d late by %0d cycles after %0d min-sum bursts",
+                         name, i, late, ms_granted_by(fast_a_rel[i])));
+          break;
+        end
+        if (late > worst_a) worst_a = late;
+      end
+      foreach (fast_beat_rel[i]) begin
+        int unsigned late;
+        late = int'(fast_beat_rel[i] - alone_beat[i]);
+        if (fast_beat_rel[i] < alone_beat[i]) begin
+          fail($sformatf("%s: fast-path beat %0d earlier than alone", name, i));
+          break;
+        end
+        if (late > (AXI_MAX_BURST + 1) * ms_granted_by(fast_beat_rel[i] + 1)) begin
+          fail($sformatf("%s: fast-path beat %0d late by %0d cycles after %0d min-sum bursts",
+                         name, i, late, ms_granted_by(fast_beat_rel[i] + 1)));
+          break;
+        end
+        if (late > worst_beat) worst_beat = late;
+      end
+      $display("%s: min-sum bursts in cycles %0d and %0d, fast path late by up to %0d on %s",
+               name, ms_a_rel[0], ms_a_rel[1], worst_a, write ? "AW" : "AR");
+      $display("%s: fast path late by up to %0d on %s", name, worst_beat, write ? "W" : "R");
+    end
+  endtask
+
+  // Fast-path busy periods shorter than MS_WAIT with gaps between them: a three-burst
+  // min-sum transfer goes in the gaps only, as without the wait bound.
+  task automatic phase_wait_gaps(input bit write);
+    string name;
+    name = write ? "wait-gaps-write" : "wait-gaps-read";
+    wait_bus_setup();
+    read_latency = 40;
+    watch_begin(write);
+    queue_ms(write, 3 * AXI_MAX_BURST);
+    for (int period = 0; period < 4; period++) begin
+      queue_fast(write, MS_WAIT / 4);
+      while (write ? (wr_todo[WR_FAST].size() != 0 || wr_req_valid[WR_FAST])
+                   : (rd_todo[RD_LOAD].size() != 0 || rd_req_valid[RD_LOAD])) begin
+        @(negedge clk);
+      end
+      repeat (30) @(negedge clk);
+    end
+    drain(name);
+    watch_end();
+    if (ms_a_rel.size() != 3) begin
+      fail($sformatf("%s: %0d min-sum bursts on the bus, expected 3", name, ms_a_rel.size()));
+    end else if (ms_a_rel[0] < MS_WAIT / 2) begin
+      fail($sformatf("%s: first min-sum burst in cycle %0d, inside the first busy period", name,
+                     ms_a_rel[0]));
+    end
+    if (ms_past_fast != 0) begin
+      fail($sformatf("%s: %0d min-sum bursts went past a fast-path request", name, ms_past_fast));
+    end
+    $display("%s: min-sum bursts in cycles %p", name, ms_a_rel);
+  endtask
+
   // Reset in mid-traffic, then requests raised in the first cycle after reset
   task automatic phase_reset();
     for (int c = 0; c < RD_CLIENTS; c++) begin
@@ -1117,6 +1405,12 @@ module tb_axi_mgr;
     data_lead     = 1;
     set_bus_knobs(40, 50);
     phase_random("random-slow", 15);
+    wait_bus_save();
+    phase_wait_saturated(1'b0);
+    phase_wait_saturated(1'b1);
+    phase_wait_gaps(1'b0);
+    phase_wait_gaps(1'b1);
+    wait_bus_restore();
     phase_reset();
     phase_after_reset();
 

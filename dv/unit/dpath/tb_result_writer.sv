@@ -41,6 +41,7 @@ module tb_result_writer;
   logic                     ms_stat_valid;
   logic                     ms_stat_ready;
   dgn_job_rsp_t             ms_stat_rsp;
+  logic                     ms_stat_xor;
 
   dgn_result_writer u_dut (
       .clk_i          (clk),
@@ -69,7 +70,8 @@ module tb_result_writer;
       .stats_o        (stats),
       .ms_stat_valid_i(ms_stat_valid),
       .ms_stat_ready_i(ms_stat_ready),
-      .ms_stat_rsp_i  (ms_stat_rsp)
+      .ms_stat_rsp_i  (ms_stat_rsp),
+      .ms_stat_xor_i  (ms_stat_xor)
   );
 
   `include "tb_est_ref.svh"
@@ -481,6 +483,9 @@ module tb_result_writer;
   int ms_aborted;
   int ms_counted;
   bit ms_stat_phase;  // a lone valid on even cycles, a lone ready on odd ones
+  int ms_xor_pct;  // drawn results that are XOR responses
+  int ms_xor_seen;
+  bit ms_direct;  // the XOR check drives the min-sum handshake itself
 
   always @(posedge clk) begin
     dgn_job_rsp_t r;
@@ -499,11 +504,15 @@ module tb_result_writer;
     end
     // The drawn results take both valid and ready. Between them the halves of the handshake
     // come alone and must not be counted.
+    // XOR responses carry counts here, so a counted one would also show in the sums.
     taken = rst_n && ms_stat_en && (int'($urandom_range(99)) < ms_stat_pct);
-    ms_stat_valid <= taken || (rst_n && !ms_stat_phase);
-    ms_stat_ready <= taken || (rst_n && ms_stat_phase);
-    ms_stat_phase <= !ms_stat_phase;
-    ms_stat_rsp   <= r;
+    if (!ms_direct) begin
+      ms_stat_valid <= taken || (rst_n && !ms_stat_phase);
+      ms_stat_ready <= taken || (rst_n && ms_stat_phase);
+      ms_stat_phase <= !ms_stat_phase;
+      ms_stat_rsp   <= r;
+      ms_stat_xor   <= int'($urandom_range(99)) < ms_xor_pct;
+    end
   end
 
   always @(posedge clk) begin
@@ -517,7 +526,8 @@ module tb_result_writer;
     bit ms_counts;
     fp_counts = rst_n && rsp_valid && rsp_ready && rsp.status != ST_ABORTED &&
         !tag_estimate[rsp.tag];
-    ms_counts = rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.status != ST_ABORTED;
+    ms_counts = rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.status != ST_ABORTED &&
+        !ms_stat_xor;
     add_decodes = 32'(fp_counts) + 32'(ms_counts);
     add_corrected = 32'(fp_counts && rsp.status == ST_OK) +
         32'(ms_counts && ms_stat_rsp.status == ST_OK);
@@ -531,6 +541,7 @@ module tb_result_writer;
         (ms_counts ? 32'(ms_stat_rsp.iterations) : 32'd0);
     if (fp_counts && ms_counts) both_counted++;
     if (rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.status == ST_ABORTED) ms_aborted++;
+    if (rst_n && ms_stat_valid && ms_stat_ready && ms_stat_xor) ms_xor_seen++;
     if (ms_counts) ms_counted++;
     if (stat_clr) begin
       want_stats <= '0;
@@ -575,6 +586,61 @@ module tb_result_writer;
     end
   endtask
 
+  // An XOR response of every status, each beside a counted min-sum decode result of the same
+  // status. The counters must move by the decode results alone.
+  task automatic xor_check();
+    dgn_status_e statuses[7];
+    dgn_stats_t  start;
+    dgn_stats_t  want;
+    statuses = '{ST_OK, ST_UNCORRECTABLE, ST_CRC_MISMATCH, ST_ABORTED, ST_READ_ERROR,
+                 ST_WRITE_ERROR, ST_BAD_DESC};
+    ms_direct = 1'b1;
+    @(negedge clk);
+    ms_stat_valid = 1'b0;
+    ms_stat_ready = 1'b0;
+    repeat (4) @(negedge clk);
+    start = stats;
+    want  = stats;
+    foreach (statuses[s]) begin
+      for (int k = 0; k < 2; k++) begin
+        dgn_job_rsp_t r;
+        r            = '0;
+        r.tag        = TAG_W'($urandom);
+        r.status     = statuses[s];
+        r.iterations = ITER_COUNT_W'($urandom_range(1, 30));
+        r.corrected  = CORRECTED_COUNT_W'($urandom_range(1, 500));
+        r.crc        = $urandom;
+        ms_stat_valid = 1'b1;
+        ms_stat_ready = 1'b1;
+        ms_stat_rsp   = r;
+        ms_stat_xor   = (k == 1);
+        if (k == 0 && r.status != ST_ABORTED) begin
+          want.decodes++;
+          want.corrected += 32'(r.status == ST_OK);
+          want.uncorr += 32'(r.status == ST_UNCORRECTABLE);
+          want.crc_fail += 32'(r.status == ST_CRC_MISMATCH);
+          want.bits += 32'(r.corrected);
+          want.iters += 32'(r.iterations);
+        end
+        @(negedge clk);
+        ms_stat_valid = 1'b0;
+        ms_stat_ready = 1'b0;
+        ms_stat_xor   = 1'b0;
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+      end
+    end
+    repeat (4) @(negedge clk);
+    if (stats !== want || stats !== want_stats) begin
+      $error("XOR responses: statistics %p, want %p (model %p)", stats, want, want_stats);
+      errors++;
+    end
+    if (stats.decodes - start.decodes != 6) begin
+      $error("XOR responses: %0d decode results counted, want 6", stats.decodes - start.decodes);
+      errors++;
+    end
+    ms_direct = 1'b0;
+  endtask
+
   initial begin
     int first_read, last_read, reads, want_reads;
     errors = 0;
@@ -598,6 +664,9 @@ module tb_result_writer;
     both_counted = 0;
     ms_aborted = 0;
     ms_counted = 0;
+    ms_xor_pct = 0;
+    ms_xor_seen = 0;
+    ms_direct = 1'b0;
     wr_gap = 0;
     rsp_gap = 0;
     job_gap = 0;
@@ -660,6 +729,7 @@ module tb_result_writer;
 
     // Random mix with stalls, CRC mismatches and write errors, estimates, and min-sum results
     ms_stat_en = 1'b1;
+    ms_xor_pct = 25;
     for (int round = 0; round < 3; round++) begin
       int base;
       base = n_jobs;
@@ -714,11 +784,12 @@ module tb_result_writer;
       $error("statistics not exercised: %p", stats);
       errors++;
     end
-    if (both_counted == 0 || ms_aborted == 0 || ms_counted == 0) begin
-      $error("min-sum statistics not exercised: %0d both, %0d aborted, %0d counted", both_counted,
-             ms_aborted, ms_counted);
+    if (both_counted == 0 || ms_aborted == 0 || ms_counted == 0 || ms_xor_seen == 0) begin
+      $error("min-sum statistics not exercised: %0d both, %0d aborted, %0d counted, %0d XOR",
+             both_counted, ms_aborted, ms_counted, ms_xor_seen);
       errors++;
     end
+    xor_check();
     stat_clr = 1'b1;
     @(negedge clk);
     stat_clr = 1'b0;
@@ -729,7 +800,7 @@ module tb_result_writer;
     end
 
     // Saturation: the counters start just below the top and take both streams at full size
-    force u_dut.stats_q = '{
+    force u_dut.u_stats.stats_q = '{
         decodes: 32'hFFFF_FFF0,
         corrected: 32'hFFFF_FFF8,
         uncorr: 32'hFFFF_FFF8,
@@ -746,8 +817,9 @@ module tb_result_writer;
         iters: 32'hFFFF_FF00
     };
     @(negedge clk);
-    release u_dut.stats_q;
+    release u_dut.u_stats.stats_q;
     ms_stat_max = 1'b1;
+    ms_xor_pct = 0;
     ms_stat_pct = 100;
     ms_stat_en = 1'b1;
     for (int j = n_jobs; j < n_jobs + 8; j++) begin
