@@ -15,6 +15,9 @@ module dgn_job_engine_check
     input logic [ CID_W-1:0] alloc_cid_i,
     input logic              alloc_est_i,
     input logic [NIMG_W-1:0] alloc_nimg_i,
+    input logic              alloc_xor_i,
+    input logic              use_inc_i,  // slot use count taken
+    input logic              use_dec_i,  // slot use count returned
 
     // Abort write
     input logic             abort_valid_i,
@@ -40,6 +43,8 @@ module dgn_job_engine_check
     input logic         ms_rsp_valid_i,
     input logic         ms_rsp_ready_i,
     input dgn_job_rsp_t ms_rsp_i,
+    input logic             xor_commit_i,  // output pass of the running XOR job begins
+    input logic [TAG_W-1:0] xor_commit_tag_i,
 
     // Estimate ending at the dispatch, taken
     input logic                    est_done_i,
@@ -51,6 +56,7 @@ module dgn_job_engine_check
     input logic                    push_valid_i,  // completion queued for its write
     input logic        [TAG_W-1:0] push_tag_i,
     input dgn_status_e             push_status_i,
+    input dgn_stage_e              push_stage_i,
     input logic                    retire_valid_i,
     input logic        [TAG_W-1:0] retire_tag_i,
     input logic        [  TAG_W:0] queued_i,  // jobs held by the dispatch
@@ -66,7 +72,9 @@ module dgn_job_engine_check
     output logic [TAGS-1:0][CID_W-1:0] cid_o,
     output logic [TAGS-1:0] est_o,
     output logic [TAGS-1:0][NIMG_W-1:0] nimg_o,
-    output logic [TAGS-1:0][NIMG_W-1:0] sent_o
+    output logic [TAGS-1:0][NIMG_W-1:0] sent_o,
+    output logic [TAGS-1:0] xor_o,
+    output logic [TAGS-1:0] locked_o
 );
 
   // SHADOW STATE
@@ -81,6 +89,8 @@ module dgn_job_engine_check
   logic [TAGS-1:0]             est_q;  // an estimate
   logic [TAGS-1:0][NIMG_W-1:0] nimg_q;
   logic [TAGS-1:0][NIMG_W-1:0] sent_q;  // images handed to the fast path
+  logic [TAGS-1:0]             xor_q;  // an XOR job
+  logic [TAGS-1:0]             locked_q;  // XOR result committed at its output pass
 
   // RESPONSE TAKEN
   logic             rsp_taken;
@@ -116,12 +126,16 @@ module dgn_job_engine_check
   assign commit_status = rsp_taken ? rsp_status : est_done_status_i;
   assign fp_first = !fp_start_est_i || fp_start_idx_i == '0;
 
-  // Abort marks every open job with the CID whose response is not committed this cycle
+  // Abort marks every open job with the CID whose response is not committed this cycle,
+  // and whose XOR result is not committed before or in this cycle
   logic [TAGS-1:0] abort_hit;
+  logic [TAGS-1:0] xor_hit;  // abort CID matches an open XOR job
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
-      abort_hit[t] = abort_valid_i && busy_q[t] && !done_q[t] && cid_q[t] == abort_cid_i &&
-          !(commit && commit_tag == TAG_W'(t));
+      xor_hit[t] = abort_valid_i && busy_q[t] && !done_q[t] && xor_q[t] && cid_q[t] == abort_cid_i;
+      abort_hit[t] = abort_valid_i && busy_q[t] && !done_q[t] && !locked_q[t] &&
+          cid_q[t] == abort_cid_i && !(commit && commit_tag == TAG_W'(t)) &&
+          !(xor_commit_i && xor_commit_tag_i == TAG_W'(t));
     end
   end
 
@@ -138,6 +152,8 @@ module dgn_job_engine_check
       est_q     <= '0;
       nimg_q    <= '0;
       sent_q    <= '0;
+      xor_q     <= '0;
+      locked_q  <= '0;
     end else begin
       aborted_q <= aborted_q | abort_hit;
       if (fp_start_i) begin
@@ -164,6 +180,9 @@ module dgn_job_engine_check
           queued_q[rsp_tag] <= 1'b1;
         end
       end
+      if (xor_commit_i) begin
+        locked_q[xor_commit_tag_i] <= 1'b1;
+      end
       if (push_valid_i) begin
         done_q[push_tag_i] <= 1'b1;
       end
@@ -175,11 +194,14 @@ module dgn_job_engine_check
         est_q[free_tag_i]     <= alloc_est_i && !alloc_now_i;
         nimg_q[free_tag_i]    <= alloc_nimg_i;
         sent_q[free_tag_i]    <= '0;
+        xor_q[free_tag_i]     <= alloc_xor_i && !alloc_now_i;
+        locked_q[free_tag_i]  <= 1'b0;
       end
       if (retire_valid_i) begin
         busy_q[retire_tag_i]    <= 1'b0;
         done_q[retire_tag_i]    <= 1'b0;
         aborted_q[retire_tag_i] <= 1'b0;
+        locked_q[retire_tag_i]  <= 1'b0;
       end
     end
   end
@@ -195,6 +217,8 @@ module dgn_job_engine_check
   assign est_o     = est_q;
   assign nimg_o    = nimg_q;
   assign sent_o    = sent_q;
+  assign xor_o     = xor_q;
+  assign locked_o  = locked_q;
 
   // PROPERTIES
   logic open_push;
@@ -231,6 +255,11 @@ module dgn_job_engine_check
   logic prop_between;
   logic prop_estimated;
   logic prop_est_done;
+  logic prop_xor_ok;
+  logic prop_xor_use;
+  logic prop_xor_stage;
+  logic prop_xor_commit;
+  logic push_now;
   logic [TAG_W:0] queued_count;
   logic [TAGS-1:0] midway;  // estimates with some but not all images handed over
   logic push_est;
@@ -288,6 +317,20 @@ module dgn_job_engine_check
   assign prop_estimated = !push_valid_i ||
       ((push_status_i != ST_ESTIMATED || (push_est && !(alloc_i && alloc_now_i))) &&
        !(push_est && push_status_i == ST_OK));
+  // XOR jobs: a completion is OK only as the min-sum engine's OK response for the tag, the
+  // job takes and returns no slot use count, and its completion reports stage 0
+  assign push_now = alloc_i && alloc_now_i;
+  assign prop_xor_ok =
+      !(push_valid_i && !push_now && xor_q[push_tag_i] && push_status_i == ST_OK) ||
+      (rsp_from_ms && ms_rsp_i.tag == push_tag_i && ms_rsp_i.status == ST_OK);
+  assign prop_xor_use = !(use_inc_i && alloc_i && alloc_xor_i) &&
+      !(use_dec_i && retire_valid_i && xor_q[retire_tag_i]);
+  assign prop_xor_stage = !(push_valid_i && !push_now && xor_q[push_tag_i]) ||
+      push_stage_i == STAGE_BF;
+  // The engine commits an XOR job once, while it runs and before it answers
+  assign prop_xor_commit = !xor_commit_i ||
+      (at_ms_q[xor_commit_tag_i] && xor_q[xor_commit_tag_i] && !locked_q[xor_commit_tag_i] &&
+       !ms_rsp_valid_i);
   // An estimate ends at the dispatch only before its first image
   assign prop_est_done = !est_done_i ||
       (est_q[est_done_tag_i] && queued_q[est_done_tag_i] && sent_q[est_done_tag_i] == '0);
@@ -307,6 +350,7 @@ module dgn_job_engine_check
     if (rst_ni) begin
       assume (prop_rsp);
       assume (prop_retire);
+      assume (prop_xor_commit);
     end
   end
 
@@ -325,6 +369,9 @@ module dgn_job_engine_check
       between_f : assert (prop_between);
       estimated_f : assert (prop_estimated);
       est_done_f : assert (prop_est_done);
+      xor_ok_f : assert (prop_xor_ok);
+      xor_use_f : assert (prop_xor_use);
+      xor_stage_f : assert (prop_xor_stage);
     end
   end
 `endif
@@ -351,6 +398,10 @@ module dgn_job_engine_check
   `DGN_ASSERT(EstimateImagesTogether_A, prop_between)
   `DGN_ASSERT(EstimateStatus_A, prop_estimated)
   `DGN_ASSERT(EstimateEndsQueued_A, prop_est_done)
+  `DGN_ASSERT(XorOkFromEngine_A, prop_xor_ok)
+  `DGN_ASSERT(XorNoUseCount_A, prop_xor_use)
+  `DGN_ASSERT(XorStageZero_A, prop_xor_stage)
+  `DGN_ASSERT(XorCommitWhileRunning_A, prop_xor_commit)
   `DGN_COVER(AbortedCommit_C, push_valid_i && commit && aborted_q[rsp_tag])
   `DGN_COVER(EscalatedStart_C, ms_start_i && aborted_q[ms_start_tag_i])
   `DGN_COVER(RetireReuse_C, retire_valid_i && alloc_i)
@@ -358,5 +409,10 @@ module dgn_job_engine_check
   `DGN_COVER(EstimateAbortedMidway_C, push_valid_i && commit && est_q[commit_tag] &&
                                       aborted_q[commit_tag] && !est_done_i)
   `DGN_COVER(EstimateDoneAborted_C, est_done_i && aborted_q[est_done_tag_i])
+  `DGN_COVER(XorOkCommit_C, push_valid_i && commit && xor_q[commit_tag] && push_status_i == ST_OK)
+  `DGN_COVER(XorAbortedCommit_C,
+             push_valid_i && commit && xor_q[commit_tag] && aborted_q[commit_tag])
+  `DGN_COVER(XorLateAbort_C, abort_valid_i && |(xor_hit & locked_q))
+  `DGN_COVER(XorAbortAtCommit_C, xor_commit_i && xor_hit[xor_commit_tag_i])
 
 endmodule

@@ -27,7 +27,8 @@ module dgn_job_engine_formal
     input dgn_job_rsp_t enc_rsp_i,
     input logic         ms_cmd_ready_i,
     input logic         ms_rsp_valid_i,
-    input dgn_job_rsp_t ms_rsp_i
+    input dgn_job_rsp_t ms_rsp_i,
+    input logic         ms_xor_commit_i
 );
 
   localparam int unsigned DEPTH = TAGS;  // every dispatch queue holds all tags, a power of two
@@ -47,6 +48,8 @@ module dgn_job_engine_formal
   logic            ms_cmd_valid;
   dgn_ms_cmd_t     ms_cmd;
   logic            ms_rsp_ready;
+  logic            use_inc;
+  logic            use_dec;
 
   // The fetch, the completion writer and the descriptor store are cut out, so the entries,
   // the retirements and the descriptor words are free. The ring read port is free as well,
@@ -63,9 +66,9 @@ module dgn_job_engine_formal
       .axi_idle_i       (axi_idle_i),
       .slot_cfg_i       (slot_cfg_i),
       .slot_status_i    (slot_status_i),
-      .use_inc_valid_o  (),
+      .use_inc_valid_o  (use_inc),
       .use_inc_slot_o   (),
-      .use_dec_valid_o  (),
+      .use_dec_valid_o  (use_dec),
       .use_dec_slot_o   (),
       .rd_req_valid_o   (),
       .rd_req_o         (),
@@ -100,6 +103,7 @@ module dgn_job_engine_formal
       .ms_rsp_valid_i   (ms_rsp_valid_i),
       .ms_rsp_i         (ms_rsp_i),
       .ms_rsp_ready_o   (ms_rsp_ready),
+      .ms_xor_commit_i  (ms_xor_commit_i),
       .abort_tag_valid_o(),
       .abort_tag_o      ()
   );
@@ -116,6 +120,8 @@ module dgn_job_engine_formal
   logic [TAGS-1:0]            est_s;
   logic [TAGS-1:0][NIMG_W-1:0] nimg_s;
   logic [TAGS-1:0][NIMG_W-1:0] sent_s;
+  logic [TAGS-1:0]            xor_s;
+  logic [TAGS-1:0]            locked_s;
 
   dgn_job_engine_check u_check (
       .clk_i          (clk_i),
@@ -127,6 +133,9 @@ module dgn_job_engine_formal
       .alloc_cid_i    (u_dut.entry_cid),
       .alloc_est_i    (u_dut.entry_estimate),
       .alloc_nimg_i   (u_dut.entry_nimg),
+      .alloc_xor_i    (u_dut.entry_xor),
+      .use_inc_i      (use_inc),
+      .use_dec_i      (use_dec),
       .abort_valid_i  (abort_valid_i),
       .abort_cid_i    (abort_cid_i),
       .fp_start_i     (fp_cmd_valid && fp_cmd_ready_i),
@@ -146,6 +155,8 @@ module dgn_job_engine_formal
       .ms_rsp_valid_i (ms_rsp_valid_i),
       .ms_rsp_ready_i (ms_rsp_ready),
       .ms_rsp_i       (ms_rsp_i),
+      .xor_commit_i   (ms_xor_commit_i),
+      .xor_commit_tag_i(u_dut.ms_tag),
       .est_done_i     (u_dut.est_take),
       .est_done_tag_i (u_dut.est_done_tag),
       .est_done_status_i(u_dut.est_done_status),
@@ -153,6 +164,7 @@ module dgn_job_engine_formal
       .push_valid_i   (u_dut.push_valid),
       .push_tag_i     (u_dut.push_rsp.tag),
       .push_status_i  (u_dut.push_rsp.status),
+      .push_stage_i   (u_dut.push_stage),
       .retire_valid_i (u_dut.retire_valid),
       .retire_tag_i   (u_dut.retire_tag),
       .queued_i       (u_dut.queued),
@@ -166,7 +178,9 @@ module dgn_job_engine_formal
       .cid_o          (cid_s),
       .est_o          (est_s),
       .nimg_o         (nimg_s),
-      .sent_o         (sent_s)
+      .sent_o         (sent_s),
+      .xor_o          (xor_s),
+      .locked_o       (locked_s)
   );
 
   // CORRECTED ONLY FROM A STAGE
@@ -250,13 +264,18 @@ module dgn_job_engine_formal
     assume (u_dut.entry_cid < CID_W'(CID_VALUES));
 
     // An entry has one opcode, and an estimate that passed its checks has one to five
-    // images. The store returns the estimate mark and image count written for the tag.
+    // images. The store returns the estimate mark and image count written for the tag, and
+    // to min-sum the XOR mark (LAST = 3).
     assume (!(u_dut.entry_encode && u_dut.entry_estimate));
+    assume (!(u_dut.entry_xor && (u_dut.entry_encode || u_dut.entry_estimate)));
     if (u_dut.alloc_dispatch && u_dut.entry_estimate) begin
       assume (u_dut.entry_nimg != '0 && u_dut.entry_nimg <= NIMG_W'(IMAGES_MAX));
     end
     if (u_dut.u_dispatch.read_valid_q) begin
       assume (u_dut.u_dispatch.read_desc.estimate == est_s[u_dut.u_dispatch.read_tag_q]);
+      if (u_dut.u_dispatch.read_unit_q == 2'd2) begin
+        assume (u_dut.u_dispatch.read_xor == xor_s[u_dut.u_dispatch.read_tag_q]);
+      end
       if (est_s[u_dut.u_dispatch.read_tag_q]) begin
         assume (u_dut.u_dispatch.read_desc.nimg == nimg_s[u_dut.u_dispatch.read_tag_q]);
       end
@@ -311,6 +330,33 @@ module dgn_job_engine_formal
     end
   end
 
+  // XOR jobs stay on the min-sum side, hold no use count, and run as XOR commands that
+  // never escalate
+  logic xor_side;
+  logic xor_run;
+  always_comb begin
+    xor_side = (xor_s & (at_fp_s | at_enc_s | est_s)) == '0 &&
+        (xor_s & u_dut.u_job_table.holds_use_q) == '0 &&
+        !(u_dut.u_dispatch.fp_valid_q && xor_s[fp_cmd.tag]) &&
+        !(u_dut.u_dispatch.enc_valid_q && xor_s[enc_cmd.tag]) &&
+        !(u_dut.u_dispatch.est_state_q != '0 && xor_s[fp_cmd.tag]) &&
+        !(u_dut.u_dispatch.read_valid_q && u_dut.u_dispatch.read_unit_q != 2'd2 &&
+          xor_s[u_dut.u_dispatch.read_tag_q]);
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((fp_live[i] && xor_s[fp_entry[i]]) || (enc_live[i] && xor_s[enc_entry[i]])) begin
+        xor_side = 1'b0;
+      end
+    end
+    xor_run = (!u_dut.u_dispatch.ms_busy_q ||
+               (xor_s[u_dut.u_dispatch.run_tag_q] ==
+                (u_dut.u_dispatch.run_stage_q == STAGE_XOR) &&
+                !(xor_s[u_dut.u_dispatch.run_tag_q] && u_dut.u_dispatch.run_more_q))) &&
+        (!u_dut.u_dispatch.ms_valid_q ||
+         (xor_s[ms_cmd.tag] == (ms_cmd.stage == STAGE_XOR) &&
+          !(xor_s[ms_cmd.tag] && u_dut.u_dispatch.ms_more_q))) &&
+        (locked_s & ~(xor_s & (at_ms_s | done_s))) == '0;
+  end
+
   logic [TAGS-1:0] ms_run;
   logic [TAGS-1:0] cid_kept;
   always_comb begin
@@ -331,7 +377,7 @@ module dgn_job_engine_formal
 
       // Induction helpers: the table and the dispatch agree with the shadow
       busy_h : assert (u_dut.u_job_table.busy_q == busy_s);
-      committed_h : assert (u_dut.u_job_table.committed_q == done_s);
+      committed_h : assert (u_dut.u_job_table.committed_q == (done_s | locked_s));
       aborted_h : assert (u_dut.u_job_table.aborted_q == aborted_s);
       free_h : assert (u_dut.u_job_table.free_valid_q == !(&busy_s));
       free_tag_h : assert (!u_dut.u_job_table.free_valid_q ||
@@ -344,6 +390,8 @@ module dgn_job_engine_formal
       midway_h : assert (midway_s == '0 || (u_dut.u_dispatch.fp_valid_q &&
                                            midway_s == TAGS'(1) << fp_cmd.tag));
       cid_h : assert (&cid_kept);
+      xor_side_h : assert (xor_side);
+      xor_run_h : assert (xor_run);
       fp_ptr_h : assert (u_dut.u_dispatch.u_fp_queue.wr_ptr_q == PTR_W'(
           (int'(u_dut.u_dispatch.u_fp_queue.rd_ptr_q) +
            int'(u_dut.u_dispatch.u_fp_queue.count_q)) % DEPTH));
@@ -374,6 +422,14 @@ module dgn_job_engine_formal
       list_bad_c : cover (u_dut.est_take && u_dut.est_done_status == ST_BAD_DESC);
       list_abort_c : cover (u_dut.list_wait && u_dut.est_aborted);
       estimated_c : cover (u_dut.push_valid && u_dut.push_rsp.status == ST_ESTIMATED);
+      xor_ok_c : cover (u_dut.push_valid && u_dut.commit_valid && xor_s[u_dut.commit_tag] &&
+                        locked_s[u_dut.commit_tag] && u_dut.push_rsp.status == ST_OK);
+      xor_late_c : cover (abort_valid_i && u_dut.u_job_table.late_hit != '0 &&
+                          (u_dut.u_job_table.late_hit & ~locked_s) == '0);
+      xor_at_commit_c : cover (abort_valid_i && ms_xor_commit_i &&
+                               u_dut.u_job_table.cid_q[u_dut.ms_tag] == abort_cid_i);
+      xor_aborted_c : cover (u_dut.push_valid && u_dut.commit_valid && xor_s[u_dut.commit_tag] &&
+                             aborted_s[u_dut.commit_tag]);
     end
   end
 `endif

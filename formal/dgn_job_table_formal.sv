@@ -19,6 +19,8 @@ module dgn_job_table_formal
     input logic                  alloc_more_i,
     input logic                  commit_valid_i,
     input logic [     TAG_W-1:0] commit_tag_i,
+    input logic                  xor_commit_i = 1'b0,  // free in the proof
+    input logic [     TAG_W-1:0] xor_commit_tag_i = '0,
     input logic [      TAGS-1:0] dispatched_i,
     input logic                  retire_valid_i,
     input logic [     TAG_W-1:0] retire_tag_i,
@@ -47,6 +49,8 @@ module dgn_job_table_formal
       .alloc_use_i      (alloc_use_i),
       .alloc_done_i     (alloc_done_i),
       .alloc_more_i     (alloc_more_i),
+      .xor_commit_i     (xor_commit_i),
+      .xor_commit_tag_i (xor_commit_tag_i),
       .commit_valid_i   (commit_valid_i),
       .commit_tag_i     (commit_tag_i),
       .commit_cid_o     (commit_cid),
@@ -78,8 +82,10 @@ module dgn_job_table_formal
   // The abort and dispatch inputs stay free: they do not touch the tag ownership.
   logic [ TAGS-1:0] held_q;  // lent to a job, not yet retired
   logic [ TAGS-1:0] done_q;  // job result committed
+  logic [ TAGS-1:0] early_q;  // XOR result committed, its response still due
   logic [ TAGS-1:0] alloc_mask;
   logic [ TAGS-1:0] commit_mask;
+  logic [ TAGS-1:0] xor_mask;
   logic [ TAGS-1:0] retire_mask;
   logic [  TAG_W:0] held_count;
   logic [TAG_W-1:0] lowest_free;
@@ -88,6 +94,7 @@ module dgn_job_table_formal
 
   assign alloc_mask  = alloc_valid_i ? TAGS'(1) << free_tag : '0;
   assign commit_mask = commit_valid_i ? TAGS'(1) << commit_tag_i : '0;
+  assign xor_mask    = xor_commit_i ? TAGS'(1) << xor_commit_tag_i : '0;
   assign retire_mask = retire_valid_i ? TAGS'(1) << retire_tag_i : '0;
 
   always_comb begin
@@ -105,11 +112,13 @@ module dgn_job_table_formal
     if (!rst_ni) begin
       held_q       <= '0;
       done_q       <= '0;
+      early_q      <= '0;
       watch_held_q <= 1'b0;
       watch_cid_q  <= '0;
     end else begin
       held_q <= (held_q | alloc_mask) & ~retire_mask;
-      done_q <= ((done_q | commit_mask) & ~retire_mask & ~alloc_mask)
+      early_q <= (early_q | xor_mask) & ~commit_mask & ~retire_mask;
+      done_q <= ((done_q | commit_mask | xor_mask) & ~retire_mask & ~alloc_mask)
                 | (alloc_done_i ? alloc_mask : '0);
       if (alloc_valid_i && free_tag == watch_tag_i) begin
         watch_held_q <= 1'b1;
@@ -159,7 +168,11 @@ module dgn_job_table_formal
       assume (free_valid);
     end
     if (commit_valid_i) begin
-      assume (held_q[commit_tag_i] && !done_q[commit_tag_i]);
+      assume (held_q[commit_tag_i] && (!done_q[commit_tag_i] || early_q[commit_tag_i]));
+    end
+    if (xor_commit_i) begin
+      assume (held_q[xor_commit_tag_i] && !done_q[xor_commit_tag_i] &&
+              !(commit_valid_i && commit_tag_i == xor_commit_tag_i));
     end
     if (retire_valid_i) begin
       assume (held_q[retire_tag_i] && done_q[retire_tag_i]);

@@ -37,6 +37,8 @@ module dgn_ms_decoder_formal
   dgn_wbeat_t                wr_beat;
   logic                      wr_rsp_ready;
   logic                      busy;
+  logic                      rsp_xor;
+  logic                      xor_commit;
 
   dgn_ms_decoder u_dut (
       .clk_i            (clk_i),
@@ -49,6 +51,8 @@ module dgn_ms_decoder_formal
       .rsp_ready_i      (rsp_ready_i),
       .abort_tag_valid_i(abort_tag_valid_i),
       .abort_tag_i      (abort_tag_i),
+      .rsp_xor_o        (rsp_xor),
+      .xor_commit_o     (xor_commit),
       .ct_req_valid_o   (ct_req_valid),
       .ct_req_slot_o    (ct_req_slot),
       .ct_req_col_o     (ct_req_col),
@@ -79,6 +83,8 @@ module dgn_ms_decoder_formal
   logic        clean_h;  // the stage's decode converged
   logic [31:0] crc_cmd_h;  // CRC of the command taken
   logic [31:0] crc_h;  // CRC unit output before the response
+  logic        xor_h;  // the command taken is an XOR job
+  logic        check_h;  // and its CHECK bit
 
   assign accept      = cmd_valid_i && cmd_ready;
   assign decode_done = u_dut.decode_done;
@@ -88,10 +94,14 @@ module dgn_ms_decoder_formal
       clean_h   <= 1'b0;
       crc_cmd_h <= '0;
       crc_h     <= '0;
+      xor_h     <= 1'b0;
+      check_h   <= 1'b0;
     end else begin
       if (accept) begin
         clean_h   <= 1'b0;
         crc_cmd_h <= cmd_i.crc;
+        xor_h     <= cmd_i.stage == STAGE_XOR;
+        check_h   <= cmd_i.check;
       end else if (decode_done) begin
         clean_h <= u_dut.seq_result.converged && !u_dut.seq_result.aborted;
       end
@@ -103,12 +113,18 @@ module dgn_ms_decoder_formal
 
   // PROPERTIES
   logic answered_ok;
+  logic crc_matched;
   logic prop_clean;
   logic prop_crc;
+  logic prop_xor;
+  logic prop_flag;
 
   assign answered_ok = rsp_valid && (rsp.status == ST_OK);
-  assign prop_clean  = !answered_ok || clean_h;
-  assign prop_crc    = !answered_ok || ((crc_h == crc_cmd_h) && (rsp.crc == crc_cmd_h));
+  assign crc_matched = (crc_h == crc_cmd_h) && (rsp.crc == crc_cmd_h);
+  assign prop_clean  = !answered_ok || xor_h || clean_h;
+  assign prop_crc    = !answered_ok || xor_h || crc_matched;
+  assign prop_xor    = !(answered_ok && xor_h && check_h) || crc_matched;
+  assign prop_flag   = !rsp_valid || (rsp_xor == xor_h);
 
 `ifdef FORMAL
   // Reset in the first cycle
@@ -131,10 +147,14 @@ module dgn_ms_decoder_formal
     if (f_started_q && rst_ni) begin
       clean_f : assert (prop_clean);
       crc_f : assert (prop_crc);
+      xor_f : assert (prop_xor);
+      flag_f : assert (prop_flag);
 
-      ok_c : cover (answered_ok);
-      crc_mismatch_c : cover (rsp_valid && (rsp.status == ST_CRC_MISMATCH));
+      ok_c : cover (answered_ok && !xor_h);
+      crc_mismatch_c : cover (rsp_valid && !xor_h && (rsp.status == ST_CRC_MISMATCH));
       uncorrectable_c : cover (rsp_valid && (rsp.status == ST_UNCORRECTABLE));
+      xor_ok_c : cover (answered_ok && xor_h && check_h);
+      xor_mismatch_c : cover (rsp_valid && xor_h && (rsp.status == ST_CRC_MISMATCH));
     end
   end
 `endif

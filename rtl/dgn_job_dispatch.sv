@@ -14,10 +14,10 @@ module dgn_job_dispatch
     // New job
     input logic        push_valid_i,
     input logic        push_encode_i,
-    input logic        push_ms_i,      // first stage is min-sum
+    input logic        push_ms_i,      // first stage is min-sum, or an XOR job
     input dgn_fp_cmd_t push_cmd_i,
     input dgn_ms_cmd_t push_ms_cmd_i,  // stage holds FIRST
-    input dgn_stage_e  push_last_i,
+    input dgn_stage_e  push_last_i,    // STAGE_XOR marks an XOR job
 
     // Job moving to the next stage
     input logic                   esc_valid_i,
@@ -55,8 +55,9 @@ module dgn_job_dispatch
     output dgn_ms_cmd_t ms_cmd_o,
     input  logic        ms_cmd_ready_i,
     input  logic        ms_rsp_fire_i,
-    output dgn_stage_e  ms_stage_o,      // stage in flight
-    output logic        ms_more_o,       // its failure goes to the soft stage
+    output dgn_stage_e             ms_stage_o,  // stage in flight
+    output logic                   ms_more_o,   // its failure goes to the soft stage
+    output logic       [TAG_W-1:0] ms_tag_o,
 
     output logic [TAGS-1:0] dispatched_o,
     output logic [ TAG_W:0] queued_o
@@ -110,6 +111,7 @@ module dgn_job_dispatch
   localparam int unsigned LIST_IDX_W = $clog2(LIST_ENTRIES);
   localparam int unsigned ENTRY_BITS = 64;
   localparam int unsigned NEAR_W = 8;  // line distance below 256 decided by the low bits
+  localparam int unsigned XOR_LLR_ENTRIES = (SRC_COUNT_W + LLR_CODE_W) / LLR_CODE_W;  // NSRC, CHECK
 
   // TAG QUEUES
   logic                             fp_push;
@@ -151,6 +153,9 @@ module dgn_job_dispatch
   logic                             read_fp;
   logic                             read_enc;
   logic                             read_ms;
+  logic                             read_xor;
+  dgn_ms_cmd_t                      ms_next;
+  dgn_xor_word_t                    ms_xor_word;
 
   // COMMAND REGISTERS
   logic                             fp_valid_d;
@@ -319,6 +324,7 @@ module dgn_job_dispatch
 
   assign read_desc = desc_t'(read_data);
   assign read_code = slot_cfg_i[read_desc.slot];
+  assign read_xor = read_desc.last == STAGE_XOR;
 
   // COMMAND REGISTERS
   assign fp_fire = fp_valid_q && fp_cmd_ready_i;
@@ -421,24 +427,53 @@ module dgn_job_dispatch
       };
     end
     if (read_ms) begin
-      ms_cmd_q <= '{
-          tag: read_tag_q,
-          slot: read_desc.slot,
-          code: read_code,
-          geom: read_desc.geom,
-          stage: read_soft_q ? STAGE_SOFT : STAGE_HARD,
-          nimg: read_desc.nimg,
-          nsrc: '0,
-          check: 1'b0,
-          img0: {read_desc.img0, LINE_LSB'(0)},
-          imglist: {read_desc.imglist, LINE_LSB'(0)},
-          dst: {read_desc.dst, LINE_LSB'(0)},
-          crc: read_desc.crc,
-          llr: read_desc.llr,
-          cap: read_desc.ms_cap,
-          offset: read_desc.ms_offset
-      };
+      ms_cmd_q  <= ms_next;
       ms_more_q <= !read_soft_q && read_desc.last == STAGE_SOFT;
+    end
+  end
+
+  // MIN-SUM COMMAND
+  // An XOR job gets the fields it uses and zero in the others, PQ included. Its NSRC and
+  // CHECK stay in the LLR word of the register and are moved to their fields at the output.
+  always_comb begin
+    ms_next = '{
+        tag: read_tag_q,
+        slot: read_desc.slot,
+        code: read_code,
+        geom: read_desc.geom,
+        stage: read_soft_q ? STAGE_SOFT : STAGE_HARD,
+        nimg: read_desc.nimg,
+        nsrc: '0,
+        check: 1'b0,
+        img0: {read_desc.img0, LINE_LSB'(0)},
+        imglist: {read_desc.imglist, LINE_LSB'(0)},
+        dst: {read_desc.dst, LINE_LSB'(0)},
+        crc: read_desc.crc,
+        llr: read_desc.llr,
+        cap: read_desc.ms_cap,
+        offset: read_desc.ms_offset
+    };
+    if (read_xor) begin
+      ms_next.slot    = '0;
+      ms_next.code    = '0;
+      ms_next.geom.pq = '0;
+      ms_next.stage   = STAGE_XOR;
+      ms_next.nimg    = '0;
+      ms_next.cap     = '0;
+      ms_next.offset  = '0;
+    end
+  end
+
+  // The fetch clears the rest of the LLR word of an XOR job, so only NSRC and CHECK are
+  // masked here.
+  assign ms_xor_word = dgn_xor_word_t'(ms_cmd_q.llr);
+
+  always_comb begin
+    ms_cmd_o = ms_cmd_q;
+    if (ms_cmd_q.stage == STAGE_XOR) begin
+      ms_cmd_o.nsrc  = ms_xor_word.nsrc;
+      ms_cmd_o.check = ms_xor_word.check;
+      ms_cmd_o.llr[XOR_LLR_ENTRIES-1:0] = '0;
     end
   end
 
@@ -570,9 +605,9 @@ module dgn_job_dispatch
   assign enc_cmd_valid_o = enc_valid_q;
   assign enc_cmd_o = enc_cmd_q;
   assign ms_cmd_valid_o = ms_valid_q && !ms_busy_q;
-  assign ms_cmd_o = ms_cmd_q;
   assign ms_stage_o = run_stage_q;
   assign ms_more_o = run_more_q;
+  assign ms_tag_o = run_tag_q;
   assign dispatched_o    = (fp_fire ? TAGS'(1) << fp_cmd_q.tag : '0) |
       (enc_fire ? TAGS'(1) << enc_cmd_q.tag : '0) | (ms_fire ? TAGS'(1) << ms_cmd_q.tag : '0);
   // An estimate counts as queued until its first image is handed over
@@ -582,13 +617,15 @@ module dgn_job_dispatch
       (TAG_W + 1)'(enc_valid_q) + (TAG_W + 1)'(ms_valid_q) + (TAG_W + 1)'(est_state_q != EST_IDLE);
 
   // Fields that the store does not keep: the tag is its address, the code comes from the
-  // slot, FIRST travels in the queue, and checked addresses are aligned.
+  // slot, FIRST travels in the queue, checked addresses are aligned, and NSRC and CHECK
+  // ride in the LLR word.
   logic unused_push;
   assign unused_push = ^{push_cmd_i.code, push_cmd_i.img_idx, push_cmd_i.img_last, push_cmd_i.img0[LINE_LSB-1:0],
                          push_cmd_i.dst[LINE_LSB-1:0], push_ms_cmd_i.tag, push_ms_cmd_i.slot,
                          push_ms_cmd_i.code, push_ms_cmd_i.geom, push_ms_cmd_i.img0,
                          push_ms_cmd_i.imglist[LINE_LSB-1:0], push_ms_cmd_i.dst,
-                         push_ms_cmd_i.crc, fp_push_ready, enc_push_ready, ms_push_ready,
+                         push_ms_cmd_i.crc, push_ms_cmd_i.nsrc, push_ms_cmd_i.check,
+                         ms_xor_word.rsvd, fp_push_ready, enc_push_ready, ms_push_ready,
                          list_beat_i.last};
 
   // ASSERTIONS
@@ -610,6 +647,12 @@ module dgn_job_dispatch
   `DGN_ASSERT(MsLoadFree_A, read_ms |-> !ms_valid_q)
   `DGN_ASSERT(MsRspInFlight_A, ms_rsp_fire_i |-> ms_busy_q)
   `DGN_ASSERT(MsMoreOnlyHard_A, ms_busy_q && run_more_q |-> run_stage_q == STAGE_HARD)
+  `DGN_ASSERT(XorNeverSoft_A, read_ms && read_xor |-> !read_soft_q)
+  `DGN_ASSERT(XorCmdFields_A,
+              ms_cmd_valid_o && ms_cmd_o.stage == STAGE_XOR |-> ms_cmd_o.slot == '0 &&
+              ms_cmd_o.code == '0 && ms_cmd_o.geom.pq == '0 && ms_cmd_o.nimg == '0 &&
+              ms_cmd_o.llr == '0 && ms_cmd_o.cap == '0 && ms_cmd_o.offset == '0 && !ms_more_q)
+  `DGN_COVER(XorAfterStage_C, ms_fire && ms_cmd_q.stage == STAGE_XOR && run_stage_q != STAGE_XOR)
   `DGN_ASSERT(MsRunTag_A,
               ms_busy_q && esc_valid_i && esc_stage_i == STAGE_SOFT |-> esc_tag_i == run_tag_q)
   `DGN_COVER(BothDispatch_C, fp_fire && enc_fire)

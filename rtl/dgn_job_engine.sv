@@ -78,6 +78,7 @@ module dgn_job_engine
   logic            [     CID_W-1:0] entry_cid;
   logic                             entry_encode;
   logic                             entry_estimate;
+  logic                             entry_xor;
   logic                             entry_bad;
   logic            [           1:0] entry_first;
   logic            [           1:0] entry_last;
@@ -123,7 +124,8 @@ module dgn_job_engine
   logic                             pending_hit;
   logic                             entry_now;  // completes without a unit
   dgn_status_e                      entry_status;
-  logic                             entry_ms;  // first stage is min-sum
+  logic                             entry_ms;  // first stage is min-sum, or an XOR job
+  logic                             entry_use;  // takes a slot use count
   logic                             now_ready;
   logic                             ms_push_ready;
   logic                             entry_wait;
@@ -142,6 +144,7 @@ module dgn_job_engine
   logic                             ms_rsp_fire;
   dgn_stage_e                       ms_stage;
   logic                             ms_more;
+  logic            [     TAG_W-1:0] ms_tag;
   logic                             escalate;
   dgn_stage_e                       esc_stage;
   logic                             commit_valid;
@@ -211,6 +214,7 @@ module dgn_job_engine
       .entry_cid_o     (entry_cid),
       .entry_encode_o  (entry_encode),
       .entry_estimate_o(entry_estimate),
+      .entry_xor_o     (entry_xor),
       .entry_bad_o     (entry_bad),
       .entry_first_o   (entry_first),
       .entry_last_o    (entry_last),
@@ -253,7 +257,7 @@ module dgn_job_engine
   end
 
   // ENTRY DISPOSITION
-  // Priority: latched abort, bad descriptor, then bad slot.
+  // Priority: latched abort, bad descriptor, then bad slot. An XOR job names no slot.
   always_comb begin
     entry_now    = 1'b1;
     entry_status = ST_OK;
@@ -261,14 +265,15 @@ module dgn_job_engine
       entry_status = ST_ABORTED;
     end else if (entry_bad) begin
       entry_status = ST_BAD_DESC;
-    end else if (!slot_status_i[entry_slot].enabled) begin
+    end else if (!entry_xor && !slot_status_i[entry_slot].enabled) begin
       entry_status = ST_BAD_SLOT;
     end else begin
       entry_now = 1'b0;
     end
   end
 
-  assign entry_ms       = !entry_encode && !entry_estimate && entry_first != STAGE_BF;
+  assign entry_ms = !entry_encode && !entry_estimate && (entry_xor || entry_first != STAGE_BF);
+  assign entry_use = !entry_xor;
 
   // Allocation waits out the abort cycle, so the entry is matched by the latch instead.
   // An entry completing at once waits for a cycle without a unit response or an estimate
@@ -296,10 +301,11 @@ module dgn_job_engine
     job_cmd.estimate   = entry_estimate;
   end
 
+  // The store keeps the LLR word, which carries NSRC and CHECK for an XOR job
   always_comb begin
     job_ms_cmd         = '0;
     job_ms_cmd.tag     = free_tag;
-    job_ms_cmd.stage   = dgn_stage_e'(entry_first);
+    job_ms_cmd.stage   = entry_xor ? STAGE_XOR : dgn_stage_e'(entry_first);
     job_ms_cmd.nimg    = entry_nimg;
     job_ms_cmd.imglist = entry_imglist;
     job_ms_cmd.llr     = entry_llr;
@@ -318,9 +324,11 @@ module dgn_job_engine
       .pending_hit_o    (pending_hit),
       .alloc_valid_i    (alloc),
       .alloc_slot_i     (entry_slot),
-      .alloc_use_i      (alloc_dispatch),
+      .alloc_use_i      (alloc_dispatch && entry_use),
       .alloc_done_i     (entry_now),
       .alloc_more_i     (entry_last != STAGE_BF && !entry_estimate),
+      .xor_commit_i     (ms_xor_commit_i),
+      .xor_commit_tag_i (ms_tag),
       .commit_valid_i   (commit_valid),
       .commit_tag_i     (commit_tag),
       .commit_cid_o     (commit_cid),
@@ -358,7 +366,7 @@ module dgn_job_engine
       .push_ms_i        (entry_ms),
       .push_cmd_i       (job_cmd),
       .push_ms_cmd_i    (job_ms_cmd),
-      .push_last_i      (dgn_stage_e'(entry_last)),
+      .push_last_i      (entry_xor ? STAGE_XOR : dgn_stage_e'(entry_last)),
       .esc_valid_i      (escalate),
       .esc_tag_i        (rsp.tag),
       .esc_stage_i      (esc_stage),
@@ -386,11 +394,12 @@ module dgn_job_engine
       .ms_rsp_fire_i    (ms_rsp_fire),
       .ms_stage_o       (ms_stage),
       .ms_more_o        (ms_more),
+      .ms_tag_o         (ms_tag),
       .dispatched_o     (dispatched),
       .queued_o         (queued)
   );
 
-  assign use_inc_valid_o = alloc_dispatch;
+  assign use_inc_valid_o = alloc_dispatch && entry_use;
   assign use_inc_slot_o  = entry_slot;
 
   // RESPONSE SELECT
@@ -412,7 +421,7 @@ module dgn_job_engine
       rsp_more = commit_more;
     end else if (ms_rsp_valid_i) begin
       rsp       = ms_rsp_i;
-      rsp_stage = ms_stage;
+      rsp_stage = (ms_stage == STAGE_XOR) ? STAGE_BF : ms_stage;
       rsp_more  = ms_more;
       esc_stage = STAGE_SOFT;
     end
@@ -558,7 +567,7 @@ module dgn_job_engine
 
   // The AXI manager idle flag is combined with this unit's idle by the registers
   logic unused_inputs;
-  assign unused_inputs = ^{axi_idle_i, ms_xor_commit_i};
+  assign unused_inputs = axi_idle_i;
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(FpRspReadyKnown_A, fp_rsp_ready_o)
@@ -582,6 +591,12 @@ module dgn_job_engine
   `DGN_ASSERT(
       OkFromStage_A,
       push_valid && push_rsp.status == ST_OK |-> commit_valid && !commit_aborted && rsp.status == ST_OK)
+  `DGN_ASSERT(XorCommitRunning_A, ms_xor_commit_i |-> ms_stage == STAGE_XOR && !ms_rsp_valid_i)
+  `DGN_ASSERT(XorNoUseCount_A, alloc && entry_xor |-> !use_inc_valid_o)
+  `DGN_ASSERT(XorNoEscalation_A, escalate |-> !(rsp_from_ms && ms_stage == STAGE_XOR))
+  `DGN_COVER(XorEntryWaitsForQueue_C, entry_valid && !entry_now && entry_xor && !ms_push_ready)
+  `DGN_COVER(XorCommitWithAbort_C, ms_xor_commit_i && abort_valid_i)
+  `DGN_COVER(XorCommitWithResponse_C, ms_xor_commit_i && commit_valid)
   `DGN_COVER(BothResponses_C, fp_rsp_valid_i && enc_rsp_valid_i)
   `DGN_COVER(AllResponses_C, fp_rsp_valid_i && ms_rsp_valid_i && enc_rsp_valid_i)
   `DGN_COVER(AbortWithResponse_C, abort_valid_i && commit_valid)

@@ -20,6 +20,10 @@ module dgn_job_table
     input  logic              alloc_done_i,   // completes at once
     input  logic              alloc_more_i,   // a bit-flipping failure escalates
 
+    // XOR job whose output pass begins, committed ahead of its response
+    input logic             xor_commit_i,
+    input logic [TAG_W-1:0] xor_commit_tag_i,
+
     // Unit response, committed unless it escalates
     input  logic             commit_valid_i,
     input  logic [TAG_W-1:0] commit_tag_i,
@@ -96,6 +100,8 @@ module dgn_job_table
 
   logic [      TAGS-1:0]             alloc_mask;
   logic [      TAGS-1:0]             commit_mask;
+  logic [      TAGS-1:0]             xor_mask;
+  logic [      TAGS-1:0]             fixed_mask;  // committed this cycle
   logic [      TAGS-1:0]             retire_mask;
   logic [      TAGS-1:0]             announce_mask;
 
@@ -132,6 +138,8 @@ module dgn_job_table
 
   assign alloc_mask       = alloc_valid_i ? TAGS'(1) << free_tag_o : '0;
   assign commit_mask      = commit_valid_i ? TAGS'(1) << commit_tag_i : '0;
+  assign xor_mask         = xor_commit_i ? TAGS'(1) << xor_commit_tag_i : '0;
+  assign fixed_mask       = commit_mask | xor_mask;
   assign retire_mask      = retire_valid_i ? TAGS'(1) << retire_tag_i : '0;
 
   assign commit_cid_o     = cid_q[commit_tag_i];
@@ -142,14 +150,15 @@ module dgn_job_table
   assign lookup_aborted_o = aborted_q[lookup_tag_i];
 
   // ABORT MATCH
-  // A response accepted in the abort cycle is committed first, so that abort is late.
+  // A response accepted or an XOR output pass begun in the abort cycle is committed first, so
+  // that abort is late.
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       cid_hit[t] = busy_q[t] && cid_q[t] == abort_cid_i;
     end
   end
 
-  assign open_hit = cid_hit & ~committed_q & ~commit_mask;
+  assign open_hit = cid_hit & ~committed_q & ~fixed_mask;
   assign late_hit = cid_hit & ~open_hit;
 
   always_comb begin
@@ -199,7 +208,7 @@ module dgn_job_table
   // TAG STATE UPDATE
   always_comb begin
     busy_d      = (busy_q | alloc_mask) & ~retire_mask;
-    committed_d = (committed_q | commit_mask) & ~retire_mask;
+    committed_d = (committed_q | fixed_mask) & ~retire_mask;
     aborted_d   = aborted_q & ~retire_mask;
     holds_use_d = holds_use_q & ~retire_mask;
     broadcast_d = broadcast_q & ~announce_mask;
@@ -288,10 +297,28 @@ module dgn_job_table
   assign abort_cid_o       = abort_cid_q;
   assign busy_count_o      = busy_count_q;
 
+`ifndef SYNTHESIS
+  // XOR jobs committed ahead of their response, for the checks only
+  logic [TAGS-1:0] xor_done_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xor_done_q <= '0;
+    end else begin
+      xor_done_q <= (xor_done_q | xor_mask) & ~commit_mask & ~retire_mask;
+    end
+  end
+`endif
+
   // ASSERTIONS
   `DGN_ASSERT(AllocFreeTag_A, alloc_valid_i |-> free_valid_o && !busy_q[free_tag_o])
   `DGN_ASSERT(AllocNotInAbort_A, alloc_valid_i |-> !abort_valid_i)
-  `DGN_ASSERT(CommitOnce_A, commit_valid_i |-> busy_q[commit_tag_i] && !committed_q[commit_tag_i])
+  // The response of an XOR job follows its early commit
+  `DGN_ASSERT(CommitOnce_A, commit_valid_i |-> busy_q[commit_tag_i] &&
+              (!committed_q[commit_tag_i] || xor_done_q[commit_tag_i]))
+  `DGN_ASSERT(XorCommitOpen_A,
+              xor_commit_i |-> busy_q[xor_commit_tag_i] && !committed_q[xor_commit_tag_i])
+  `DGN_ASSERT_NEVER(XorCommitWithCommit_A,
+                    xor_commit_i && commit_valid_i && xor_commit_tag_i == commit_tag_i)
   `DGN_ASSERT(RetireCommitted_A,
               retire_valid_i |-> busy_q[retire_tag_i] && committed_q[retire_tag_i])
   `DGN_ASSERT(RetireNotAllocated_A,
@@ -308,6 +335,8 @@ module dgn_job_table
   `DGN_COVER(AbortFound_C, abort_valid_i && |open_hit)
   `DGN_COVER(AbortLate_C, abort_valid_i && !(|open_hit) && |late_hit)
   `DGN_COVER(AbortSameCycleCommit_C, abort_valid_i && |(cid_hit & commit_mask))
+  `DGN_COVER(AbortSameCycleXorCommit_C, abort_valid_i && |(cid_hit & xor_mask))
+  `DGN_COVER(AbortAfterXorCommit_C, abort_valid_i && |(cid_hit & xor_done_q))
   `DGN_COVER(AbortPendingHit_C, pending_fire)
   `DGN_COVER(AbortNotFound_C, pending_q && !pending_fire && sq_head_i == pending_tail_q)
   `DGN_COVER(AbortMany_C, abort_valid_i && !$onehot0(open_hit))

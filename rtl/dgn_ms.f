@@ -14,6 +14,7 @@ rtl/dgn_ms_datapath.sv
 rtl/dgn_ms_view.sv
 rtl/dgn_layer_seq.sv
 rtl/dgn_soft_combine.sv
+rtl/dgn_ms_sources.sv
 rtl/dgn_ms_intake.sv
 rtl/dgn_ms_output.sv
 rtl/dgn_ms_shell.sv

@@ -22,6 +22,7 @@ module dgn_ms_output
     output logic          out_start_o,
     output logic          out_phase_o,
     output logic          out_free_o,
+    output logic          dec_room_o,      // two decision FIFO entries free
     output logic          count_done_o,
     output logic          writes_idle_o,
 
@@ -88,6 +89,10 @@ module dgn_ms_output
       if (decode_done_i) begin
         result_q <= result_i;
       end
+      // An XOR job has no decode, and its output pass stands for a converged one.
+      if (output_start_i && job_i.xor_job) begin
+        result_q.converged <= 1'b1;
+      end
     end
   end
 
@@ -140,6 +145,7 @@ module dgn_ms_output
 
   assign decisions_valid_o = fifo_valid;
   assign out_free_o        = fifo_pop;
+  assign dec_room_o        = fifo_count < FIFO_COUNT_W'(OUT_CREDITS - 1);
 
   // OUTPUT PASS
   dgn_col_t               out_col;
@@ -317,6 +323,9 @@ module dgn_ms_output
       rsp_d.iterations = result_q.iterations;
       rsp_d.corrected  = corrected_q;
       rsp_d.crc        = crc;
+      if (!job_i.check) begin
+        rsp_d.status = ST_OK;
+      end
     end
   end
 
@@ -331,7 +340,7 @@ module dgn_ms_output
   assign rsp_o = rsp_q;
 
   logic unused_signals;
-  assign unused_signals = ^{fifo_count, job_i.img0, job_i.llr, job_i.cap, job_i.offset, col_i.err};
+  assign unused_signals = ^{job_i.img0, job_i.llr, job_i.cap, job_i.offset, col_i.err};
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(WrReqValidKnown_A, wr_req_valid_o)
@@ -368,9 +377,19 @@ module dgn_ms_output
   // A stage answers OK only if its decode converged and the CRC of its output matched.
   `DGN_ASSERT(
       CorrectedOnlyClean_A,
-      ((state_i == MS_RESPOND) && (rsp_o.status == ST_OK)) |-> (clean_q && crc_matched_q && (rsp_o.crc == job_i.crc)))
+      ((state_i == MS_RESPOND) && (rsp_o.status == ST_OK) && !job_i.xor_job) |-> (clean_q && crc_matched_q && (rsp_o.crc == job_i.crc)))
+  // An XOR job with CHECK set answers OK only if the CRC of its output matched.
+  `DGN_ASSERT(
+      XorCheckedOnlyMatch_A,
+      ((state_i == MS_RESPOND) && (rsp_o.status == ST_OK) && job_i.xor_job && job_i.check) |-> (crc_matched_q && (rsp_o.crc == job_i.crc)))
+  `DGN_ASSERT(DecodeStagesChecked_A, (state_i != MS_IDLE) |-> (job_i.check || job_i.xor_job))
 
   `DGN_COVER(WriteError_C, wr_rsp_valid_i && wr_rsp_err_i)
   `DGN_COVER(DecisionsFull_C, !fifo_in_ready)
+  `DGN_COVER(XorCrcMismatch_C,
+             (state_i == MS_RESPOND) && job_i.xor_job && (rsp_o.status == ST_CRC_MISMATCH))
+  `DGN_COVER(
+      XorUnchecked_C,
+      (state_i == MS_RESPOND) && job_i.xor_job && !job_i.check && (rsp_o.status == ST_OK) && (rsp_o.crc != job_i.crc))
 
 endmodule

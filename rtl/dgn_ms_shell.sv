@@ -101,9 +101,19 @@ module dgn_ms_shell
   logic                      writes_idle;
   logic                      count_start_q;
   logic                      decode_pulse;
+  logic                      xor_cmd;
+  logic                      xor_enter;
+  logic                      committed_q;
+  logic                      out_free;
+  logic                      dec_room;
+  logic                      app_re;
+  logic          [COL_W-1:0] app_raddr;
+  logic                      dec_valid;
+  logic          [    Z-1:0] dec_bits;
 
   assign cmd_ready_o = state_q == MS_IDLE;
   assign accept = cmd_valid_i && cmd_ready_o;
+  assign xor_cmd = cmd_i.stage == STAGE_XOR;
 
   // INTAKE AND INPUT PASSES
   dgn_ms_intake u_intake (
@@ -111,6 +121,7 @@ module dgn_ms_shell
       .rst_ni           (rst_ni),
       .state_i          (state_q),
       .count_start_i    (count_start_q),
+      .committed_i      (xor_enter || committed_q),
       .list_needed_o    (list_needed),
       .list_beat_o      (list_beat),
       .check_bad_o      (check_bad),
@@ -138,8 +149,8 @@ module dgn_ms_shell
       .col_o            (col),
       .pass_count_o     (pass_count),
       .decisions_valid_i(decisions_valid),
-      .app_re_o         (app_re_o),
-      .app_raddr_o      (app_raddr_o),
+      .app_re_o         (app_re),
+      .app_raddr_o      (app_raddr),
       .app_rdata_i      (app_rdata_i),
       .app_we_o         (app_we_o),
       .app_waddr_o      (app_waddr_o),
@@ -166,10 +177,54 @@ module dgn_ms_shell
     end
   end
 
+  // XOR JOB
+  // Its output pass commits the job, so aborts are ignored from that cycle on. The
+  // accumulator columns go from the APP memory straight into the decision FIFO. A read is
+  // issued only while two entries are free, because the previous read may still be due.
+  logic             out_read;
+  logic             out_push_q;
+  logic [COL_W-1:0] out_col_q;
+
+  assign xor_enter = (state_q == MS_INPUT) && job.xor_job && inputs_done && !reads_stopped;
+  assign out_read  = (state_q == MS_OUTPUT) && job.xor_job && (out_col_q <= last_info) && dec_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= 1'b0;
+      out_push_q  <= 1'b0;
+      out_col_q   <= '0;
+    end else begin
+      if (accept) begin
+        committed_q <= 1'b0;
+      end else if (xor_enter) begin
+        committed_q <= 1'b1;
+      end
+      out_push_q <= out_read;
+      if (accept) begin
+        out_col_q <= '0;
+      end else if (out_read) begin
+        out_col_q <= out_col_q + COL_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    dec_bits = dec_bits_i;
+    if (out_push_q) begin
+      for (int lane = 0; lane < Z; lane++) begin
+        dec_bits[lane] = app_rdata_i[lane*REGION_W];
+      end
+    end
+  end
+
+  assign dec_valid   = dec_valid_i || out_push_q;
+  assign app_re_o    = app_re || out_read;
+  assign app_raddr_o = out_read ? out_col_q : app_raddr;
+
   // OUTPUT AND COUNT PASSES
   logic drained;
 
-  assign drained = reads_idle && writes_idle && seq_view_done_i;
+  assign drained = reads_idle && writes_idle && (seq_view_done_i || job.xor_job);
 
   dgn_ms_output #(
       .OUT_CREDITS(OUT_CREDITS)
@@ -179,11 +234,12 @@ module dgn_ms_shell
       .state_i          (state_q),
       .cmd_valid_i      (cmd_valid_i),
       .drained_i        (drained),
-      .output_start_i   (output_enter),
+      .output_start_i   (output_enter || xor_enter),
       .count_start_i    (count_start_q),
       .out_start_o      (out_start),
       .out_phase_o      (out_phase),
-      .out_free_o       (seq_out_free_o),
+      .out_free_o       (out_free),
+      .dec_room_o       (dec_room),
       .count_done_o     (count_done),
       .writes_idle_o    (writes_idle),
       .last_info_i      (last_info),
@@ -194,8 +250,8 @@ module dgn_ms_shell
       .rd_err_i         (rd_err),
       .decode_done_i    (seq_decode_done_i),
       .result_i         (seq_result_i),
-      .dec_valid_i      (dec_valid_i),
-      .dec_bits_i       (dec_bits_i),
+      .dec_valid_i      (dec_valid),
+      .dec_bits_i       (dec_bits),
       .col_valid_i      (col_valid),
       .col_i            (col),
       .pass_count_i     (pass_count),
@@ -235,7 +291,11 @@ module dgn_ms_shell
       end
       MS_INPUT: begin
         if (inputs_done) begin
-          state_d = reads_stopped ? MS_FINISH : MS_DECODE;
+          if (reads_stopped) begin
+            state_d = MS_FINISH;
+          end else begin
+            state_d = job.xor_job ? MS_OUTPUT : MS_DECODE;
+          end
         end
       end
       MS_DECODE: begin
@@ -247,7 +307,7 @@ module dgn_ms_shell
       end
       MS_OUTPUT: begin
         if (!out_phase) begin
-          state_d = aborted ? MS_FINISH : MS_COUNT;
+          state_d = (aborted || job.xor_job) ? MS_FINISH : MS_COUNT;
         end
       end
       MS_COUNT: begin
@@ -282,14 +342,16 @@ module dgn_ms_shell
   end
 
   assign busy_o         = state_q != MS_IDLE;
-  assign rsp_xor_o      = 1'b0;
-  assign xor_commit_o   = 1'b0;
+  assign rsp_xor_o      = job.xor_job;
+  assign xor_commit_o   = xor_enter;
   assign rsp_valid_o    = state_q == MS_RESPOND;
 
   // SEQUENCER AND DATAPATH
-  assign seq_start_o    = accept;
+  // An XOR job leaves the sequencer idle.
+  assign seq_start_o    = accept && !xor_cmd;
   assign seq_decode_o   = decode_pulse;
-  assign seq_out_pass_o = out_start || count_start_q;
+  assign seq_out_pass_o = (out_start && !job.xor_job) || count_start_q;
+  assign seq_out_free_o = out_free && !job.xor_job;
   assign seq_out_all_o  = count_start_q;
   assign seq_abort_o    = aborted && (state_q == MS_DECODE);
   assign offset_o       = job.offset;
@@ -344,7 +406,16 @@ module dgn_ms_shell
   `DGN_ASSERT(DecisionOrder_A, dec_valid_i |-> (dec_col_i == push_col_q))
 `endif
 
+  // XOR jobs
+  `DGN_ASSERT_NEVER(XorAppReadClash_A, out_read && app_re)
+  `DGN_ASSERT(XorCommitOnce_A, xor_commit_o |-> !committed_q)
+  `DGN_ASSERT(XorNoSequencer_A, job.xor_job |-> !(seq_decode_o || seq_out_pass_o || seq_out_free_o))
+  `DGN_ASSERT(XorAbortIgnored_A, (committed_q && (state_q != MS_IDLE)) |-> !aborted)
+  `DGN_ASSERT(XorOutputIdle_A, (out_read || out_push_q) |-> (datapath_idle_i && !dec_valid_i))
+
   `DGN_COVER(CrcMismatch_C, rsp_valid_o && (rsp_o.status == ST_CRC_MISMATCH))
+  `DGN_COVER(XorAbortAfterCommit_C,
+             committed_q && (state_q == MS_OUTPUT) && abort_tag_valid_i && (abort_tag_i == job.tag))
   `DGN_COVER(Uncorrectable_C, rsp_valid_o && (rsp_o.status == ST_UNCORRECTABLE))
 
 endmodule

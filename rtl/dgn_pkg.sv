@@ -103,6 +103,13 @@ package dgn_pkg;
   localparam int unsigned SQE_BYTES = 64;
   localparam int unsigned CQE_BYTES = 16;
 
+  // NSRC and CHECK of an XOR job, kept in the LLR word of its entry from the fetch on
+  typedef struct packed {
+    logic [LLR_ENTRIES*LLR_CODE_W-SRC_COUNT_W-2:0] rsvd;
+    logic check;
+    logic [SRC_COUNT_W-1:0] nsrc;
+  } dgn_xor_word_t;
+
   // AXI
   localparam int unsigned AXI_ADDR_W = 40;
   localparam int unsigned AXI_DATA_W = 256;
@@ -486,14 +493,16 @@ package dgn_pkg;
   // Fields of a min-sum command kept for the whole stage
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    logic [MB_W-1:0] mb;
-    dgn_geom_t geom;
-    logic [AXI_ADDR_W-1:0] img0;
+    logic [MB_W-1:0] mb;  // 0 for an XOR job
+    dgn_geom_t geom;  // P = 0 for an XOR job
+    logic [AXI_ADDR_W-1:0] img0;  // XOR: source 0, then the next list beat
     logic [AXI_ADDR_W-1:0] dst;
     logic [31:0] crc;
     logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr;
     logic [ITER_W-1:0] cap;
     logic [MS_OFFSET_W-1:0] offset;
+    logic xor_job;
+    logic check;  // OK only on a matching CRC, set for every decode stage
   } dgn_ms_job_t;
 
   // Stage control of the min-sum engine

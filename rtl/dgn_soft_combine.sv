@@ -15,6 +15,7 @@ module dgn_soft_combine
 
     input logic valid_i,
     input logic hard_i,  // one image, entries 6 and 7
+    input logic xor_i,  // parity of the sources in bit 0
     input logic first_i,  // count starts from 0
     input logic last_i,  // count goes through the table
     input logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr_i,
@@ -60,7 +61,9 @@ module dgn_soft_combine
       shortened = partial_i && ((lane / QWORD_W) >= int'(tail_i));
       punctured = last_parity_i && (((Z - 1 - lane) / 8) < int'(pq_i));
 
-      if (!last_i) begin
+      if (xor_i) begin
+        word_o[lane*APP_W+:APP_W] = APP_W'(count[lane][0]);
+      end else if (!last_i) begin
         word_o[lane*APP_W+:APP_W] = APP_W'(count[lane]);
       end else if (shortened) begin
         word_o[lane*APP_W+:APP_W] = ShortenedValue;
@@ -86,12 +89,14 @@ module dgn_soft_combine
 
   `DGN_ASSERT_KNOWN(ValidKnown_A, valid_i)
   `DGN_ASSERT(HardSingleImage_A, (valid_i && hard_i) |-> (first_i && last_i))
+  `DGN_ASSERT(XorNoTable_A, (valid_i && xor_i) |-> (!hard_i && !last_i))
   `DGN_ASSERT(RegionInRange_A, (valid_i && !hard_i) |-> count_ok)
   `DGN_ASSERT(TailLegal_A, (valid_i && partial_i) |-> (tail_i != '0))
   `DGN_ASSERT(PunctureLegal_A, valid_i |-> (pq_i <= PQ_W'(PQ_MAX)))
   `DGN_ASSERT(WordKnown_A, valid_i |-> !$isunknown(word_o))
 
-  `DGN_COVER(MiddleImage_C, valid_i && !first_i && !last_i)
+  `DGN_COVER(MiddleImage_C, valid_i && !xor_i && !first_i && !last_i)
+  `DGN_COVER(XorInPlace_C, valid_i && xor_i && !first_i)
   `DGN_COVER(LastImage_C, valid_i && !hard_i && last_i)
   `DGN_COVER(PartialColumn_C, valid_i && last_i && partial_i)
   `DGN_COVER(PuncturedColumn_C, valid_i && last_i && last_parity_i && pq_i != '0)

@@ -34,6 +34,7 @@ module dgn_sq_fetch
     output logic      [     CID_W-1:0] entry_cid_o,
     output logic                       entry_encode_o,
     output logic                       entry_estimate_o,
+    output logic                       entry_xor_o,
     output logic                       entry_bad_o,
     output logic      [           1:0] entry_first_o,
     output logic      [           1:0] entry_last_o,
@@ -61,6 +62,8 @@ module dgn_sq_fetch
   localparam int unsigned GAP_HIGH_W = GAP_W - GAP_LOW_W;
   localparam int unsigned LINE_LSB = 5;
   localparam int unsigned RECORD_BYTES = 32;
+  localparam int unsigned LIST_ENTRY_BYTES = 8;
+  localparam int unsigned END_LOW_W = IMAGE_LEN_W + 1;  // address bits a buffer length reaches
 
   // RING POINTERS AND CREDITS
   logic      [ RING_IDX_W-1:0] req_idx_d;
@@ -94,6 +97,7 @@ module dgn_sq_fetch
   logic                        beat_drop;
   logic                        entry_drop;
   logic                        s1_load;
+  dgn_sqe_t                    s1_d;
 
   // PIPELINE
   logic                        s1_valid_q;
@@ -111,12 +115,19 @@ module dgn_sq_fetch
   logic      [      GAP_W-1:0] s2_dst_gap_q;
   logic      [      GAP_W-1:0] s2_src_gap_q;
   logic                        s3_bad_q;
+  logic                        s2_xor;
+  dgn_xor_word_t               s2_xor_word;
+  logic      [IMAGE_LEN_W-1:0] s2_list_len;
+  logic                        s2_ends_high;
   logic                        entry_fire;
 
   // Stage 1 checks
   logic                        s1_encode;
   logic                        s1_decode;
   logic                        s1_estimate;
+  logic                        s1_xor;
+  dgn_xor_word_t               s1_xor_word;
+  logic                        s1_xor_bad;
   logic                        s1_fmt_bad;
   logic                        s1_images_bad;
   logic                        s1_decode_bad;
@@ -147,6 +158,16 @@ module dgn_sq_fetch
     high_same = high_to - high_from;
     high_less = high_to + ~high_from;
     return {low[GAP_LOW_W] ? high_less : high_same, low[GAP_LOW_W-1:0]};
+  endfunction
+
+  // Buffer of len bytes from a line ending above the address space
+  // A length below 2^13 can only carry out of the low 14 bits when all higher bits are set.
+  // Only the line of the base is taken, as an unaligned base fails its own check.
+  function automatic logic ends_above(input logic [AXI_ADDR_W-1:LINE_LSB] line,
+                                      input logic [IMAGE_LEN_W-1:0] len);
+    logic [END_LOW_W:0] low_end;
+    low_end = {1'b0, line[END_LOW_W-1:LINE_LSB], LINE_LSB'(0)} + (END_LOW_W + 1)'(len);
+    return &line[AXI_ADDR_W-1:END_LOW_W] && low_end > (END_LOW_W + 1)'(2 ** END_LOW_W);
   endfunction
 
   // REQUEST
@@ -229,6 +250,15 @@ module dgn_sq_fetch
   // Retry from the failed entry once every beat in flight has been drained
   assign rewind = drop_q && !halted_i && fetch_entries_q == '0;
 
+  // XOR jobs carry NSRC and CHECK in the LLR word from here on, which they do not use, so the
+  // pipeline and the descriptor store keep no extra bits for them.
+  always_comb begin
+    s1_d = dgn_sqe_t'({rd_beat_i.data, low_q});
+    if (s1_d.opcode == OP_XOR) begin
+      s1_d.llr = dgn_xor_word_t'{rsvd: '0, check: s1_d.check, nsrc: s1_d.nsrc};
+    end
+  end
+
   // PIPELINE HANDSHAKES
   assign s3_ready = !s3_valid_q || entry_ready_i;
   assign s2_ready = !s2_valid_q || s3_ready;
@@ -239,6 +269,8 @@ module dgn_sq_fetch
   assign s1_encode = s1_q.opcode == OP_ENCODE;
   assign s1_decode = s1_q.opcode == OP_DECODE;
   assign s1_estimate = s1_q.opcode == OP_ESTIMATE;
+  assign s1_xor = s1_q.opcode == OP_XOR;
+  assign s1_xor_word = dgn_xor_word_t'(s1_q.llr);
   assign s1_geom = '{size: s1_q.size, mq: s1_q.mq, pq: s1_q.pq};
 
   assign s1_images_bad = s1_q.nimg == '0 || s1_q.nimg > 3'(IMAGES_MAX) ||
@@ -252,10 +284,15 @@ module dgn_sq_fetch
   assign s1_estimate_bad = s1_images_bad || (s1_q.nimg > 3'd1 &&
       s1_q.dst[AXI_ADDR_W-1:LINE_LSB] == s1_q.imglist[AXI_ADDR_W-1:LINE_LSB]);
 
-  assign s1_fmt_bad = !(s1_encode || s1_decode || s1_estimate) || s1_q.mq > MQ_W'(MQ_MAX) ||
-      s1_q.pq > PQ_W'(PQ_MAX) || s1_q.img0[4:0] != '0 || s1_q.img0[63:AXI_ADDR_W] != '0 ||
-      s1_q.dst[4:0] != '0 || s1_q.dst[63:AXI_ADDR_W] != '0 || (s1_decode && s1_decode_bad) ||
-      (s1_estimate && s1_estimate_bad);
+  assign s1_xor_bad = s1_xor_word.nsrc == '0 ||
+      s1_xor_word.nsrc > SRC_COUNT_W'(XOR_SOURCES_MAX) || (s1_xor_word.nsrc > SRC_COUNT_W'(1) &&
+      (s1_q.imglist[4:0] != '0 || s1_q.imglist[63:AXI_ADDR_W] != '0));
+
+  // An XOR job ignores PQ
+  assign s1_fmt_bad = !(s1_encode || s1_decode || s1_estimate || s1_xor) ||
+      s1_q.mq > MQ_W'(MQ_MAX) || (!s1_xor && s1_q.pq > PQ_W'(PQ_MAX)) || s1_q.img0[4:0] != '0 ||
+      s1_q.img0[63:AXI_ADDR_W] != '0 || s1_q.dst[4:0] != '0 || s1_q.dst[63:AXI_ADDR_W] != '0 ||
+      (s1_decode && s1_decode_bad) || (s1_estimate && s1_estimate_bad) || (s1_xor && s1_xor_bad);
 
   // Lengths and distances for the overlap check
   // The ranges overlap when dst < img0 + src_len and img0 < dst + dst_len. Both are checked
@@ -271,6 +308,17 @@ module dgn_sq_fetch
   assign s2_dst_in_src = $signed(s2_dst_gap_q) < $signed(GAP_W'(s2_src_len_q));
   assign s2_src_in_dst = $signed(s2_src_gap_q) < $signed(GAP_W'(s2_dst_len_q));
   assign s2_overlap = s2_dst_in_src && s2_src_in_dst;
+
+  // STAGE 2 XOR BUFFER ENDS
+  // An XOR job has no overlap check. Its sources, destination and list must end at or below
+  // the top of the address space instead.
+  assign s2_xor = s2_q.opcode == OP_XOR;
+  assign s2_xor_word = dgn_xor_word_t'(s2_q.llr);
+  assign s2_list_len = IMAGE_LEN_W'(s2_xor_word.nsrc - 1'b1) * IMAGE_LEN_W'(LIST_ENTRY_BYTES);
+  assign s2_ends_high = ends_above(s2_q.img0[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q) ||
+      ends_above(s2_q.dst[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q) ||
+      (s2_xor_word.nsrc > SRC_COUNT_W'(1) &&
+       ends_above(s2_q.imglist[AXI_ADDR_W-1:LINE_LSB], s2_list_len));
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,19 +357,19 @@ module dgn_sq_fetch
   always_ff @(posedge clk_i) begin
     low_q <= low_d;
     if (s1_ready && s1_load) begin
-      s1_q <= dgn_sqe_t'({rd_beat_i.data, low_q});
+      s1_q <= s1_d;
     end
     if (s2_ready && s1_valid_q) begin
       s2_q         <= s1_q;
       s2_fmt_bad_q <= s1_fmt_bad;
-      s2_src_len_q <= s1_encode ? s1_info_len : s1_image_len;
+      s2_src_len_q <= (s1_encode || s1_xor) ? s1_info_len : s1_image_len;
       s2_dst_len_q <= s1_dst_len;
       s2_dst_gap_q <= s1_dst_gap;
       s2_src_gap_q <= s1_src_gap;
     end
     if (s3_ready && s2_valid_q) begin
       s3_q     <= s2_q;
-      s3_bad_q <= s2_fmt_bad_q || s2_overlap;
+      s3_bad_q <= s2_fmt_bad_q || (s2_xor ? s2_ends_high : s2_overlap);
     end
   end
 
@@ -344,6 +392,7 @@ module dgn_sq_fetch
   assign entry_cid_o      = s3_q.cid;
   assign entry_encode_o   = s3_q.opcode == OP_ENCODE;
   assign entry_estimate_o = s3_q.opcode == OP_ESTIMATE;
+  assign entry_xor_o      = s3_q.opcode == OP_XOR;
   assign entry_bad_o      = s3_bad_q;
   assign entry_first_o    = s3_q.first;
   assign entry_last_o     = s3_q.last;
@@ -377,8 +426,13 @@ module dgn_sq_fetch
   assign unused_fields = ^{s3_q.dw15, s3_q.dw14, s3_q.dw13, s3_q.dw12, s3_q.dw11,
                            s3_q.dst[63:AXI_ADDR_W], s3_q.imglist[63:AXI_ADDR_W],
                            s3_q.img0[63:AXI_ADDR_W], s3_q.dw2_rsvd, s3_q.dw2_rsvd_b,
-                           s3_q.dw1_rsvd_c, s3_q.dw1_rsvd_b, s3_q.dw1_rsvd_a2, s3_q.dw1_rsvd_a1,
-                           s3_q.dw1_rsvd_a0, s3_q.dw0_rsvd, rd_beat_i.last};
+                           s3_q.check, s3_q.nsrc, s3_q.dw1_rsvd_c, s3_q.dw1_rsvd_b,
+                           s3_q.dw1_rsvd_a2, s3_q.dw1_rsvd_a1, s3_q.dw1_rsvd_a0, s3_q.dw0_rsvd,
+                           rd_beat_i.last};
+
+  logic unused_xor_word;
+  assign unused_xor_word = ^{s1_xor_word.rsvd, s1_xor_word.check, s2_xor_word.rsvd,
+                             s2_xor_word.check};
 
   // ASSERTIONS
   `DGN_ASSERT_HANDSHAKE(RdReqStable_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
@@ -415,6 +469,11 @@ module dgn_sq_fetch
   `DGN_COVER(EstimateListOverlap_C, s1_valid_q && s1_estimate && !s1_images_bad && s1_estimate_bad)
   `DGN_COVER(EstimateRecordOverlap_C,
              s3_ready && s2_valid_q && s2_overlap && !s2_fmt_bad_q && s2_q.opcode == OP_ESTIMATE)
+  `DGN_COVER(XorEndsHigh_C, s3_ready && s2_valid_q && s2_xor && s2_ends_high && !s2_fmt_bad_q)
+  `DGN_COVER(XorOverlapIgnored_C,
+             s3_ready && s2_valid_q && s2_xor && s2_overlap && !s2_ends_high && !s2_fmt_bad_q)
+  `DGN_ASSERT(XorWordInLlr_A, s1_valid_q && s1_xor |->
+              s1_xor_word.nsrc == s1_q.nsrc && s1_xor_word.check == s1_q.check)
   `DGN_COVER(FetchHeldForList_C, req_hold_i && !req_valid_q && sq_tail_i != req_idx_q)
 
 endmodule

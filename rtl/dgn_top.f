@@ -29,6 +29,7 @@ rtl/dgn_rate_match_in.sv
 rtl/dgn_rate_match_out.sv
 rtl/dgn_regs.sv
 rtl/dgn_estimator.sv
+rtl/dgn_result_stats.sv
 rtl/dgn_result_writer.sv
 rtl/dgn_sq_fetch.sv
 rtl/dgn_app_mem.sv
@@ -40,6 +41,7 @@ rtl/dgn_ms_datapath.sv
 rtl/dgn_ms_view.sv
 rtl/dgn_layer_seq.sv
 rtl/dgn_soft_combine.sv
+rtl/dgn_ms_sources.sv
 rtl/dgn_ms_intake.sv
 rtl/dgn_ms_output.sv
 rtl/dgn_ms_shell.sv

@@ -15,6 +15,9 @@ ENUMS = ("dgn_opcode_e", "dgn_stage_e", "dgn_status_e", "dgn_slot_err_e")
 REQUIRED = ("VERSION_VALUE", "SQE_BYTES", "CQE_BYTES", "TAGS", "SLOTS", "Z", "KB", "MB_MAX",
             "MQ_MAX", "PQ_MAX", "ROW_WEIGHT_MAX", "BF_SCHEDS", "BF_SCHED_LEN", "RD_RING", "RD_LOAD",
             "RD_MS", "RD_ENC", "WR_FAST", "WR_MS", "WR_ENC", "WR_CPL")
+# Command kinds that never reach software: STAGE_XOR marks a min-sum command, and a
+# completion reports STAGE 0 for an XOR job
+INTERNAL = {"STAGE_XOR"}
 MACROS = {"DGN_GET", "DGN_PUT", "DGN_REG_BF_SCHED", "DGN_REG_SLOT_CTRL", "DGN_REG_SLOT_STATUS",
           "DGN_REG_SLOT_CFG", "DGN_REG_CT_ENTRY", "DGN_BF_THR_SHIFT", "DGN_SQE_LLR_ENTRY_SHIFT"}
 SIZED = re.compile(r"(\d+)\s*'\s*([hdb])\s*([0-9a-f_]+)", re.I)
@@ -193,7 +196,8 @@ def main():
     # Enums and constants
     for enum in ENUMS:
         for member, value in enums[enum].items():
-            expect(f"{enum}.{member}", "DGN_" + member, value)
+            if member not in INTERNAL:
+                expect(f"{enum}.{member}", "DGN_" + member, value)
     for name in REQUIRED:
         expect(name, "DGN_" + name, params[name])
 

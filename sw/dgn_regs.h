@@ -16,6 +16,7 @@
 #define DGN_TAGS 64u
 #define DGN_MQ_MAX 8u
 #define DGN_PQ_MAX 32u
+#define DGN_XOR_SOURCES_MAX 64u
 #define DGN_ROW_WEIGHT_MAX 64u
 #define DGN_BF_SCHEDS 4u
 #define DGN_BF_SCHED_LEN 8u
@@ -201,6 +202,7 @@
 #define DGN_OP_ENCODE 0x01u
 #define DGN_OP_DECODE 0x02u
 #define DGN_OP_ESTIMATE 0x03u
+#define DGN_OP_XOR 0x04u
 
 #define DGN_STAGE_BF 0u
 #define DGN_STAGE_HARD 1u
@@ -243,6 +245,12 @@ typedef struct {
 #define DGN_SQE_SCHED_DW 1u
 #define DGN_SQE_SCHED_SHIFT 16u
 #define DGN_SQE_SCHED_MASK 0x00030000u
+#define DGN_SQE_NSRC_DW 1u
+#define DGN_SQE_NSRC_SHIFT 24u
+#define DGN_SQE_NSRC_MASK 0x7F000000u
+#define DGN_SQE_CHECK_DW 1u
+#define DGN_SQE_CHECK_SHIFT 31u
+#define DGN_SQE_CHECK_MASK 0x80000000u
 #define DGN_SQE_SIZE_DW 2u
 #define DGN_SQE_SIZE_SHIFT 0u
 #define DGN_SQE_SIZE_MASK 0x00000007u

@@ -9,6 +9,9 @@ bind dgn_job_engine dgn_job_engine_check u_completion_check (
     .alloc_cid_i    (entry_cid),
     .alloc_est_i    (entry_estimate),
     .alloc_nimg_i   (entry_nimg),
+    .alloc_xor_i    (entry_xor),
+    .use_inc_i      (use_inc_valid_o),
+    .use_dec_i      (use_dec_valid_o),
     .abort_valid_i  (abort_valid_i),
     .abort_cid_i    (abort_cid_i),
     .fp_start_i     (fp_cmd_valid_o && fp_cmd_ready_i),
@@ -28,6 +31,8 @@ bind dgn_job_engine dgn_job_engine_check u_completion_check (
     .ms_rsp_valid_i (ms_rsp_valid_i),
     .ms_rsp_ready_i (ms_rsp_ready_o),
     .ms_rsp_i       (ms_rsp_i),
+    .xor_commit_i   (ms_xor_commit_i),
+    .xor_commit_tag_i(ms_tag),
     .est_done_i     (est_take),
     .est_done_tag_i (est_done_tag),
     .est_done_status_i(est_done_status),
@@ -35,6 +40,7 @@ bind dgn_job_engine dgn_job_engine_check u_completion_check (
     .push_valid_i   (push_valid),
     .push_tag_i     (push_rsp.tag),
     .push_status_i  (push_rsp.status),
+    .push_stage_i   (push_stage),
     .retire_valid_i (retire_valid),
     .retire_tag_i   (retire_tag),
     .queued_i       (queued),
@@ -48,5 +54,7 @@ bind dgn_job_engine dgn_job_engine_check u_completion_check (
     .cid_o          (),
     .est_o          (),
     .nimg_o         (),
-    .sent_o         ()
+    .sent_o         (),
+    .xor_o          (),
+    .locked_o       ()
 );

@@ -36,10 +36,21 @@ module tb_job_engine;
     K_EST_REC_IMG0,   // record overlaps image 0
     K_EST_REC_LIST,   // record overlaps the list
     K_EST_BAD_SLOT,
+    K_XOR,            // good XOR job
+    K_XOR_EDGE,       // a buffer or the list ends exactly at or just below 2^40
+    K_XOR_BAD_NSRC,
+    K_XOR_BAD_MQ,
+    K_XOR_BAD_ALIGN,
+    K_XOR_BAD_HIGH,
+    K_XOR_END_HIGH,   // source 0 or destination ends above 2^40
+    K_XOR_BAD_LIST,   // list not aligned or with a bit in 63:40
+    K_XOR_LIST_HIGH,  // list ends above 2^40
     K_KINDS
   } kind_e;
 
   localparam int IMG_STRIDE = 'h2000;  // image k of an estimate at IMG0 + k * IMG_STRIDE
+  localparam longint ADDR_TOP = 64'h100_0000_0000;  // 2^40
+  localparam int XOR_READ_MIN = 20;  // cycles of the shortest read phase, 16 beats and a latency
 
   // DUT SIGNALS
   logic clk;
@@ -91,6 +102,7 @@ module tb_job_engine;
   logic ms_rsp_valid;
   dgn_job_rsp_t ms_rsp;
   logic ms_rsp_ready;
+  logic ms_xor_commit;
   logic abort_tag_valid;
   logic [TAG_W-1:0] abort_tag;
 
@@ -122,6 +134,9 @@ module tb_job_engine;
   int est_pct;  // estimates among the good jobs of a mix
   bit list_hold;  // list beats and all beats behind them wait
   int fp_image_stop;  // the fast path stops taking commands after this many images, or 0
+  int xor_pct;  // XOR jobs among the jobs of a mix
+  bit xor_commit_hold;  // the min-sum model holds an XOR job before its output pass
+  bit xor_rsp_hold;  // and its answer after the output pass has begun
 
   // SCOREBOARD
   // Each decode draws the outcome of every stage at submission. The completion is the
@@ -175,6 +190,16 @@ module tb_job_engine;
   int est_entry_bad;
   int list_read_count;
   int list_behind_fetch;  // list reads issued with fetch beats still due
+
+  // XOR JOBS
+  bit is_xor[int];
+  int xor_cid_by_addr[string];  // good XOR jobs by source 0 and destination
+  bit xor_committed[int];  // the model began the output pass
+  int xor_accepted;
+  int xor_commits;
+  int xor_abort_at_commit;  // aborts written in the cycle of a commit pulse
+  bit xor_held;  // the model waits at the commit for xor_commit_hold to drop
+  int ms_order[$];  // CIDs of the min-sum commands in hand-over order
 
   // MEMORY
   logic [AXI_DATA_W-1:0] mem[longint];
@@ -247,6 +272,7 @@ module tb_job_engine;
       .ms_rsp_valid_i   (ms_rsp_valid),
       .ms_rsp_i         (ms_rsp),
       .ms_rsp_ready_o   (ms_rsp_ready),
+      .ms_xor_commit_i  (ms_xor_commit),
       .abort_tag_valid_o(abort_tag_valid),
       .abort_tag_o      (abort_tag)
   );
@@ -478,6 +504,138 @@ module tb_job_engine;
     end
   endfunction
 
+  // XOR descriptor of a kind. Fields the job ignores take any value, slot 3 (disabled)
+  // included.
+  function automatic string xor_key(logic [AXI_ADDR_W-1:0] img0, logic [AXI_ADDR_W-1:0] dst);
+    return $sformatf("%h_%h", img0, dst);
+  endfunction
+
+  // Start of the last aligned buffer of len bytes that ends at or below 2^40, and of one
+  // that ends above it
+  function automatic longint top_fit(int len);
+    return (ADDR_TOP - longint'(len)) & ~longint'(31);
+  endfunction
+
+  function automatic longint top_over(int len);
+    longint fit;
+    fit = top_fit(len);
+    return fit + 32 * longint'($urandom_range(int'((ADDR_TOP - 32 - fit) / 32), 1));
+  endfunction
+
+  function automatic dgn_sqe_t make_xor(int cid, kind_e kind, output int expected);
+    dgn_sqe_t d;
+    int top_pick;  // edge case: source 0, destination or list at the top
+    top_pick = $urandom_range(2);
+    d        = '0;
+    d.cid    = 16'(cid);
+    d.opcode = OP_XOR;
+    d.slot   = 2'($urandom_range(3));
+    d.first  = 2'($urandom_range(3));
+    d.last   = 2'($urandom_range(3));
+    d.nimg   = 3'($urandom_range(7));
+    d.sched  = 2'($urandom_range(3));
+    d.pq     = 6'($urandom_range(63));
+    d.llr    = $urandom();
+    d.dw11   = $urandom();
+    d.size   = 3'($urandom_range(7));
+    d.mq     = 4'($urandom_range(MQ_MAX));
+    d.crc    = $urandom();
+    d.check  = 1'($urandom_range(1));
+    d.nsrc   = 7'($urandom_range(XOR_SOURCES_MAX, 1));
+    if ($urandom_range(3) == 0) d.nsrc = $urandom_range(1) ? 7'd1 : 7'(XOR_SOURCES_MAX);
+    d.img0 = 64'(IMG_BASE + (AXI_ADDR_W'(cid) << 16));
+    d.dst  = 64'(DST_BASE + (AXI_ADDR_W'(cid) << 16));
+    if ($urandom_range(3) == 0) d.dst = d.img0;  // no overlap check
+    expected = ST_OK;
+    case (kind)
+      K_XOR_EDGE: begin
+        d.mq   = 4'(4 * $urandom_range(2));  // S + M whole lines, so the end can be 2^40
+        // A list of 4k entries can end exactly at 2^40, others end just below
+        d.nsrc = 7'($urandom_range(XOR_SOURCES_MAX, 2));
+        if ($urandom_range(1)) d.nsrc = 7'(4 * $urandom_range(XOR_SOURCES_MAX / 4 - 1) + 1);
+        if (top_pick == 0) d.img0 = 64'(top_fit(info_len(d)));
+        if (top_pick == 1) d.dst = 64'(top_fit(info_len(d)));
+      end
+      K_XOR_BAD_NSRC: begin
+        d.nsrc = $urandom_range(1) ? 7'd0 : 7'($urandom_range(127, XOR_SOURCES_MAX + 1));
+        expected = ST_BAD_DESC;
+      end
+      K_XOR_BAD_MQ: begin
+        d.mq = 4'($urandom_range(15, MQ_MAX + 1));
+        expected = ST_BAD_DESC;
+      end
+      K_XOR_BAD_ALIGN: begin
+        if ($urandom_range(1)) d.img0[$urandom_range(4)] = 1'b1;
+        else d.dst[$urandom_range(4)] = 1'b1;
+        expected = ST_BAD_DESC;
+      end
+      K_XOR_BAD_HIGH: begin
+        if ($urandom_range(1)) d.img0[$urandom_range(63, AXI_ADDR_W)] = 1'b1;
+        else d.dst[$urandom_range(63, AXI_ADDR_W)] = 1'b1;
+        expected = ST_BAD_DESC;
+      end
+      K_XOR_END_HIGH: begin
+        if ($urandom_range(1)) d.img0 = 64'(top_over(info_len(d)));
+        else d.dst = 64'(top_over(info_len(d)));
+        expected = ST_BAD_DESC;
+      end
+      K_XOR_BAD_LIST: begin
+        d.nsrc = 7'($urandom_range(XOR_SOURCES_MAX, 2));
+        expected = ST_BAD_DESC;
+      end
+      K_XOR_LIST_HIGH: begin
+        // A list of five entries or fewer fits below 2^40 from every aligned start
+        d.nsrc = 7'($urandom_range(XOR_SOURCES_MAX, 6));
+        expected = ST_BAD_DESC;
+      end
+      default: ;
+    endcase
+
+    // The list of a one-source job is never read and takes any value
+    if (d.nsrc == 7'd1) d.imglist = {$urandom(), $urandom()};
+    else d.imglist = 64'(LIST_BASE + (AXI_ADDR_W'(cid) << 10));
+    if (kind == K_XOR_EDGE && top_pick == 2) d.imglist = 64'(top_fit(8 * (int'(d.nsrc) - 1)));
+    if (kind == K_XOR_BAD_LIST) begin
+      if ($urandom_range(1)) d.imglist[$urandom_range(4)] = 1'b1;
+      else d.imglist[$urandom_range(63, AXI_ADDR_W)] = 1'b1;
+    end
+    if (kind == K_XOR_LIST_HIGH) d.imglist = 64'(top_over(8 * (int'(d.nsrc) - 1)));
+    if (expected == ST_OK) begin
+      xor_cid_by_addr[xor_key(d.img0[AXI_ADDR_W-1:0], d.dst[AXI_ADDR_W-1:0])] = cid;
+    end
+    return d;
+  endfunction
+
+  // Outcome of an XOR job in the min-sum engine. CRC_MISMATCH needs CHECK.
+  function automatic int draw_xor_status(bit check);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 55) return ST_OK;
+    if (pick < 70) return check ? ST_CRC_MISMATCH : ST_OK;
+    if (pick < 80) return ST_READ_ERROR;
+    if (pick < 90) return ST_WRITE_ERROR;
+    return ST_BAD_DESC;  // a list entry failed its check
+  endfunction
+
+  // The engine's answer: the CRC of the written bytes where there are any, zero counts
+  function automatic dgn_job_rsp_t xor_rsp(logic [TAG_W-1:0] tag, int cid);
+    dgn_job_rsp_t r;
+    r        = '0;
+    r.tag    = tag;
+    r.status = dgn_status_e'(outcome[cid][0]);
+    if (r.status inside {ST_OK, ST_CRC_MISMATCH}) r.crc = {16'(cid), 16'hC3A5};
+    return r;
+  endfunction
+
+  // Outcomes that reach the output pass and its commit
+  function automatic bit xor_writes(int cid);
+    return outcome[cid][0] inside {ST_OK, ST_CRC_MISMATCH, ST_WRITE_ERROR};
+  endfunction
+
+  function automatic bit xor_job(int cid);
+    return is_xor.exists(cid) && is_xor[cid];
+  endfunction
+
   // UNIT RESULTS
   function automatic int draw_status(bit encode, int stage);
     int pick;
@@ -629,10 +787,35 @@ module tb_job_engine;
     submit_desc(d, expected, -1);
   endtask
 
+  // XOR job of a kind, with the outcome drawn or given (-1 to draw)
+  task automatic submit_xor(kind_e kind, int status, output int cid);
+    dgn_sqe_t d;
+    int       expected;
+    cid = next_cid++;
+    d = make_xor(cid, kind, expected);
+    if (status == ST_CRC_MISMATCH) d.check = 1'b1;
+    is_xor[cid] = 1'b1;
+    xor_committed[cid] = 1'b0;
+    want_abort_stage[cid] = 0;
+    outcome[cid] = '{(status < 0) ? draw_xor_status(d.check) : status, ST_OK, ST_OK};
+    submit_desc(d, expected, -1);
+    if (expected == ST_OK) next_stage[cid] = STAGE_XOR;
+  endtask
+
   task automatic submit_mix(int count, int bad_pct);
     int cid;
     for (int n = 0; n < count; n++) begin
       kind_e kind;
+      if (int'($urandom_range(99)) < xor_pct) begin
+        if (int'($urandom_range(99)) < bad_pct) begin
+          kind = kind_e'($urandom_range(K_XOR_BAD_NSRC, K_XOR_LIST_HIGH));
+        end else begin
+          kind = kind_e'($urandom_range(K_XOR, K_XOR_EDGE));
+        end
+        submit_xor(kind, -1, cid);
+        if ($urandom_range(3) == 0) ring_doorbell();
+        continue;
+      end
       if (int'($urandom_range(99)) < bad_pct) begin
         if (int'($urandom_range(99)) < est_pct) kind = kind_e'($urandom_range(K_EST_LIST_ERR, K_EST_BAD_SLOT));
         else kind = kind_e'($urandom_range(K_MIN_SUM, K_BAD_SLOT));
@@ -716,6 +899,8 @@ module tb_job_engine;
       r = '0;
       r.status = dgn_status_e'(status);
       if (status == ST_ESTIMATED) r.synd_weight = est_weight[cid];
+    end else if (xor_job(cid)) begin
+      r = xor_rsp('0, cid);
     end else begin
       r = unit_rsp('0, cid, encode, expect_stage[cid]);
     end
@@ -731,6 +916,8 @@ module tb_job_engine;
     end else if (now) begin
       if (status != ST_ABORTED && cid < last_now_cid) fail("immediate completions out of order");
       if (status != ST_ABORTED) last_now_cid = cid;
+    end else if (xor_job(cid)) begin
+      // finishes in min-sum order, in no order with the other units
     end else if (encode) begin
       if (cid < last_enc_cid) fail("encoder completions out of order");
       last_enc_cid = cid;
@@ -1169,11 +1356,47 @@ module tb_job_engine;
   unit_job_t ms_job;
   bit        ms_job_valid;
   int        ms_job_stage;
-  int        ms_accepted[STAGES];
+  int        ms_accepted[STAGES+1];  // STAGE_XOR last
   int        ms_rsp_abort_cycles;  // abort requested in the cycle a stage answers
+
+  // The exact command of an XOR job: the fields it uses, zero in the others
+  task automatic check_xor_cmd(output int cid);
+    dgn_sqe_t d;
+    dgn_ms_cmd_t want;
+    string key;
+    key = xor_key(ms_cmd.img0, ms_cmd.dst);
+    cid = -1;
+    if (!xor_cid_by_addr.exists(key)) begin
+      fail($sformatf("XOR command for no XOR job (IMG0 %h, DST %h)", ms_cmd.img0, ms_cmd.dst));
+      return;
+    end
+    cid = xor_cid_by_addr[key];
+    d = desc_by_cid[cid];
+    want = '0;
+    want.tag = ms_cmd.tag;
+    want.geom = '{size: d.size, mq: d.mq, pq: '0};
+    want.stage = STAGE_XOR;
+    want.nsrc = d.nsrc;
+    want.check = d.check;
+    want.img0 = d.img0[AXI_ADDR_W-1:0];
+    want.imglist = {d.imglist[AXI_ADDR_W-1:5], 5'b0};  // the line of the list
+    want.dst = d.dst[AXI_ADDR_W-1:0];
+    want.crc = d.crc;
+    if (ms_cmd != want) begin
+      fail($sformatf("XOR command of CID %0d: %p, expected %p", cid, ms_cmd, want));
+    end
+    if (tag_in_unit[ms_cmd.tag]) fail($sformatf("tag %0d handed out twice", ms_cmd.tag));
+    if (fetch_done[cid]) fail($sformatf("CID %0d reached a unit", cid));
+    if (next_stage[cid] != STAGE_XOR) fail($sformatf("XOR CID %0d handed over twice", cid));
+    next_stage[cid] = -1;
+  endtask
 
   task automatic check_ms_cmd(output int cid);
     dgn_sqe_t d;
+    if (ms_cmd.stage == STAGE_XOR) begin
+      check_xor_cmd(cid);
+      return;
+    end
     check_cmd(ms_cmd.tag, ms_cmd.img0, ms_cmd.dst, ms_cmd.slot, ms_cmd.geom, ms_cmd.code, 1'b0,
               int'(ms_cmd.stage), cid);
     if (!desc_by_cid.exists(cid)) return;
@@ -1191,24 +1414,31 @@ module tb_job_engine;
       ms_cmd_ready <= 1'b0;
       ms_rsp_valid <= 1'b0;
       ms_rsp       <= '0;
+      ms_xor_commit <= 1'b0;
+      xor_held = 1'b0;
       ms_job_valid = 1'b0;
       ms_job_stage = 0;
       ms_rsp_abort_cycles = 0;
-      for (int s = 0; s < STAGES; s++) ms_accepted[s] = 0;
+      for (int s = 0; s <= STAGES; s++) ms_accepted[s] = 0;
     end else begin
       if (abort_tag_valid && ms_job_valid && ms_job.tag == abort_tag) ms_job.aborted = 1'b1;
       if (abort_valid && ms_rsp_valid && ms_rsp_ready) ms_rsp_abort_cycles++;
+      if (abort_valid && ms_xor_commit) xor_abort_at_commit++;
+      ms_xor_commit <= 1'b0;
 
       if (ms_cmd_valid && ms_cmd_ready) begin
         if (ms_job_valid) fail("second min-sum stage handed over before the first answered");
+        xor_held = 1'b0;
         ms_job.tag = ms_cmd.tag;
         check_ms_cmd(ms_job.cid);
         ms_job.wait_cycles = $urandom_range(unit_delay_max);
+        if (ms_cmd.stage == STAGE_XOR) ms_job.wait_cycles += XOR_READ_MIN;
         ms_job.aborted = 1'b0;
         ms_job_stage = int'(ms_cmd.stage);
         ms_job_valid = 1'b1;
         tag_in_unit[ms_cmd.tag] = 1'b1;
         ms_accepted[ms_job_stage]++;
+        ms_order.push_back(ms_job.cid);
       end
 
       if (ms_rsp_valid && ms_rsp_ready) begin
@@ -1216,6 +1446,35 @@ module tb_job_engine;
         tag_in_unit[ms_rsp.tag] = 1'b0;
         ms_job_valid = 1'b0;
         unit_responses++;
+      end else if (!ms_rsp_valid && ms_job_valid && !ms_rsp_hold && ms_job_stage == STAGE_XOR) begin
+        // XOR job: reads, then the output pass with its commit pulse, then the answer. An
+        // abort announced before the pulse ends it as ABORTED, one after it is ignored.
+        if (!xor_committed[ms_job.cid]) begin
+          if (ms_job.aborted && !ignore_abort) begin
+            ms_rsp_valid <= 1'b1;
+            ms_rsp <= '{tag: ms_job.tag, status: ST_ABORTED, default: '0};
+          end else if (ms_job.wait_cycles > 0) begin
+            ms_job.wait_cycles--;
+          end else if (!xor_writes(ms_job.cid)) begin
+            ms_rsp_valid <= 1'b1;
+            ms_rsp <= xor_rsp(ms_job.tag, ms_job.cid);
+          end else if (!xor_commit_hold) begin
+            ms_xor_commit <= 1'b1;
+            xor_committed[ms_job.cid] = 1'b1;
+            xor_commits++;
+            xor_held = 1'b0;
+            ms_job.wait_cycles = $urandom_range(unit_delay_max);
+          end else begin
+            xor_held = 1'b1;
+          end
+        end else if (!xor_rsp_hold) begin
+          if (ms_job.wait_cycles > 0) begin
+            ms_job.wait_cycles--;
+          end else begin
+            ms_rsp_valid <= 1'b1;
+            ms_rsp <= xor_rsp(ms_job.tag, ms_job.cid);
+          end
+        end
       end else if (!ms_rsp_valid && ms_job_valid && !ms_rsp_hold && ms_job_stage != ms_hold_stage) begin
         if (ms_job.wait_cycles > 0 && !ms_job.aborted) begin
           ms_job.wait_cycles--;
@@ -1537,6 +1796,9 @@ module tb_job_engine;
     est_pct           = 25;
     list_hold         = 1'b0;
     fp_image_stop     = 0;
+    xor_pct           = 10;
+    xor_commit_hold   = 1'b0;
+    xor_rsp_hold      = 1'b0;
   endtask
 
   // TESTS
@@ -1939,6 +2201,164 @@ module tb_job_engine;
     end
     defaults();
 
+    // XOR job in the min-sum queue among decode stages: a min-sum first decode, the XOR job,
+    // a soft first decode, then a decode whose bit-flipping stage fails while they wait. The
+    // XOR job takes no use count. Its slot is drawn from all four, so across the XOR runs
+    // some name the disabled slot 3, where a use count would also trip the slot check.
+    begin
+      int want_order[$];
+      int held_uses;
+      ms_hold = 1'b1;
+      ms_order.delete();
+      submit_stages(1, 1, ST_OK, ST_OK, ST_OK, a);
+      submit_xor(K_XOR, ST_OK, b);
+      submit_stages(2, 2, ST_OK, ST_OK, ST_OK, c);
+      submit_stages(0, 1, ST_UNCORRECTABLE, ST_OK, ST_OK, cid);
+      ring_doorbell();
+      wait_fetched(4);
+      for (int n = 0; n < 2000 && next_stage[cid] != STAGE_HARD; n++) @(posedge clk);
+      repeat (5) @(posedge clk);
+      if (next_stage[cid] != STAGE_HARD) fail("XOR in queue: the bit-flipping stage did not fail");
+      held_uses = 0;
+      for (int s = 0; s < SLOTS; s++) held_uses += use_count[s];
+      if (held_uses != 3) begin
+        fail($sformatf("XOR in queue: %0d use counts held, expected 3", held_uses));
+      end
+      ms_hold = 1'b0;
+      wait_done("XOR in the min-sum queue");
+      want_order = '{a, b, c, cid};
+      if (ms_order != want_order) begin
+        fail($sformatf("XOR in queue: min-sum order %p, expected %p", ms_order, want_order));
+      end
+    end
+
+    // Every outcome of an XOR job, with the source and list ends at the top of the
+    // address space, and one source with a list address that is never read
+    for (int n = 0; n < 40; n++) begin
+      int status;
+      status = (n < 15) ? n % 5 : -1;
+      status = (status == 1) ? ST_CRC_MISMATCH : (status == 2) ? ST_READ_ERROR :
+          (status == 3) ? ST_WRITE_ERROR : (status == 4) ? ST_BAD_DESC : status;
+      submit_xor((n % 2 == 0) ? K_XOR : K_XOR_EDGE, status, cid);
+      if ($urandom_range(2) == 0) ring_doorbell();
+    end
+    ring_doorbell();
+    wait_done("XOR outcomes");
+
+    // Each fetch check of an XOR job, with one completion each and nothing handed over. A
+    // pending abort wins over the checks.
+    begin
+      int xor_before;
+      xor_before = ms_accepted[STAGE_XOR];
+      for (int k = K_XOR_BAD_NSRC; k <= K_XOR_LIST_HIGH; k++) begin
+        for (int n = 0; n < 6; n++) submit_xor(kind_e'(k), -1, cid);
+      end
+      ring_doorbell();
+      wait_done("XOR fetch checks");
+      if (ms_accepted[STAGE_XOR] != xor_before) begin
+        fail("XOR fetch checks: a bad entry reached min-sum");
+      end
+      ring_hold = 1'b1;
+      submit_xor(kind_e'($urandom_range(K_XOR_BAD_NSRC, K_XOR_LIST_HIGH)), -1, a);
+      ring_doorbell();
+      repeat (10) @(posedge clk);
+      expect_status[a] = ST_ABORTED;
+      do_abort(a);
+      expect_abort("abort of a bad XOR entry", 1'b1, 1'b0, 1'b0, 1'b0);
+      ring_hold = 1'b0;
+      wait_status(2000);
+      expect_abort("abort of a bad XOR entry", 1'b0, 1'b1, 1'b0, 1'b0);
+      wait_done("abort of a bad XOR entry");
+    end
+
+    // Abort of an XOR job waiting in the min-sum queue: handed over, told of the abort, no
+    // output pass
+    ms_hold = 1'b1;
+    submit_stages(1, 1, ST_OK, ST_OK, ST_OK, b);
+    submit_xor(K_XOR, ST_OK, a);
+    ring_doorbell();
+    wait_fetched(2);
+    repeat (10) @(posedge clk);
+    expect_status[a] = ST_ABORTED;
+    do_abort(a);
+    expect_abort("abort of a queued XOR job", 1'b0, 1'b1, 1'b0, 1'b0);
+    ms_hold = 1'b0;
+    wait_done("abort of a queued XOR job");
+    if (xor_committed[a]) fail("abort of a queued XOR job: output pass begun");
+
+    // Abort of a running XOR job before and after its output pass begins
+    for (int after = 0; after < 2; after++) begin
+      xor_commit_hold = !after[0];
+      xor_rsp_hold    = after[0];
+      submit_xor(K_XOR, $urandom_range(1) ? ST_OK : ST_WRITE_ERROR, a);
+      ring_doorbell();
+      wait_ms_stage(a, STAGE_XOR);
+      if (after) begin
+        for (int n = 0; n < 2000 && !xor_committed[a]; n++) @(posedge clk);
+        if (!xor_committed[a]) fail("abort after the XOR commit: no output pass");
+      end
+      repeat (5) @(posedge clk);
+      if (!after) expect_status[a] = ST_ABORTED;
+      do_abort(a);
+      if (after) expect_abort("abort after the XOR commit", 1'b0, 1'b0, 1'b0, 1'b1);
+      else expect_abort("abort before the XOR commit", 1'b0, 1'b1, 1'b0, 1'b0);
+      xor_commit_hold = 1'b0;
+      xor_rsp_hold    = 1'b0;
+      wait_done(after ? "abort after the XOR commit" : "abort before the XOR commit");
+      if (!after && xor_committed[a]) fail("abort before the XOR commit: output pass begun");
+    end
+
+    // Abort swept across the commit pulse. FOUND with ABORTED, or LATE with the normal
+    // completion, and ABORT_STATUS always agrees with the completion.
+    begin
+      int found_count;
+      int late_count;
+      int met;
+      found_count = 0;
+      late_count  = 0;
+      met         = xor_abort_at_commit;
+      unit_delay_max = 0;
+      for (int offset = -1; offset <= 4; offset++) begin
+        xor_commit_hold = 1'b1;
+        submit_xor(K_XOR, ST_OK, a);
+        expect_alt[a] = ST_ABORTED;
+        ring_doorbell();
+        wait_ms_stage(a, STAGE_XOR);
+        for (int n = 0; n < 2000 && !xor_held; n++) @(posedge clk);
+        if (!xor_held) fail("abort at the XOR commit: the job never reached its output pass");
+        while (status.abort_pending) @(posedge clk);
+        if (offset < 0) begin
+          abort_valid <= 1'b1;
+          abort_cid   <= 16'(a);
+          @(posedge clk);
+          abort_valid <= 1'b0;
+        end
+        xor_commit_hold <= 1'b0;
+        repeat (offset) @(posedge clk);
+        if (offset >= 0) begin
+          abort_valid <= 1'b1;
+          abort_cid   <= 16'(a);
+          @(posedge clk);
+          abort_valid <= 1'b0;
+        end
+        wait_done("abort at the XOR commit");
+        wait_status(200);
+        if ((seen_status[a] == ST_ABORTED) != status.abort_found ||
+            (seen_status[a] != ST_ABORTED) != status.abort_late) begin
+          fail($sformatf("abort at the XOR commit, offset %0d: status %0d, FOUND %0d LATE %0d",
+                         offset, seen_status[a], status.abort_found, status.abort_late));
+        end
+        if (seen_status[a] == ST_ABORTED) found_count++;
+        else late_count++;
+      end
+      $display("abort at the XOR commit: %0d FOUND, %0d LATE, %0d in the pulse cycle", found_count,
+               late_count, xor_abort_at_commit - met);
+      if (found_count == 0 || late_count == 0 || xor_abort_at_commit == met) begin
+        fail("abort at the XOR commit: the sweep missed an outcome or the pulse cycle");
+      end
+    end
+    defaults();
+
     // Min-sum entries fetched while bit-flipping failures escalate into the same queue
     unit_delay_max = 0;
     unit_ready_pct = 100;
@@ -2300,8 +2720,9 @@ module tb_job_engine;
     submit_mix(200, 25);
     wait_done("soak");
 
-    $display("min-sum stages run: %0d hard, %0d soft", ms_accepted[STAGE_HARD],
-             ms_accepted[STAGE_SOFT]);
+    $display("min-sum stages run: %0d hard, %0d soft, %0d XOR jobs (%0d output passes)",
+             ms_accepted[STAGE_HARD], ms_accepted[STAGE_SOFT], ms_accepted[STAGE_XOR],
+             xor_commits);
     $display("estimates: %0d completed, %0d ESTIMATED, %0d list reads (%0d behind fetch beats),",
              est_completed, est_estimated, list_read_count, list_behind_fetch);
     $display("  %0d list read errors, %0d bad list entries, %0d aborts announced between images",

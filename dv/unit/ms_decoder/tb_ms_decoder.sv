@@ -41,6 +41,21 @@ module tb_ms_decoder;
     input int id,
     input int what
   );
+  import "DPI-C" function void tb_xor_new_job(
+    input int id,
+    input int len,
+    input int nsrc,
+    input int seed
+  );
+  import "DPI-C" function int tb_xor_source_word(
+    input int k,
+    input int w
+  );
+  import "DPI-C" function int tb_xor_out_byte(
+    input int id,
+    input int b
+  );
+  import "DPI-C" function int tb_xor_crc(input int id);
 
   localparam int MaxJobs = 512;  // stages the C side holds
   localparam int IdleLimit = 10_000;  // cycles with no stage in flight
@@ -48,6 +63,13 @@ module tb_ms_decoder;
   localparam longint unsigned ImageStride = 64'h2000;
   localparam longint unsigned ListOffset = 64'hC000;
   localparam longint unsigned DstOffset = 64'h1_0000;
+  // XOR jobs: sources 8 KiB apart, then the list and the destination
+  localparam longint unsigned SourceStride = 64'h2000;
+  localparam longint unsigned XorListOffset = 64'h8_0000;
+  localparam longint unsigned XorDstOffset = 64'hA_0000;
+  localparam longint unsigned AddrTop = 64'h100_0000_0000;  // 2^40
+  localparam int EdgeAddrId = (1 << (40 - AddrJobShift)) - 2;  // job key of the top MiB
+  localparam int StageXor = 3;
 
   localparam int KindHard = 0;
   localparam int KindVt = 1;
@@ -84,7 +106,8 @@ module tb_ms_decoder;
     BusFast,
     BusRandom,
     BusSlow,
-    BusStall  // long latency and rare handshakes
+    BusStall,  // long latency and rare handshakes
+    BusTimed  // fixed read latency (job arg), no waits: the conditions of the XOR engine time
   } bus_e;
 
   typedef struct {
@@ -113,6 +136,12 @@ module tb_ms_decoder;
     bit no_gap;  // the next command follows at once
     bit timed;  // goes into the release-bound check and the cycle report
     logic [IMAGES_MAX-1:0][63:0] img;
+    bit is_xor;
+    int nsrc;
+    bit check_crc;  // the command's CHECK bit
+    bit alone;  // sent with nothing in flight, and nothing follows until it answers
+    bit timed_xor;  // engine time measured against the bound
+    longint unsigned src[XOR_SOURCES_MAX];
     longint unsigned list;
     longint unsigned dst;
   } job_t;
@@ -134,6 +163,13 @@ module tb_ms_decoder;
     int rsp_cycle;
     int abort_cycle;
     int count_beats;  // read beats after the output started
+    int next_src;  // XOR: next source and list beat expected on the read port
+    int next_list;
+    int commits;
+    int commit_cycle;
+    int ar_bursts;  // min-sum AR handshakes while the job held the engine
+    int r_min;  // AR handshake to first R beat, shortest and longest among them
+    int r_max;
   } track_t;
 
   typedef struct {
@@ -152,6 +188,8 @@ module tb_ms_decoder;
   always #5 clk = !clk;
 
   // DUT SIGNALS
+  logic           rsp_xor;
+  logic           xor_commit;
   logic           cmd_valid;
   dgn_ms_cmd_t    cmd;
   logic           cmd_ready;
@@ -273,6 +311,8 @@ module tb_ms_decoder;
       .rsp_ready_i      (rsp_ready),
       .abort_tag_valid_i(abort_tag_valid),
       .abort_tag_i      (abort_tag),
+      .rsp_xor_o        (rsp_xor),
+      .xor_commit_o     (xor_commit),
       .ct_req_valid_o   (ct_ms_valid),
       .ct_req_slot_o    (ct_ms_slot),
       .ct_req_col_o     (ct_ms_col),
@@ -471,6 +511,12 @@ module tb_ms_decoder;
   int      timed_cap;
   bit      report_only;
   string   test_name;
+  int      timed_latency = 20;
+  int      xor_timed_checks;
+  int      xor_timed_planned;
+  string   xor_rows      [$];
+  longint unsigned ms_ar_cycles[$];  // AR handshakes of min-sum bursts not yet answered
+  bit      ms_r_first = 1'b1;
 
   function automatic int rand_range(input int lo, input int hi);
     return lo + int'($urandom_range(hi - lo));
@@ -802,9 +848,231 @@ module tb_ms_decoder;
     end
   endtask
 
+  // XOR JOBS
+  // Plans one XOR job: its sources go to memory at once, and the C side keeps their XOR and
+  // its CRC. crc_mode 0 gives the command the right CRC, 1 a wrong one.
+  function automatic int add_xor_job(input string name, input int s, input int m, input int nsrc,
+                                     input bit check_crc, input int crc_mode,
+                                     input fault_e fault = FaultNone, input int arg = 0,
+                                     input bus_e bus = BusRandom, input bit dst_on_source = 1'b0);
+    job_t job;
+    longint unsigned base;
+    int lines;
+    if (next_id >= MaxJobs) $fatal(1, "more than %0d stages planned", MaxJobs);
+    job.id = next_id;
+    job.img = '0;
+    job.llr = '0;
+    job.kind = 0;
+    job.noise = 0;
+    job.cap = 0;
+    job.offset = 0;
+    job.p = 0;
+    job.nimg = 0;
+    job.wait_idle = 1'b0;
+    job.timed = 1'b0;
+    job.alone = 1'b0;
+    job.timed_xor = 1'b0;
+    next_id++;
+    job.addr_id = job.id;
+    job.name = name;
+    job.is_xor = 1'b1;
+    job.slot = job.id % SLOTS;
+    job.s = s;
+    job.m = m;
+    job.stage = StageXor;
+    job.nsrc = nsrc;
+    job.check_crc = check_crc;
+    job.len = s + m;
+    job.beats = (s + m + 31) / 32;
+    job.fault = fault;
+    job.arg = arg;
+    job.bus = bus;
+    job.no_gap = (bus == BusFast);
+    job.bad_image = -1;
+    tb_xor_new_job(job.id, s + m, nsrc, seed);
+    job.crc = 32'(tb_xor_crc(job.id));
+    if (crc_mode != 0) job.crc = ~job.crc;
+
+    base = job_base(job.id);
+    for (int k = 0; k < nsrc; k++) begin
+      job.src[k] = base + SourceStride * 64'(k) + 64'(32 * rand_range(0, 60));
+    end
+    job.list = base + XorListOffset + 64'(32 * rand_range(0, 15));
+    job.dst = dst_on_source ? job.src[0] : base + XorDstOffset;
+    job.img[0] = job.src[0];
+
+    if (fault == FaultBadList) begin
+      job.bad_image = rand_range(1, nsrc - 1);
+      case (arg)
+        0: job.src[job.bad_image] += 64'(8 * rand_range(1, 3));
+        1: job.src[job.bad_image] |= 64'h1 << rand_range(40, 63);
+        default: job.src[job.bad_image] = AddrTop - 64'(32 * job.beats) + 64'(32);
+      endcase
+    end
+    // A source that ends exactly at 2^40 is legal
+    if (fault == FaultListEdge) begin
+      job.src[rand_range(1, nsrc - 1)] = AddrTop - 64'(32 * job.beats);
+    end
+
+    for (int k = 0; k < nsrc; k++) begin
+      if (k == job.bad_image) continue;
+      for (int beat = 0; beat < job.beats; beat++) begin
+        line_t line;
+        for (int w = 0; w < AXI_DATA_W / 32; w++) begin
+          line[32*w+:32] = 32'(tb_xor_source_word(k, 8 * beat + w));
+        end
+        mem_data[addr_t'(job.src[k]/BEAT_BYTES)+addr_t'(beat)] = line;
+        mem_mask[addr_t'(job.src[k]/BEAT_BYTES)+addr_t'(beat)] = '1;
+      end
+    end
+    // Entries past NSRC - 2 in the last list beat would fail every check.
+    lines = (nsrc + 2) / 4;
+    for (int b = 0; b < lines; b++) begin
+      line_t line;
+      for (int e = 0; e < 4; e++) begin
+        int j;
+        j = 4 * b + e + 1;
+        if (j < nsrc) line[64*e+:64] = job.src[j];
+        else line[64*e+:64] = {32'hDEAD_0000 | 32'(e), 32'h0000_0013};
+      end
+      mem_data[addr_t'(job.list/BEAT_BYTES)+addr_t'(b)] = line;
+      mem_mask[addr_t'(job.list/BEAT_BYTES)+addr_t'(b)] = '1;
+    end
+
+    if (fault == FaultReadError) begin
+      longint unsigned at;
+      // arg: failing source, or -1 - b for list beat b
+      if (arg < 0) at = job.list + 64'(32 * (-1 - arg));
+      else at = job.src[arg] + 64'(32 * rand_range(0, job.beats - 1));
+      err_ranges.push_back('{write: 1'b0, base: addr_t'(at), limit: addr_t'(at + 32),
+                             resp: (rand_range(0, 1) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
+    end
+    if (fault == FaultWriteError) begin
+      longint unsigned at;
+      at = job.dst + 64'(32 * rand_range(0, job.beats - 1));
+      err_ranges.push_back('{write: 1'b1, base: addr_t'(at), limit: addr_t'(at + 32),
+                             resp: (rand_range(0, 1) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR});
+    end
+    jobs[job.id] = job;
+    plan.push_back(job);
+    planned++;
+    return job.id;
+  endfunction
+
+  function automatic int xor_list_beats(input int nsrc);
+    return (nsrc + 2) / 4;
+  endfunction
+
+  task automatic plan_xor();
+    int id;
+    // Source counts and sizes, S + M both a multiple of 32 and not
+    void'(add_xor_job("xor 1", 512, 0, 1, 1'b1, 0));
+    void'(add_xor_job("xor 1 tail", 1024, 8, 1, 1'b1, 0));
+    void'(add_xor_job("xor 2", 512, 24, 2, 1'b1, 0));
+    void'(add_xor_job("xor 2", 2048, 64, 2, 1'b0, 1));
+    void'(add_xor_job("xor 5", 2048, 40, 5, 1'b1, 0));
+    void'(add_xor_job("xor 5 mismatch", 1536, 16, 5, 1'b1, 1));
+    void'(add_xor_job("xor 6", 3584, 56, 6, 1'b1, 0, FaultNone, 0, BusFast));
+    void'(add_xor_job("xor 9", 4096, 32, 9, 1'b0, 0, FaultNone, 0, BusFast));
+    void'(add_xor_job("xor 64", 4096, 64, 64, 1'b1, 0));
+    void'(add_xor_job("xor 64 unchecked", 4096, 48, 64, 1'b0, 1));
+    void'(add_xor_job("xor 64 mismatch", 512, 8, 64, 1'b1, 1, FaultNone, 0, BusFast));
+    void'(add_xor_job("xor 3 onto source 0", 2560, 48, 3, 1'b1, 0, FaultNone, 0, BusRandom, 1'b1));
+    void'(add_xor_job("xor stalled bus", 1024, 24, 7, 1'b1, 0, FaultNone, 0, BusStall));
+    void'(add_xor_job("xor legal edge", 2048, 8, 4, 1'b1, 0, FaultListEdge));
+
+    // Read errors on a middle source and on list beats 0 and 1
+    void'(add_xor_job("xor read error", 2048, 24, 7, 1'b1, 0, FaultReadError, rand_range(1, 5)));
+    void'(add_xor_job("xor list error 0", 1024, 0, 3, 1'b1, 0, FaultReadError, -1));
+    void'(add_xor_job("xor list error 1", 1024, 16, 10, 1'b1, 0, FaultReadError, -2));
+
+    // Bad entries: misaligned, a bit in 63:40, the buffer ending above 2^40
+    for (int variant = 0; variant < 3; variant++) begin
+      void'(add_xor_job("xor bad entry", 512 * rand_range(1, 8), 8 * rand_range(0, 8),
+                        rand_range(2, 12), 1'b1, 0, FaultBadList, variant));
+    end
+    void'(add_xor_job("xor write error", 3072, 8, 3, 1'b1, 0, FaultWriteError));
+
+    // An abort with reads in flight, then a decode stage at once; an abort during the
+    // output pass, which comes too late
+    void'(add_xor_job("xor abort input", 4096, 64, 12, 1'b1, 0, FaultAbortInput, 0, BusSlow));
+    void'(add_job("after xor abort", 1, 4096, 64, 0, 2, 3, KindVt, SigmaSoft, 30));
+    void'(add_xor_job("xor abort output", 4096, 64, 5, 1'b1, 0, FaultAbortOutput, 0, BusSlow));
+    void'(add_xor_job("xor abort input fast", 1024, 40, 20, 1'b1, 1, FaultAbortInput, 0,
+                      BusFast));
+    void'(add_job("after xor abort", 0, 512, 0, 0, 1, 1, KindHard, BerGood, 30, FaultNone, 0,
+                  BusFast));
+    void'(add_xor_job("xor after decode", 1536, 24, 4, 1'b1, 0, FaultNone, 0, BusFast));
+    void'(add_xor_job("xor abort at start", 2048, 8, 9, 1'b1, 0, FaultAbortRandom, 0, BusSlow));
+    void'(add_xor_job("xor abort early", 4096, 0, 3, 1'b1, 0, FaultAbortRandom, 40, BusFast));
+    id = add_job("decode after xor", 2, 2048, 16, 64, 2, 4, KindVt, SigmaSoft, 30, FaultNone, 0,
+                 BusFast);
+  endtask
+
+  task automatic plan_xor_random(input int count);
+    for (int k = 0; k < count; k++) begin
+      int roll;
+      int nsrc;
+      fault_e fault;
+      int arg;
+      nsrc = (rand_range(0, 3) == 0) ? rand_range(33, 64) : rand_range(1, 16);
+      roll = rand_range(0, 9);
+      fault = FaultNone;
+      arg = 0;
+      if (roll == 0) begin
+        fault = FaultAbortRandom;
+        arg = rand_range(0, 3000);
+      end else if (roll == 1 && nsrc > 1) begin
+        fault = FaultBadList;
+        arg = rand_range(0, 2);
+      end else if (roll == 2) begin
+        fault = FaultReadError;
+        arg = rand_range(0, nsrc - 1);
+      end else if (roll == 3) begin
+        fault = FaultWriteError;
+      end
+      void'(add_xor_job("xor random", 512 * rand_range(1, 8), 8 * rand_range(0, 8), nsrc,
+                        rand_range(0, 1) != 0, rand_range(0, 3) == 0 ? 1 : 0, fault, arg,
+                        bus_e'(rand_range(0, 2))));
+    end
+  endtask
+
+  // Engine time at a fixed read latency, each job alone on the bus
+  task automatic plan_xor_timed(input int latency);
+    int sizes[4][3] = '{'{64, 4096, 64}, '{1, 512, 0}, '{5, 2048, 24}, '{16, 4096, 64}};
+    foreach (sizes[i]) begin
+      int id;
+      id = add_xor_job("xor timed", sizes[i][1], sizes[i][2], sizes[i][0], 1'b1, 0, FaultNone,
+                       latency, BusTimed);
+      foreach (plan[p]) begin
+        if (plan[p].id == id) begin
+          plan[p].alone = 1'b1;
+          plan[p].timed_xor = 1'b1;
+          plan[p].wait_idle = 1'b1;
+        end
+      end
+      jobs[id].alone = 1'b1;
+      jobs[id].timed_xor = 1'b1;
+      jobs[id].wait_idle = 1'b1;
+      xor_timed_planned++;
+    end
+  endtask
+
   // BUS SETTINGS
   function automatic void set_bus(input bus_e bus);
+    aw_wait_pct = (bus == BusTimed) ? 0 : 50;
     case (bus)
+      BusTimed: begin
+        read_latency = timed_latency;
+        read_jitter = 0;
+        write_latency = 2;
+        write_jitter = 0;
+        ar_ready_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        r_valid_pct = 100;
+        b_valid_pct = 100;
+      end
       BusFast: begin
         read_latency = 6;
         read_jitter = 0;
@@ -875,6 +1143,22 @@ module tb_ms_decoder;
     value.llr = job.llr;
     value.cap = ITER_W'(job.cap);
     value.offset = MS_OFFSET_W'(job.offset);
+    value.nsrc = '0;
+    value.check = 1'b0;
+    // An XOR job's slot, code, LLR table, cap, offset, NIMG and PQ mean nothing.
+    if (job.is_xor) begin
+      value.slot = SLOT_W'(job.id);
+      value.code = dgn_slot_cfg_t'(18'(job.id * 7919));
+      value.geom.pq = PQ_W'(job.id * 5);
+      value.nimg = NIMG_W'(job.id);
+      value.nsrc = SRC_COUNT_W'(job.nsrc);
+      value.check = job.check_crc;
+      value.imglist = AXI_ADDR_W'(job.list);
+      value.img0 = AXI_ADDR_W'(job.src[0]);
+      value.llr = 32'(job.id) * 32'h9E37_79B9;
+      value.cap = ITER_W'(job.id);
+      value.offset = MS_OFFSET_W'(job.id);
+    end
     return value;
   endfunction
 
@@ -889,8 +1173,15 @@ module tb_ms_decoder;
     entry.first_wr_cycle = -1;
     entry.rsp_cycle = -1;
     entry.abort_cycle = -1;
+    entry.commit_cycle = -1;
+    entry.r_min = -1;
     entry.input_beats = job.beats * ((job.stage == 2) ? job.nimg : 1)
         + ((job.stage == 2 && job.nimg > 1) ? 1 : 0);
+    if (job.is_xor) begin
+      entry.input_beats = job.beats * job.nsrc + xor_list_beats(job.nsrc);
+      if (job.fault == FaultListEdge) active_by_addr[EdgeAddrId] = job.id;
+      if (job.bus == BusTimed) timed_latency = job.arg;
+    end
     track[job.id] = entry;
     active_by_addr[job.addr_id] = job.id;
     active_by_addr[job.id] = job.id;
@@ -932,7 +1223,8 @@ module tb_ms_decoder;
         if (gap > 0) begin
           gap--;
         end else if (plan.size() != 0 && reset_due < 0 && !reset_held && cycles >= idle_hold
-                     && !(plan[0].wait_idle && sent.size() != 0)) begin
+                     && !(plan[0].wait_idle && sent.size() != 0)
+                     && !(sent.size() != 0 && sent[sent.size()-1].alone)) begin
           job_t job;
           job = plan.pop_front();
           cmd <= make_cmd(job);
@@ -1065,6 +1357,10 @@ module tb_ms_decoder;
       fail($sformatf("read request at %h outside every job", xfer.addr));
       return;
     end
+    if (jobs[id].is_xor) begin
+      xor_read_request(id, xfer);
+      return;
+    end
     ok = inside_range(lo, hi, jobs[id].img[0], jobs[id].img[0] + 64'(32 * jobs[id].beats));
     if (jobs[id].stage == 2) begin
       if (jobs[id].nimg > 1) ok |= inside_range(lo, hi, jobs[id].list, jobs[id].list + 32);
@@ -1078,6 +1374,37 @@ module tb_ms_decoder;
                         id, jobs[id].name, jobs[id].stage, xfer.beats, xfer.addr));
     track[id].rd_beats_req += int'(xfer.beats);
     rd_xfers.push_back('{id: id, addr: lo, beats: int'(xfer.beats), done: 0});
+  endfunction
+
+  // The sources in order, with list beat b requested before source 4b + 1 needs it, none
+  // past the bad entry and no list beat that holds no entry in use.
+  function automatic void xor_read_request(input int id, input dgn_xfer_t xfer);
+    job_t job;
+    int j;
+    int b;
+    job = jobs[id];
+    j = track[id].next_src;
+    b = track[id].next_list;
+    // An abort stops every request the client has not yet taken
+    check(track[id].abort_cycle < 0 || track[id].commit_cycle >= 0
+          || cycles <= track[id].abort_cycle + 3,
+          $sformatf("job %0d (%s): read request at %h %0d cycles after the abort", id, job.name,
+                    xfer.addr, cycles - track[id].abort_cycle));
+    if (xfer.beats == 1) begin
+      check(64'(xfer.addr) == job.list + 64'(32 * b) && b < xor_list_beats(job.nsrc),
+            $sformatf("job %0d (%s): list read at %h, expected beat %0d of %0d at %h", id,
+                      job.name, xfer.addr, b, xor_list_beats(job.nsrc), job.list + 64'(32 * b)));
+      track[id].next_list++;
+    end else begin
+      check(j < job.nsrc && j != job.bad_image && int'(xfer.beats) == job.beats
+            && 64'(xfer.addr) == job.src[j] && (j == 0 || (j - 1) / 4 < b),
+            $sformatf("job %0d (%s): read of %0d beats at %h, expected source %0d of %0d at %h (%0d beats) after list beat %0d",
+                      id, job.name, xfer.beats, xfer.addr, j, job.nsrc, job.src[j], job.beats,
+                      (j - 1) / 4));
+      track[id].next_src++;
+    end
+    track[id].rd_beats_req += int'(xfer.beats);
+    rd_xfers.push_back('{id: id, addr: 64'(xfer.addr), beats: int'(xfer.beats), done: 0});
   endfunction
 
   function automatic void on_rd_beat(input dgn_rbeat_t beat);
@@ -1135,6 +1462,11 @@ module tb_ms_decoder;
           $sformatf("job %0d: write of %0d beats at %h outside its destination", id, xfer.beats,
                     xfer.addr));
     if (track[id].first_wr_cycle < 0) track[id].first_wr_cycle = cycles;
+    if (jobs[id].is_xor) begin
+      check(track[id].commits == 1,
+            $sformatf("job %0d (%s): write with %0d commits", id, jobs[id].name,
+                      track[id].commits));
+    end
     track[id].wr_xfers++;
     wr_rsp_owner.push_back(id);
     track[id].wr_beats_req += int'(xfer.beats);
@@ -1205,6 +1537,131 @@ module tb_ms_decoder;
                     job.id, job.name, bad, unwritten, first_bad, first_bad / 32));
   endfunction
 
+  function automatic void check_xor_destination(input job_t job);
+    int bad;
+    int unwritten;
+    int first_bad;
+    bad = 0;
+    unwritten = 0;
+    first_bad = -1;
+    for (int b = 0; b < job.s + job.m; b++) begin
+      addr_t line;
+      int lane;
+      line = addr_t'((job.dst + 64'(b)) / 32);
+      lane = int'((job.dst + 64'(b)) % 32);
+      if (!mem_mask.exists(line) || !mem_mask[line][lane]) begin
+        unwritten++;
+        if (first_bad < 0) first_bad = b;
+      end else if (int'(mem_data[line][8*lane+:8]) != tb_xor_out_byte(job.id, b)) begin
+        bad++;
+        if (first_bad < 0) first_bad = b;
+      end
+    end
+    check(bad == 0 && unwritten == 0,
+          $sformatf("job %0d (%s): %0d bytes differ from the XOR of the sources and %0d unwritten, first at byte %0d",
+                    job.id, job.name, bad, unwritten, first_bad));
+  endfunction
+
+  function automatic void on_xor_rsp(input job_t job, input track_t state, input dgn_job_rsp_t got);
+    dgn_status_e expected;
+    dgn_status_e normal;
+    bit either;
+    logic [31:0] crc;
+    crc = 32'(tb_xor_crc(job.id));
+    if (job.fault == FaultBadList) normal = ST_BAD_DESC;
+    else if (job.fault == FaultReadError) normal = ST_READ_ERROR;
+    else if (job.fault == FaultWriteError) normal = ST_WRITE_ERROR;
+    else if (!job.check_crc || crc == job.crc) normal = ST_OK;
+    else normal = ST_CRC_MISMATCH;
+    // The driver raises the abort one cycle before the engine sees it. An abort seen before
+    // the commit cycle aborts the job, one seen with or after it is late.
+    expected = normal;
+    either = 1'b0;
+    if (state.abort_cycle >= 0 && normal != ST_BAD_DESC) begin
+      if (state.commit_cycle < 0 || state.abort_cycle + 1 < state.commit_cycle - 1) begin
+        expected = ST_ABORTED;
+      end else if (state.abort_cycle + 1 <= state.commit_cycle + 1) begin
+        either = 1'b1;
+      end
+    end
+    if (either && got.status == ST_ABORTED) expected = ST_ABORTED;
+    // An abort seen in the cycle the response was decided may go either way
+    if (expected == ST_ABORTED && state.rsp_cycle - state.abort_cycle <= 1 && got.status == normal) begin
+      expected = normal;
+    end
+    if (expected == ST_ABORTED) aborts_effective++;
+    check(got.status == expected,
+          $sformatf("job %0d (%s, S %0d M %0d, %0d sources, check %0d): status %s, expected %s",
+                    job.id, job.name, job.s, job.m, job.nsrc, job.check_crc, got.status.name(),
+                    expected.name()));
+    status_count[int'(got.status)]++;
+    $display("%8d job %0d %s: S %0d M %0d sources %0d check %0d, %s, %0d cycles, %0d read beats, %0d write beats",
+             cycles, job.id, job.name, job.s, job.m, job.nsrc, job.check_crc, got.status.name(),
+             state.rsp_cycle - state.accept_cycle, state.rd_beats_got, state.wr_beats_got);
+
+    if (expected == ST_OK || expected == ST_CRC_MISMATCH) begin
+      check(got.iterations == 0 && got.corrected == 0 && got.synd_weight == 0 && got.crc == crc,
+            $sformatf("job %0d (%s): iterations %0d corrected %0d syndrome %0d crc %h, expected 0 0 0 %h",
+                      job.id, job.name, got.iterations, got.corrected, got.synd_weight, got.crc,
+                      crc));
+      check_xor_destination(job);
+    end else begin
+      check(got.iterations == 0 && got.corrected == 0 && got.synd_weight == 0 && got.crc == 0,
+            $sformatf("job %0d (%s): %s with iterations %0d corrected %0d syndrome %0d crc %h",
+                      job.id, job.name, got.status.name(), got.iterations, got.corrected,
+                      got.synd_weight, got.crc));
+    end
+
+    // One commit exactly when the output pass ran, and writes only after it
+    check(state.commits == ((expected == ST_OK || expected == ST_CRC_MISMATCH
+                             || expected == ST_WRITE_ERROR) ? 1 : 0),
+          $sformatf("job %0d (%s): %0d commits for status %s", job.id, job.name, state.commits,
+                    expected.name()));
+    check(state.commits == 1 || state.wr_xfers == 0,
+          $sformatf("job %0d (%s): %0d write transfers for status %s", job.id, job.name,
+                    state.wr_xfers, expected.name()));
+    check(state.rd_beats_got == state.rd_beats_req && state.wr_rsps == state.wr_xfers
+          && state.wr_beats_got == state.wr_beats_req,
+          $sformatf("job %0d (%s): response with %0d of %0d read beats, %0d of %0d write beats and %0d of %0d write responses",
+                    job.id, job.name, state.rd_beats_got, state.rd_beats_req, state.wr_beats_got,
+                    state.wr_beats_req, state.wr_rsps, state.wr_xfers));
+    // Every source up to the failing one was read, and none after it
+    if (expected == ST_OK || expected == ST_CRC_MISMATCH || expected == ST_WRITE_ERROR) begin
+      check(state.next_src == job.nsrc && state.next_list == xor_list_beats(job.nsrc),
+            $sformatf("job %0d (%s): %0d sources and %0d list beats read of %0d and %0d",
+                      job.id, job.name, state.next_src, state.next_list, job.nsrc,
+                      xor_list_beats(job.nsrc)));
+    end
+    if (expected == ST_BAD_DESC) begin
+      check(state.next_src <= job.bad_image,
+            $sformatf("job %0d (%s): source %0d read past the bad entry of source %0d", job.id,
+                      job.name, state.next_src - 1, job.bad_image));
+    end
+
+    if (job.timed_xor) begin
+      int measured;
+      int bound;
+      int bursts_max;
+      int bursts_per_source;
+      // R is the memory's own latency, the shortest seen. A burst due while the previous one
+      // still streams its beats sees a longer one.
+      measured = state.rsp_cycle - state.accept_cycle;
+      bound = (state.ar_bursts + 2) * (state.r_min + 24) + 2 * job.beats + 64;
+      bursts_per_source = (job.beats + 15) / 16 + 1;
+      bursts_max = job.nsrc * bursts_per_source + (job.nsrc - 1 + 3) / 4;
+      check(state.ar_bursts <= bursts_max,
+            $sformatf("job %0d: %0d read bursts, above %0d", job.id, state.ar_bursts, bursts_max));
+      check(measured <= bound,
+            $sformatf("job %0d (%0d sources, S+M %0d): engine time %0d cycles, bound %0d", job.id,
+                      job.nsrc, job.s + job.m, measured, bound));
+      xor_rows.push_back($sformatf("%6d %5d %4d %4d %4d %5d %8d %8d %6.1f%%", job.nsrc,
+                                   job.s + job.m, job.beats, state.ar_bursts, state.r_min,
+                                   state.r_max, measured, bound,
+                                   100.0 * real'(measured) / real'(bound)));
+      xor_timed_checks++;
+    end
+  endfunction
+
   function automatic void on_rsp(input dgn_job_rsp_t got);
     job_t job;
     track_t state;
@@ -1227,6 +1684,10 @@ module tb_ms_decoder;
     check(!$isunknown(got), $sformatf("job %0d: response has unknown bits", job.id));
     check(got.tag == TAG_W'(job.addr_id),
           $sformatf("job %0d: response tag %0d, expected %0d", job.id, got.tag, job.addr_id));
+    if (job.is_xor) begin
+      on_xor_rsp(job, state, got);
+      return;
+    end
 
     converged = tb_ms_expect(job.id, ExpConverged);
     if (job.fault == FaultBadList) normal = ST_BAD_DESC;
@@ -1348,6 +1809,37 @@ module tb_ms_decoder;
       if (rsp_valid && sent.size() != 0 && track[sent[0].id].rsp_cycle < 0) begin
         track[sent[0].id].rsp_cycle = cycles;
       end
+      // XOR commit and response flag, against the job that holds the engine
+      if (xor_commit) begin
+        if (sent.size() == 0 || !sent[0].is_xor) begin
+          fail("XOR commit with no XOR job in the engine");
+        end else begin
+          track[sent[0].id].commits++;
+          if (track[sent[0].id].commit_cycle < 0) track[sent[0].id].commit_cycle = cycles;
+        end
+      end
+      if (rsp_valid && rsp_ready && sent.size() != 0) begin
+        check(rsp_xor == sent[0].is_xor,
+              $sformatf("job %0d (%s): response XOR flag %0d", sent[0].id, sent[0].name, rsp_xor));
+      end
+      // Read bursts and their latency, for the engine time of XOR jobs
+      if (arvalid && arready && arid[AXI_ID_W-1-:2] == 2'(RD_MS)) begin
+        ms_ar_cycles.push_back(64'(cycles));
+        if (sent.size() != 0) track[sent[0].id].ar_bursts++;
+      end
+      if (rvalid && rready && rid[AXI_ID_W-1-:2] == 2'(RD_MS)) begin
+        if (ms_r_first && ms_ar_cycles.size() != 0) begin
+          int latency;
+          latency = cycles - int'(ms_ar_cycles.pop_front());
+          if (sent.size() != 0) begin
+            if (latency > track[sent[0].id].r_max) track[sent[0].id].r_max = latency;
+            if (track[sent[0].id].r_min < 0 || latency < track[sent[0].id].r_min) begin
+              track[sent[0].id].r_min = latency;
+            end
+          end
+        end
+        ms_r_first = rlast;
+      end
       if (rsp_valid && rsp_ready) on_rsp(rsp);
       if (rsp_wait) begin
         check(rsp_valid && rsp == rsp_held, "response dropped or changed before it was taken");
@@ -1371,6 +1863,8 @@ module tb_ms_decoder;
         cut_by_reset += sent.size();
         resets++;
         sent.delete();
+        ms_ar_cycles.delete();
+        ms_r_first = 1'b1;
         presented_id = -1;
         rd_xfers.delete();
         wr_xfers.delete();
@@ -1398,12 +1892,14 @@ module tb_ms_decoder;
   always @(posedge clk) cycles <= cycles + 1;
 
   function automatic int job_budget(input job_t job);
+    if (job.is_xor) return 1000 * (job.nsrc * (job.beats / 16 + 2) + 16) + 20_000;
     return 4 * (release_bound(job) + build_allowance(job)) + 400 * job.beats * (job.nimg + 1)
         + 20_000;
   endfunction
 
   initial begin
     int random_jobs;
+    int xor_random_jobs;
     int watchdog;
     errors = 0;
     checks = 0;
@@ -1426,6 +1922,7 @@ module tb_ms_decoder;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("gap=%d", gap_max)) gap_max = 2;
     if (!$value$plusargs("random=%d", random_jobs)) random_jobs = 0;
+    if (!$value$plusargs("xor_random=%d", xor_random_jobs)) xor_random_jobs = 12;
     if (!$value$plusargs("cap=%d", timed_cap)) timed_cap = 3;
     report_only = $test$plusargs("report");
     void'($urandom(seed));
@@ -1463,6 +1960,12 @@ module tb_ms_decoder;
       if (test_name == "edges" || test_name == "all") plan_edges();
       if (test_name == "reset" || test_name == "all") plan_reset();
       plan_random(random_jobs);
+      if (test_name == "xor" || test_name == "all") begin
+        plan_xor_timed(20);
+        plan_xor_timed(80);
+        plan_xor();
+        plan_xor_random(xor_random_jobs);
+      end
     end
     if (planned == 0) fail($sformatf("test %s plans no job", test_name));
 
@@ -1522,6 +2025,14 @@ module tb_ms_decoder;
                    per_iteration - edges);
         end
       end
+    end
+    check(xor_timed_checks == xor_timed_planned,
+          $sformatf("%0d of %0d timed XOR jobs held to the engine time bound", xor_timed_checks,
+                    xor_timed_planned));
+    if (xor_rows.size() != 0) begin
+      $display("XOR engine time from command to response, bound (K + 2)(R + 24) + 2B + 64");
+      $display("  NSRC   S+M    B    K    R  Rmax   cycles    bound  of bound");
+      foreach (xor_rows[i]) $display("%s", xor_rows[i]);
     end
     errors += int'(tb_axi_pkg::errors);
     $display(

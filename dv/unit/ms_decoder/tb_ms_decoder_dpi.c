@@ -4,6 +4,7 @@
 
 #include "../../model/dgn_channel.h"
 #include "../../model/dgn_ms_model.h"
+#include "../../model/dgn_model.h"
 
 /* Verilator builds this file as C++, and the DPI names must stay unmangled */
 #ifdef __cplusplus
@@ -169,6 +170,39 @@ int tb_ms_code_word(int slot, int col, int group) {
   dgn_code_default(slot, &code);
   return code.shift[col][group] | (code.row_idx[col][group] << 8);
 }
+
+/* XOR jobs. The sources of the job being planned stay here until the next one; each job
+   keeps only its expected bytes and CRC, computed here from the sources alone. */
+#define TB_XOR_SOURCES 64
+#define TB_XOR_BYTES (DGN_INFO_BYTES + DGN_COL_BYTES)
+
+static uint8_t xor_src[TB_XOR_SOURCES][TB_XOR_BYTES];
+static uint8_t xor_out[TB_JOBS][DGN_INFO_BYTES];
+static uint32_t xor_crc[TB_JOBS];
+
+void tb_xor_new_job(int id, int len, int nsrc, int seed) {
+  dgn_rng_t rng;
+  uint8_t *out = xor_out[id % TB_JOBS];
+  dgn_rng_seed(&rng, (uint64_t)(uint32_t)seed * 0x100000001ull + 0x5A5A0000ull + (uint64_t)id);
+  /* Bytes past the end of a source in its last beat are read and must be ignored */
+  for (int k = 0; k < nsrc && k < TB_XOR_SOURCES; k++)
+    for (int b = 0; b < TB_XOR_BYTES; b++) xor_src[k][b] = (uint8_t)dgn_rng_next(&rng);
+  memset(out, 0, DGN_INFO_BYTES);
+  for (int k = 0; k < nsrc && k < TB_XOR_SOURCES; k++)
+    for (int b = 0; b < len; b++) out[b] ^= xor_src[k][b];
+  xor_crc[id % TB_JOBS] = dgn_crc32(out, len);
+}
+
+/* Little-endian word w of source k of the job last planned */
+int tb_xor_source_word(int k, int w) {
+  const uint8_t *byte = &xor_src[k % TB_XOR_SOURCES][4 * w];
+  return (int)((uint32_t)byte[0] | (uint32_t)byte[1] << 8 | (uint32_t)byte[2] << 16 |
+               (uint32_t)byte[3] << 24);
+}
+
+int tb_xor_out_byte(int id, int b) { return xor_out[id % TB_JOBS][b]; }
+
+int tb_xor_crc(int id) { return (int)xor_crc[id % TB_JOBS]; }
 
 #ifdef __cplusplus
 }
