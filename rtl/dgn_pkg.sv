@@ -122,7 +122,7 @@ package dgn_pkg;
   localparam int unsigned RD_CLIENTS = 4;
   localparam int unsigned WR_CLIENTS = 4;
   localparam int unsigned MS_RD_MAX_OUTSTANDING = 2;
-  localparam int unsigned MS_WAIT = 2048;  // cycles a ready min-sum burst waits before it goes first
+  localparam int unsigned MS_WAIT = 8192;  // cycles a ready min-sum burst waits before it goes first
   localparam int unsigned MS_WAIT_W = $clog2(MS_WAIT + 1);
 
   // Read clients (ID[3:2])

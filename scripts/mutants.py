@@ -31,19 +31,19 @@ UNITS = {
     "rate_match": "dgn_rate_match_in dgn_rate_match_out",
     "crc32": "dgn_crc32",
     "encoder": "dgn_encoder dgn_enc_accum dgn_ct_prefetch",
-    "result_writer": "dgn_result_writer",
+    "result_writer": "dgn_result_writer dgn_result_stats",
     "estimator": "dgn_estimator",
     "bf_decoder": "dgn_bf_decoder dgn_bf_control dgn_bf_loader dgn_bf_syndrome dgn_bf_core dgn_bf_lane "
                   "dgn_bf_flip_plane dgn_code_copy",
     "ms_decoder": "dgn_ms_decoder dgn_ms_shell dgn_ms_intake dgn_ms_output dgn_layer_seq dgn_ms_view "
                   "dgn_ms_datapath dgn_ms_pass dgn_ms_cnu dgn_ms_msg dgn_circ_shift dgn_app_mem "
-                  "dgn_soft_combine",
+                  "dgn_soft_combine dgn_ms_sources",
 }
 UNIT_TEST = {unit: test for test, units in UNITS.items() for unit in units.split()}
 CONTROL_UNITS = set("dgn_regs dgn_code_table dgn_job_engine dgn_sq_fetch dgn_job_table dgn_job_dispatch "
                     "dgn_cq_writer dgn_axi_mgr dgn_axi_rd dgn_axi_wr dgn_burst_split dgn_axi_issue dgn_fifo "
                     "dgn_ram_1r1w dgn_ram_1rw dgn_code_copy dgn_ct_prefetch dgn_ms_decoder dgn_ms_shell "
-                    "dgn_ms_intake dgn_ms_output dgn_layer_seq dgn_ms_view".split())
+                    "dgn_ms_intake dgn_ms_output dgn_layer_seq dgn_ms_view dgn_ms_sources".split())
 
 # CANDIDATE LINES
 DECLARATION = re.compile(
