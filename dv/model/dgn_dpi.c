@@ -95,6 +95,26 @@ int dgn_dpi_crc32(const svOpenArrayHandle buf, int len) {
   return (int)crc;
 }
 
+/* XOR of nsrc buffers of len bytes placed one after another in sources; returns the CRC-32 */
+int dgn_dpi_xor(int nsrc, const svOpenArrayHandle sources, int len, const svOpenArrayHandle out) {
+  static uint8_t in[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES], res[DGN_INFO_BYTES];
+  const uint8_t *src[DGN_XOR_SOURCES_MAX];
+  uint8_t *base = (uint8_t *)svGetArrayPtr(sources);
+  int low = svLow(sources, 1);
+  uint32_t crc;
+  if (nsrc > DGN_XOR_SOURCES_MAX) nsrc = DGN_XOR_SOURCES_MAX;
+  if (len > DGN_INFO_BYTES) len = DGN_INFO_BYTES;
+  if (nsrc * len > array_len(sources)) nsrc = array_len(sources) / (len > 0 ? len : 1);
+  for (int k = 0; k < nsrc; k++) {
+    for (int i = 0; i < len; i++)
+      in[k][i] = base ? base[k * len + i] : *(uint8_t *)svGetArrElemPtr1(sources, low + k * len + i);
+    src[k] = in[k];
+  }
+  crc = dgn_xor(nsrc, src, len, res);
+  array_out(out, res, len);
+  return (int)crc;
+}
+
 /* ENCODER AND DECODER */
 void dgn_dpi_encode(int slot, int s, int m, int p, const svOpenArrayHandle info,
                     const svOpenArrayHandle image) {
@@ -266,6 +286,8 @@ void dgn_dpi_tlm_abort(int cid, int must) { dgn_tlm_abort(cid, must); }
 int dgn_dpi_tlm_predict(long long addr, int *stage, int *iterations) {
   return dgn_tlm_predict((uint64_t)addr, stage, iterations);
 }
+
+int dgn_dpi_tlm_job_read_count(int cid) { return dgn_tlm_job_read_count(cid); }
 
 int dgn_dpi_tlm_job_reads(int cid, int k, long long *addr, int *len) {
   uint64_t a = 0;

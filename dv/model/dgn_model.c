@@ -333,6 +333,18 @@ void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *i
   }
 }
 
+/* XOR JOBS */
+/* Source 0 is copied, then every later source is folded in, the order of the engine */
+uint32_t dgn_xor(int nsrc, const uint8_t *const sources[], int len, uint8_t *out) {
+  if (nsrc < 1)
+    memset(out, 0, (size_t)len);
+  else if (out != sources[0])
+    memmove(out, sources[0], (size_t)len);
+  for (int k = 1; k < nsrc; k++)
+    for (int i = 0; i < len; i++) out[i] ^= sources[k][i];
+  return dgn_crc32(out, len);
+}
+
 /* READ-THRESHOLD ESTIMATE */
 int dgn_ones(const uint8_t *image, int len) {
   int n = 0;

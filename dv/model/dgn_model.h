@@ -53,6 +53,13 @@ void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *i
 /* Weight of H*y after the punctured start (zero for every encoded image) */
 int dgn_syndrome_weight(const dgn_code_t *code, int s, int m, int p, const uint8_t *image);
 
+/* XOR JOBS */
+#define DGN_XOR_SOURCES_MAX 64
+
+/* Byte-wise XOR of nsrc buffers of len bytes into out, which may be source 0 but no other.
+   Returns the CRC-32 of the result. */
+uint32_t dgn_xor(int nsrc, const uint8_t *const sources[], int len, uint8_t *out);
+
 /* READ-THRESHOLD ESTIMATE */
 #define DGN_EST_IMAGES 5
 #define DGN_EST_WEIGHT_PER_ROW 112 /* weight limit per block row, 7/16 of the checks */

@@ -123,6 +123,7 @@ typedef struct {
 typedef struct {
   int done, cid, index, opcode;
   int status;       /* expected status without abort */
+  int alt_status;   /* another status the specification allows, or -1 */
   int abort_may, abort_must;
   int writes;       /* the expected outcome writes the destination */
   int first, last, nimg;
@@ -132,6 +133,9 @@ typedef struct {
   uint64_t src, dst, list;
   uint64_t image[IMAGES];
   int images;       /* images the stages read: 1, or NIMG once the soft stage read the list */
+  int nsrc;
+  uint64_t source[DGN_XOR_SOURCES_MAX];
+  int sources_read, list_beats_read; /* as far as an XOR job may have read */
   int list_used, list_read;
   int src_len, dst_len;
   int iterations, corrected, synd_weight, cap;
@@ -207,6 +211,23 @@ static int overlap(uint64_t a, int alen, uint64_t b, int blen) {
   return a < b + (uint64_t)blen && b < a + (uint64_t)alen;
 }
 
+/* XOR buffer or list: 32-byte aligned, bits 63:40 clear, ending at or below 2^40 */
+static int xor_buffer_bad(uint64_t addr, uint64_t len) {
+  return (addr & 31) || (addr >> 40) || addr + len > (1ull << 40);
+}
+
+/* An XOR job has its own checks and ignores SLOT, PQ and the stage fields */
+static int xor_descriptor_bad(const uint8_t *e) {
+  uint32_t dw1 = get32(e + 4), dw2 = get32(e + 8);
+  int nsrc = (dw1 >> 24) & 0x7F, mq = (dw2 >> 4) & 0xF;
+  uint64_t len = 512 * ((dw2 & 7) + 1) + 8 * (uint64_t)mq;
+  if (nsrc == 0 || nsrc > DGN_XOR_SOURCES_MAX) return 1;
+  if (mq > 8) return 1;
+  if (xor_buffer_bad(get64(e + 16), len) || xor_buffer_bad(get64(e + 32), len)) return 1;
+  if (nsrc > 1 && xor_buffer_bad(get64(e + 24), 8 * (uint64_t)(nsrc - 1))) return 1;
+  return 0;
+}
+
 /* Descriptor checks in the order of the specification */
 static int descriptor_bad(const uint8_t *e, int *slot_out) {
   uint32_t dw0 = get32(e), dw1 = get32(e + 4), dw2 = get32(e + 8);
@@ -216,6 +237,7 @@ static int descriptor_bad(const uint8_t *e, int *slot_out) {
   uint64_t img0 = get64(e + 16), list = get64(e + 24), dst = get64(e + 32);
   int s = 512 * (size + 1), m = 8 * mq, p = 8 * pq;
   *slot_out = slot;
+  if (opcode == DGN_OP_XOR) return xor_descriptor_bad(e);
   if (opcode != DGN_OP_ENCODE && opcode != DGN_OP_DECODE && opcode != DGN_OP_ESTIMATE) return 1;
   if (mq > 8 || pq > 32) return 1;
   if ((img0 & 31) || (dst & 31) || (img0 >> 40) || (dst >> 40)) return 1;
@@ -421,6 +443,108 @@ static void estimate_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, in
                                                                 : DGN_ST_ESTIMATED;
 }
 
+/* One read burst of an XOR job */
+typedef struct {
+  int source;  /* source number, or -1 for a list beat */
+  int beat;    /* list beat */
+  int error;   /* a beat of the burst has an error response */
+  int bad;     /* list beat with an entry in use that fails its check */
+} xor_burst_t;
+
+#define XOR_BURSTS_MAX (DGN_XOR_SOURCES_MAX * 10 + 16)
+
+/* Bursts of one source: one per 512-byte window, as a burst never crosses one */
+static int xor_source_bursts(xor_burst_t *burst, int n, int source, uint64_t addr, int len) {
+  uint64_t end = addr + (((uint64_t)len + 31) & ~31ull);
+  while (addr < end) {
+    uint64_t next = (addr | 511) + 1;
+    if (next > end) next = end;
+    burst[n].source = source;
+    burst[n].beat = -1;
+    burst[n].error = range_hits_error(addr, (int)(next - addr), 0);
+    burst[n].bad = 0;
+    n++;
+    addr = next;
+  }
+  return n;
+}
+
+/* XOR job. The reads are listed in the order the engine issues them, with list beat b just
+   ahead of source 4b + 1, and the first failing burst decides. A read error lets the burst
+   after it still be in flight, and beat 0 may go before or after source 0, so a bad entry in
+   that burst may also end the job as BAD_DESC. */
+static void xor_eval(job_t *j, const uint8_t *e, int s, int m) {
+  static xor_burst_t burst[XOR_BURSTS_MAX];
+  static uint8_t data[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES];
+  const uint8_t *sources[DGN_XOR_SOURCES_MAX];
+  uint32_t dw1 = get32(e + 4), desc_crc = get32(e + 12);
+  int check = (int)(dw1 >> 31);
+  int len = s + m, n, beats, fail = -1, beat0 = -1, issued;
+
+  j->nsrc = (dw1 >> 24) & 0x7F;
+  j->list = get64(e + 24);
+  j->src_len = len;
+  j->dst_len = len;
+  j->source[0] = j->src;
+  beats = (j->nsrc + 2) / 4;
+
+  /* read order */
+  n = xor_source_bursts(burst, 0, 0, j->src, len);
+  for (int b = 0; b < beats; b++) {
+    uint8_t entries[32];
+    int bad = 0;
+    dgn_tlm_mem_read(j->list + 32 * (uint64_t)b, entries, 32);
+    for (int k = 0; k < 4 && 4 * b + k + 1 < j->nsrc; k++) {
+      uint64_t addr = get64(entries + 8 * k);
+      j->source[4 * b + k + 1] = addr;
+      bad |= xor_buffer_bad(addr, (uint64_t)len);
+    }
+    if (b == 0) beat0 = n;
+    burst[n].source = -1;
+    burst[n].beat = b;
+    burst[n].error = range_hits_error(j->list + 32 * (uint64_t)b, 32, 0);
+    burst[n].bad = bad && !burst[n].error;
+    n++;
+    if (bad) break;
+    for (int k = 0; k < 4 && 4 * b + k + 1 < j->nsrc; k++)
+      n = xor_source_bursts(burst, n, 4 * b + k + 1, j->source[4 * b + k + 1], len);
+  }
+  for (int r = 0; r < n && fail < 0; r++)
+    if (burst[r].error || burst[r].bad) fail = r;
+
+  /* reads the job may have issued */
+  issued = fail < 0 ? n : fail + 2 > n ? n : fail + 2;
+  for (int r = 0; r < issued; r++) {
+    if (burst[r].source >= j->sources_read) j->sources_read = burst[r].source + 1;
+    if (burst[r].beat >= j->list_beats_read) j->list_beats_read = burst[r].beat + 1;
+  }
+  if (fail >= 0 && burst[fail].source == 0 && beat0 >= 0 && j->list_beats_read < 1)
+    j->list_beats_read = 1;
+
+  if (fail >= 0) {
+    if (burst[fail].bad) {
+      j->status = DGN_ST_BAD_DESC;
+    } else {
+      j->status = DGN_ST_READ_ERROR;
+      if (fail + 1 < n && burst[fail + 1].bad) j->alt_status = DGN_ST_BAD_DESC;
+      if (burst[fail].source == 0 && beat0 >= 0 && burst[beat0].bad)
+        j->alt_status = DGN_ST_BAD_DESC;
+    }
+    return;
+  }
+
+  /* every read passed */
+  for (int k = 0; k < j->nsrc; k++) {
+    dgn_tlm_mem_read(j->source[k], data[k], len);
+    sources[k] = data[k];
+  }
+  j->expect = (uint8_t *)malloc((size_t)len);
+  j->crc = dgn_xor(j->nsrc, sources, len, j->expect);
+  j->status = check && j->crc != desc_crc ? DGN_ST_CRC_MISMATCH : DGN_ST_OK;
+  j->writes = 1;
+  if (range_hits_error(j->dst, len, 1)) j->status = DGN_ST_WRITE_ERROR;
+}
+
 /* Expected outcome of the entry at addr, as the block sees it at fetch */
 static void job_eval(job_t *j, uint64_t addr, int index) {
   uint8_t e[64];
@@ -434,6 +558,7 @@ static void job_eval(job_t *j, uint64_t addr, int index) {
   j->cid = (int)(get32(e) >> 16);
   j->index = index;
   j->opcode = e[0];
+  j->alt_status = -1;
   bad = descriptor_bad(e, &slot);
   dw2 = get32(e + 8);
   s = 512 * ((dw2 & 7) + 1);
@@ -445,6 +570,8 @@ static void job_eval(job_t *j, uint64_t addr, int index) {
 
   if (bad) {
     j->status = DGN_ST_BAD_DESC;
+  } else if (j->opcode == DGN_OP_XOR) {
+    xor_eval(j, e, s, m);
   } else if (!slot_enabled[slot]) {
     j->status = DGN_ST_BAD_SLOT;
   } else if (j->opcode == 1) {
@@ -527,7 +654,7 @@ static job_t *job_by_cid(int cid) {
    abort may also complete a job with STAGE 0 before its first stage, which fits loosely. */
 static int job_fits(const job_t *j, int status, int stage, int loose) {
   int want = j->opcode == 2 ? j->stage : 0;
-  if (status == j->status && stage == want) return 1;
+  if ((status == j->status || status == j->alt_status) && stage == want) return 1;
   if (status != DGN_ST_ABORTED || !j->abort_may) return 0;
   return (stage >= j->first && stage <= want) || (loose && stage == 0);
 }
@@ -573,7 +700,16 @@ int dgn_tlm_job_reads(int cid, int k, uint64_t *addr, int *len) {
   *addr = 0;
   *len = 0;
   if (!j || j->opcode == DGN_OP_ENCODE || j->src_len == 0) return 0;
-  if (k < j->images) {
+  if (j->opcode == DGN_OP_XOR) {
+    int q = k < IMAGES ? k : k - 1;
+    if (k == IMAGES && j->list_beats_read > 0) {
+      *addr = j->list;
+      *len = 32 * j->list_beats_read;
+    } else if (k != IMAGES && q >= 0 && q < j->sources_read) {
+      *addr = j->source[q];
+      *len = j->src_len;
+    }
+  } else if (k < j->images) {
     *addr = j->image[k];
     *len = j->src_len;
   } else if (k == IMAGES && j->list_used) {
@@ -581,6 +717,12 @@ int dgn_tlm_job_reads(int cid, int k, uint64_t *addr, int *len) {
     *len = 32;
   }
   return *len > 0;
+}
+
+int dgn_tlm_job_read_count(int cid) {
+  job_t *j = job_by_cid(cid);
+  if (j && j->opcode == DGN_OP_XOR && j->nsrc > IMAGES) return j->nsrc + 1;
+  return IMAGES + 1;
 }
 
 int dgn_tlm_jobs_with_cid(int cid) {
@@ -647,11 +789,13 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
   j->done = 1;
 
   /* status */
-  allowed = status == j->status;
+  allowed = status == j->status || status == j->alt_status;
   if (j->abort_may && status == DGN_ST_ABORTED) allowed = 1;
   if (j->abort_must && status != DGN_ST_ABORTED) allowed = 0;
   if (!allowed) {
-    printf("TLM: CID %d completed with status %d, expected %d%s\n", cid, status, j->status,
+    char alt[16] = "";
+    if (j->alt_status >= 0) snprintf(alt, sizeof(alt), " or %d", j->alt_status);
+    printf("TLM: CID %d completed with status %d, expected %d%s%s\n", cid, status, j->status, alt,
            j->abort_must ? " (must abort)" : j->abort_may ? " or ABORTED" : "");
     fails++;
   }
@@ -744,7 +888,7 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
 
   /* destination bytes */
   if (dst && dst_len >= j->dst_len && j->dst_len > 0) {
-    const uint8_t *want = NULL;
+    const uint8_t *want = NULL, *result = NULL;
     if ((status == DGN_ST_OK || status == DGN_ST_CRC_MISMATCH || status == DGN_ST_ESTIMATED) &&
         status == j->status)
       want = j->expect;
@@ -752,6 +896,15 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
              status == DGN_ST_BAD_SLOT ||
              (status == DGN_ST_READ_ERROR && j->opcode != DGN_OP_ENCODE))
       want = j->before;
+    else if (status == DGN_ST_ABORTED && j->opcode == DGN_OP_XOR && allowed) {
+      /* An abort that may have met the start of the output pass can leave the result */
+      if (j->abort_must || !j->writes) {
+        want = j->before;
+      } else if (j->status != DGN_ST_WRITE_ERROR) {
+        want = j->before;
+        result = j->expect;
+      }
+    }
     if (want) {
       int bad = 0, first = -1;
       for (int b = 0; b < j->dst_len; b++)
@@ -759,6 +912,7 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
           if (first < 0) first = b;
           bad++;
         }
+      if (bad && result && memcmp(dst, result, (size_t)j->dst_len) == 0) bad = 0;
       if (bad) {
         printf("TLM: CID %d status %d: %d destination bytes differ, first at +%d (0x%02x, expected 0x%02x)\n",
                cid, status, bad, first, dst[first], want[first]);

@@ -23,7 +23,7 @@ enum {
 };
 
 /* Opcodes */
-enum { DGN_OP_ENCODE = 1, DGN_OP_DECODE = 2, DGN_OP_ESTIMATE = 3 };
+enum { DGN_OP_ENCODE = 1, DGN_OP_DECODE = 2, DGN_OP_ESTIMATE = 3, DGN_OP_XOR = 4 };
 
 /* Forget every job, error range and byte placed in memory */
 void dgn_tlm_reset(void);
@@ -70,9 +70,15 @@ int dgn_tlm_cpl_dst(const uint8_t cqe[16], uint64_t *addr, int *len);
 /* Source (image 0 or encode input) of the oldest unfinished job with this CID */
 int dgn_tlm_job_src(int cid, uint64_t *addr, int *len);
 
-/* Read k of the oldest unfinished decode or estimate with this CID: images 0 to 4 as far as
-   its stages read them, 5 the image list. 0 when there is no such read. */
+/* Read k of the oldest unfinished decode, estimate or XOR job with this CID, 0 when there is
+   no such read. A decode or an estimate has images 0 to 4 as far as its stages read them and
+   the image list at 5. An XOR job has sources 0 to 4 at k = 0 to 4, the list beats it may
+   have read as one range at 5, and source q > 4 at k = q + 1, each as far as the job may
+   have read before it failed. */
 int dgn_tlm_job_reads(int cid, int k, uint64_t *addr, int *len);
+
+/* Bound on k for dgn_tlm_job_reads of the oldest unfinished job with this CID */
+int dgn_tlm_job_read_count(int cid);
 
 /* Unfinished jobs with this CID; several only when software reuses a CID */
 int dgn_tlm_jobs_with_cid(int cid);

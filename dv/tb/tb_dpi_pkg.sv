@@ -32,6 +32,12 @@ package tb_dpi_pkg;
     input byte unsigned buffer[],
     input int len
   );
+  import "DPI-C" function int dgn_dpi_xor(
+    input int nsrc,
+    input byte unsigned sources[],
+    input int len,
+    output byte unsigned out[]
+  );
   import "DPI-C" function void dgn_dpi_encode(
     input int slot,
     input int s,
@@ -165,6 +171,7 @@ package tb_dpi_pkg;
     output longint addr,
     output int len
   );
+  import "DPI-C" function int dgn_dpi_tlm_job_read_count(input int cid);
   import "DPI-C" function int dgn_tlm_jobs_with_cid(input int cid);
   import "DPI-C" function int dgn_tlm_job_ranges(
     input int cid,

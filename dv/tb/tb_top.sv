@@ -647,12 +647,14 @@ module tb_top;
           fail($sformatf("CID %0d completed while each of its %0d jobs has an access outstanding",
                          cid, jobs));
       end else begin
-        // every read its stages issued: images 0 to 4 and the image list
-        for (int k = 0; k <= READS_MAX; k++) begin
+        // every read its stages issued: images 0 to 4, the image list, and an XOR job's
+        // sources past the fifth
+        for (int k = 0; k < dgn_dpi_tlm_job_read_count(cid); k++) begin
           if (dgn_dpi_tlm_job_reads(cid, k, src_addr, src_len) != 0 &&
               u_mem.range_busy(src_addr, src_addr + src_len))
             fail($sformatf("CID %0d completed with a read of its %s still outstanding", cid,
-                           k == READS_MAX ? "image list" : $sformatf("image %0d", k)));
+                           k == READS_MAX ? "image list" : k < READS_MAX ?
+                           $sformatf("image %0d", k) : $sformatf("source %0d", k - 1)));
         end
         if (dgn_dpi_tlm_job_src(cid, src_addr, src_len) != 0 && src_len > 0 &&
             u_mem.range_busy(src_addr, src_addr + src_len))
@@ -1007,6 +1009,14 @@ module tb_top;
   `TB_TEST(test_ms_wait, "test_ms_wait")
   `TB_TEST(test_xor_random, "test_xor_random")
   `TB_TEST(test_xor_reset, "test_xor_reset")
+
+  // XOR AND WAIT-BOUND COVER POINTS
+  `DGN_COVER(MsReadOvertakes_C, xor_cov[XOR_COV_MS_OVERTAKE] != $past(xor_cov[XOR_COV_MS_OVERTAKE]))
+  `DGN_COVER(MsReadInterleaved_C, xor_cov[XOR_COV_MS_INTERLEAVE] != $past(xor_cov[XOR_COV_MS_INTERLEAVE]))
+  `DGN_COVER(MsWaitBoundRead_C, xor_cov[XOR_COV_WAIT_READ] != $past(xor_cov[XOR_COV_WAIT_READ]))
+  `DGN_COVER(MsWaitBoundWrite_C, xor_cov[XOR_COV_WAIT_WRITE] != $past(xor_cov[XOR_COV_WAIT_WRITE]))
+  `DGN_COVER(XorResetReads_C, xor_cov[XOR_COV_RESET_READS] != $past(xor_cov[XOR_COV_RESET_READS]))
+  `DGN_COVER(XorResetOutput_C, xor_cov[XOR_COV_RESET_OUTPUT] != $past(xor_cov[XOR_COV_RESET_OUTPUT]))
 
   // ESTIMATE COVER POINTS
   // Each fires in the cycle after take_completion counted a record or outcome.
