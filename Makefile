@@ -228,9 +228,9 @@ MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
 .PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target \
-  est-track est-track-full
+  est-track est-track-full test-xor-model
 
-model-tests: test-model test-bp test-ms-model test-reg-header est-track
+model-tests: test-model test-bp test-ms-model test-reg-header est-track test-xor-model
 
 # Encoder and decoder model self-test, then an independent check of its codewords and CRCs
 test-model:
@@ -239,6 +239,18 @@ test-model:
 	  $(MODEL_DIR)/dgn_model.c $(MODEL_DIR)/dgn_tlm.c $(MODEL_DIR)/dgn_ms_model.c -lm
 	$(BUILD)/model/model_selftest --frames $(MODEL_FRAMES) --dump $(BUILD)/model/encoder_cases.jsonl
 	$(PYTHON) $(MODEL_DIR)/check_encoder.py $(BUILD)/model/encoder_cases.jsonl
+
+# XOR jobs: the model's XOR and CRC against a bytewise XOR and a bitwise CRC, then the
+# transaction-level rules
+XOR_SRC := $(MODEL_DIR)/xor_selftest.c $(MODEL_DIR)/dgn_model.c $(MODEL_DIR)/dgn_tlm.c \
+  $(MODEL_DIR)/dgn_ms_model.c
+
+$(BUILD)/model/xor_selftest: $(XOR_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(XOR_SRC) -lm
+
+test-xor-model: $(BUILD)/model/xor_selftest
+	$<
 
 # The two floating-point BP decoders must agree before either is trusted.
 BP_SRC := $(MODEL_DIR)/bp_selftest.c $(MODEL_DIR)/dgn_bp.c $(MODEL_DIR)/dgn_channel.c $(MODEL_DIR)/dgn_model.c

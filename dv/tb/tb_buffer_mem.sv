@@ -55,6 +55,18 @@ module tb_buffer_mem
   bit          check_writes = 1'b1;
   logic [(1<<AXI_ID_W)-1:0] read_hold = '0;  // R beats of these IDs wait until cleared
 
+  // Reorder mode: each read burst takes up to reorder_spread extra cycles of latency, so younger
+  // bursts of other IDs often overtake older ones, and the next beat goes to another ID when one
+  // is due. Bursts of one ID still return in order.
+  bit          reorder = 1'b0;
+  int unsigned reorder_spread = 160;
+
+  // Slow mode: AR, AW and W are accepted, and R beats given, only in every n-th cycle
+  int unsigned ar_every = 1;
+  int unsigned r_every = 1;
+  int unsigned aw_every = 1;
+  int unsigned w_every = 1;
+
   // MEMORY
   logic [AXI_DATA_W-1:0] lines[longint unsigned];
 
@@ -115,6 +127,7 @@ module tb_buffer_mem
     longint unsigned due;
     logic [1:0] resp;
     bit failed;  // an error beat of this burst was handed out
+    longint unsigned order;  // acceptance order of a read burst
   } burst_t;
 
   typedef struct {
@@ -137,6 +150,15 @@ module tb_buffer_mem
   int unsigned rd_outstanding_max;
   int unsigned wr_outstanding_max;
   int unsigned wr_outstanding;
+
+  // Read beats out of acceptance order, per client (ID[3:2])
+  longint unsigned rd_accepted;
+  logic [AXI_ID_W-1:0] r_last_id;  // ID of the latest beat handed out
+  bit r_last_open;  // the burst of that beat has beats left
+  bit r_overtakes;  // the beat on R overtakes an older burst of another ID
+  bit r_switches;  // the beat on R interleaves with an unfinished burst of another ID
+  int unsigned overtaking_beats[4];
+  int unsigned interleaved_beats[4];
 
   // W bursts against AW bursts, as W may lead its address
   int unsigned aw_accepted;
@@ -222,6 +244,33 @@ module tb_buffer_mem
     return $urandom_range(99) < percent;
   endfunction
 
+  // True in the cycle after this edge when the slow mode lets a channel move
+  function automatic bit next_turn(int unsigned every);
+    return every <= 1 || (cycle + 1) % 64'(every) == 0;
+  endfunction
+
+  // Reorder mode: the oldest due burst of an ID other than the latest beat's, when there is one
+  function automatic int pick_other(input logic [(1<<AXI_ID_W)-1:0] hold);
+    int candidates[$];
+    bit seen[1 << AXI_ID_W];
+    foreach (rd_q[i]) begin
+      if (!seen[rd_q[i].id]) begin
+        seen[rd_q[i].id] = 1'b1;
+        if (rd_q[i].due <= cycle && !hold[rd_q[i].id] && rd_q[i].id != r_last_id)
+          candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return pick(rd_q, 1'b1, hold);
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // A read burst accepted before rd_q[index], of another ID, with beats still to send
+  function automatic bit overtakes(int index);
+    foreach (rd_q[i])
+      if (rd_q[i].order < rd_q[index].order && rd_q[i].id != rd_q[index].id) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Drops every transaction in flight; memory contents stay
   function automatic void drop_transactions();
     rd_q.delete();
@@ -231,6 +280,7 @@ module tb_buffer_mem
     rd_current = -1;
     b_current = -1;
     wr_outstanding = 0;
+    r_last_open = 1'b0;
     aw_accepted = 0;
     w_done = 0;
     w_in_burst = 1'b0;
@@ -259,6 +309,11 @@ module tb_buffer_mem
     rd_current = -1;
     b_current = -1;
     cycle = 0;
+    rd_accepted = 0;
+    r_last_id = '0;
+    r_last_open = 1'b0;
+    r_overtakes = 1'b0;
+    r_switches = 1'b0;
   end
 
   // The queues are plain variables owned by this one process, so blocking updates are intended.
@@ -309,14 +364,15 @@ module tb_buffer_mem
         burst.addr = 64'(araddr_i);
         burst.beats = int'(arlen_i) + 1;
         burst.sent = 0;
-        burst.due = cycle + 64'(read_latency);
+        burst.due = cycle + 64'(read_latency) + (reorder ? 64'($urandom_range(reorder_spread)) : 0);
         burst.resp = AXI_RESP_OKAY;
         burst.failed = 1'b0;
+        burst.order = rd_accepted++;
         rd_q.push_back(burst);
         if (rd_q.size() > 16) fail($sformatf("%0d read bursts outstanding", rd_q.size()));
         if (rd_q.size() > rd_outstanding_max) rd_outstanding_max = rd_q.size();
       end
-      arready_o <= chance(ready_percent);
+      arready_o <= chance(ready_percent) && next_turn(ar_every);
 
       // READ DATA
       if (rvalid_o && rready_i) begin
@@ -328,20 +384,26 @@ module tb_buffer_mem
           err_last_write = 1'b0;
           err_last_resp = rresp_o;
         end
+        if (r_overtakes) overtaking_beats[rid_o[3:2]]++;
+        if (r_switches) interleaved_beats[rid_o[3:2]]++;
+        r_last_id = rid_o;
         rd_q[rd_current].sent++;
+        r_last_open = rd_q[rd_current].sent != rd_q[rd_current].beats;
         if (rd_q[rd_current].sent == rd_q[rd_current].beats) begin
           rd_q.delete(rd_current);
           reads_done++;
           rd_current = -1;
-        end else if (interleave) begin
+        end else if (interleave || reorder) begin
           rd_current = -1;
         end
       end
       if (!(rvalid_o && !rready_i)) begin
         rvalid_o <= 1'b0;
-        if (rd_current < 0) rd_current = pick(rd_q, 1'b1, read_hold);
-        if (rd_current >= 0 && chance(valid_percent)) begin
+        if (rd_current < 0) rd_current = reorder ? pick_other(read_hold) : pick(rd_q, 1'b1, read_hold);
+        if (rd_current >= 0 && chance(valid_percent) && next_turn(r_every)) begin
           automatic longint unsigned addr = rd_q[rd_current].addr + 32 * rd_q[rd_current].sent;
+          r_overtakes <= overtakes(rd_current);
+          r_switches <= r_last_open && rd_q[rd_current].id != r_last_id;
           rvalid_o <= 1'b1;
           rid_o <= rd_q[rd_current].id;
           rdata_o <= read_line(addr >> 5);
@@ -374,7 +436,7 @@ module tb_buffer_mem
         if (wr_outstanding > 16) fail($sformatf("%0d write bursts outstanding", wr_outstanding));
         if (wr_outstanding > wr_outstanding_max) wr_outstanding_max = wr_outstanding;
       end
-      aw_ready_q <= chance(ready_percent);
+      aw_ready_q <= chance(ready_percent) && next_turn(aw_every);
 
       // WRITE DATA
       // Beats are kept in order and paired with AW bursts in order, before or after their AW.
@@ -413,7 +475,7 @@ module tb_buffer_mem
           b_q.push_back(done);
         end
       end
-      w_ready_q <= chance(ready_percent);
+      w_ready_q <= chance(ready_percent) && next_turn(w_every);
 
       // WRITE RESPONSE
       if (bvalid_o && bready_i) begin

@@ -1037,24 +1037,40 @@ task automatic test_bad_desc();
 endtask
 
 // THROUGHPUT
+// A 64-source XOR job of full sectors goes ahead of the sectors in the ring, so that the min-sum
+// engine reads its sources while they stream. The time runs to the last sector's completion.
 task automatic test_throughput();
   int jobs = 128;
+  int xor_cid;
+  int sector_cids[$];
   longint unsigned start;
   longint unsigned cycles;
+  longint unsigned fast_end = 0;
   real gbps;
   void'($value$plusargs("JOBS=%d", jobs));
   standard_setup();
   memory_profile(80, 70, 70);
-  for (int n = 0; n < jobs && n < sq_entries - 1; n++)
-    void'(queue_entry(make_decode(1, 7, 8, 0, BER_1E3)));
+  xor_cid = xor_queue_new(XOR_SOURCES_MAX, 7, 8, 1'b1);
+  for (int n = 0; n < jobs && n < sq_entries - 2; n++)
+    sector_cids.push_back(queue_entry(make_decode(1, 7, 8, 0, BER_1E3)));
   start = cycle;
   ring_doorbell();
   wait_all();
-  cycles = last_cpl_cycle - start;
-  gbps = 4096.0 * real'(completed) / (real'(cycles) * 2.5);
-  $display("tb: %0d sectors in %0d cycles", completed, cycles);
+  foreach (sector_cids[i])
+    if (cpl_cycle.exists(sector_cids[i]) && cpl_cycle[sector_cids[i]] > fast_end)
+      fast_end = cpl_cycle[sector_cids[i]];
+  cycles = fast_end - start;
+  gbps = 4096.0 * real'(sector_cids.size()) / (real'(cycles) * 2.5);
+  $display("tb: %0d sectors in %0d cycles", sector_cids.size(), cycles);
   $display("fast-path throughput: %0.2f GB/s", gbps);
+  if (cpl_cycle.exists(xor_cid))
+    $display("tb: XOR job of %0d sources completed %0d cycles after the doorbell, status %0d, the last sector %0d",
+             XOR_SOURCES_MAX, cpl_cycle[xor_cid] - start, cpl_status[xor_cid], cycles);
   if (gbps < 3.0) fail($sformatf("throughput %0.2f GB/s below 3.0", gbps));
+  if (!cpl_status.exists(xor_cid) || cpl_status[xor_cid] != int'(ST_OK))
+    fail("the XOR job beside the sectors did not complete as OK");
+  else xor_load_verify(xor_cid);
+  check_no_wait_grant();
   finish_checks();
 endtask
 

@@ -773,5 +773,6 @@ task automatic test_est_throughput();
   if (gbps < 3.0) fail($sformatf("fast-path loads with estimates at %0.2f GB/s, below 3.0", gbps));
   u_mem.in_order = 1'b0;
   u_mem.aw_wait_percent = 50;
+  check_no_wait_grant();
   finish_checks();
 endtask

@@ -772,6 +772,54 @@ task automatic throughput_run(ref sqe_t fast[$], input int soft_jobs, input bit 
   wait_all();
 endtask
 
+// The same with XOR jobs of xor_sources full-sector sources ahead of the sectors. Without them
+// their entries carry NSRC 0 and complete at fetch. Returns the XOR jobs still running when the
+// last sector completed.
+task automatic xor_throughput_run(ref sqe_t fast[$], input int xor_jobs, input int xor_sources,
+                                  input bit with_xor, output longint unsigned span,
+                                  output longint unsigned total, output int running);
+  longint unsigned start;
+  longint unsigned first_load;
+  longint unsigned last_cpl = 0;
+  int unsigned loads;
+  int xor_cids[$];
+  engine_drain();
+  wait_all();
+  engine_enable();
+  for (int n = 0; n < xor_jobs; n++)
+    xor_cids.push_back(xor_queue_new(with_xor ? xor_sources : 0, 7, 8, 1'b1));
+  ring_doorbell();
+  reg_poll(REG_SQ_HEAD, 32'hFFF, 32'(sq_tail), 2000, "entries ahead of the sectors fetched");
+  foreach (fast[i]) begin
+    fast[i].cid = new_cid();
+    void'(queue_entry(fast[i]));
+  end
+  loads = axi_events[EV_AR][RD_LOAD];
+  start = cycle;
+  ring_doorbell();
+  while (axi_events[EV_AR][RD_LOAD] == loads) @(posedge clk_i);
+  first_load = axi_event_cycle[EV_AR][RD_LOAD];
+  while (cpl_cycle.exists(fast[fast.size() - 1].cid) == 0 || dgn_dpi_tlm_outstanding() > xor_jobs)
+    @(posedge clk_i);
+  span = axi_event_cycle[EV_WLAST][WR_FAST] - first_load;
+  foreach (fast[i])
+    if (cpl_cycle.exists(fast[i].cid) && cpl_cycle[fast[i].cid] > last_cpl)
+      last_cpl = cpl_cycle[fast[i].cid];
+  total = last_cpl - start;
+  running = 0;
+  foreach (xor_cids[i])
+    if (!cpl_cycle.exists(xor_cids[i]) || cpl_cycle[xor_cids[i]] > last_cpl) running++;
+  wait_all();
+  if (with_xor) begin
+    foreach (xor_cids[i]) begin
+      if (cpl_status[xor_cids[i]] != int'(ST_OK))
+        fail($sformatf("XOR job CID %0d beside the sectors completed with status %0d", xor_cids[i],
+                       cpl_status[xor_cids[i]]));
+      xor_load_verify(xor_cids[i]);
+    end
+  end
+endtask
+
 task automatic test_throughput_soft();
   int jobs = 128;
   int soft_jobs = 8;
@@ -782,7 +830,11 @@ task automatic test_throughput_soft();
   real gbps[2];
   int ms_writes;
   int sigma = SIGMA_SOFT;
+  int xor_jobs = 4;
+  int xor_sources = 8;
+  int xor_running;
   void'($value$plusargs("JOBS=%d", jobs));
+  void'($value$plusargs("XOR_JOBS=%d", xor_jobs));
   void'($value$plusargs("SOFT=%d", soft_jobs));
   void'($value$plusargs("SOFT_SIGMA=%d", sigma));
   standard_setup();
@@ -817,6 +869,16 @@ task automatic test_throughput_soft();
     fail($sformatf("the bit-flipping sectors took %0d cycles with soft jobs beside them, %0d alone",
                    span[1], span[0]));
 
+  // XOR jobs beside the same sectors, reported without a bound
+  xor_throughput_run(fast_exact, xor_jobs, xor_sources, 1'b0, span[0], total[0], xor_running);
+  xor_throughput_run(fast_exact, xor_jobs, xor_sources, 1'b1, span[1], total[1], xor_running);
+  $display("tb: XOR jobs beside the sectors: %0d cycles alone, %0d with %0d XOR jobs of %0d sources, difference %0d (%0.3f a sector)",
+           span[0], span[1], xor_jobs, xor_sources, longint'(span[1]) - longint'(span[0]),
+           (real'(span[1]) - real'(span[0])) / real'(fast_exact.size()));
+  $display("tb: %0d of %0d XOR jobs were still running when the last sector completed; fast path %0.2f GB/s alone, %0.2f GB/s with them",
+           xor_running, xor_jobs, 4096.0 * real'(fast_exact.size()) / (real'(total[0]) * 2.5),
+           4096.0 * real'(fast_exact.size()) / (real'(total[1]) * 2.5));
+
   // the memory timing and sector count of the throughput test
   memory_profile(80, 70, 70);
   u_mem.in_order = 1'b0;
@@ -829,5 +891,6 @@ task automatic test_throughput_soft();
   for (int k = 0; k < 2; k++)
     if (gbps[k] < 3.0)
       fail($sformatf("throughput %0.2f GB/s %s, below 3.0", gbps[k], k ? "with soft jobs" : "alone"));
+  check_no_wait_grant();
   finish_checks();
 endtask

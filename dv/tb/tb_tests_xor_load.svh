@@ -1,16 +1,796 @@
-  task automatic test_xor_reorder();
-    fail("test_xor_reorder is not written yet");
-  endtask
+// XOR JOBS UNDER LOAD
+typedef struct {
+  sqe_t entry;
+  int nsrc;
+  bit check;
+} xor_load_job_t;
 
-  task automatic test_ms_wait();
-    fail("test_ms_wait is not written yet");
-  endtask
+typedef enum int {
+  XOR_CHECK_NONE,  // CHECK clear, CRC random
+  XOR_CHECK_MATCH,  // CHECK set with the CRC of the XOR
+  XOR_CHECK_MISMATCH  // CHECK set with another CRC
+} xor_check_e;
 
-  task automatic test_xor_random();
-    fail("test_xor_random is not written yet");
-  endtask
+byte unsigned xor_load_acc[IMAGE_MAX];
+byte unsigned xor_load_src[IMAGE_MAX];
+byte unsigned xor_load_list[512];
+byte unsigned xor_load_expect[int][$];  // XOR of the sources, computed here, by CID
+longint unsigned xor_load_dst[int];
+longint unsigned xor_load_sources[int][$];  // source addresses by CID
+int xor_load_verified = 0;
 
-  task automatic test_xor_reset();
-    fail("test_xor_reset is not written yet");
-  endtask
+// Buffer of len bytes that starts `below` bytes below a 4 KiB boundary
+function automatic longint unsigned alloc_across_page(int len, int below);
+  longint unsigned boundary = (data_next + 64'(below) + 4095) & ~64'd4095;
+  longint unsigned addr = boundary - 64'(below);
+  data_next = (addr + 64'(len) + 63) & ~64'd31;
+  return addr;
+endfunction
 
+// XOR job over nsrc random sources. Source 0 goes to src0 and the list to list_addr when they are
+// given. With dst_source >= 0 the destination is that source's own buffer, which the interface
+// allows because every read completes before the first write. An XOR job ignores the code slot
+// and the decode fields, so they are random.
+function automatic xor_load_job_t xor_load_make(int nsrc, int size, int mq, xor_check_e check,
+                                               longint unsigned src0 = 0,
+                                               longint unsigned list_addr = 0,
+                                               int dst_source = -1);
+  xor_load_job_t j;
+  int len = 512 * (size + 1) + 8 * mq;
+  int list_len = 8 * (nsrc > 1 ? nsrc - 1 : 0);
+  int list_span = 32 * ((list_len + 31) / 32);
+  longint unsigned addr;
+  longint unsigned sources[$];
+  logic [31:0] crc;
+
+  // sources and the XOR of them
+  for (int b = 0; b < len; b++) xor_load_acc[b] = 8'h00;
+  for (int k = 0; k < nsrc; k++) begin
+    addr = (k == 0 && src0 != 0) ? src0 : alloc(len);
+    for (int b = 0; b < len; b++) begin
+      xor_load_src[b] = 8'($urandom);
+      xor_load_acc[b] ^= xor_load_src[b];
+    end
+    mem_put(addr, xor_load_src, len);
+    sources.push_back(addr);
+  end
+
+  // The list's last beat is padded with entries that would fail every check, because the block
+  // must ignore entries beyond NSRC - 2.
+  j.entry.imglist = {$urandom, $urandom} | 64'h7;
+  if (nsrc > 1) begin
+    j.entry.imglist = list_addr != 0 ? list_addr : alloc(list_span);
+    for (int b = 0; b < list_span; b++)
+      xor_load_list[b] = b < list_len ? 8'(sources[1+b/8] >> (8 * (b % 8))) :
+                         b % 8 == 0 ? 8'($urandom) | 8'h11 : 8'($urandom);
+    for (int b = 0; b < list_span; b++) u_mem.write_byte(j.entry.imglist + 64'(b), xor_load_list[b]);
+    dgn_dpi_tlm_mem_write(j.entry.imglist, xor_load_list, list_span);
+  end
+  j.entry.img0 = nsrc > 0 ? sources[0] : alloc(len);
+
+  // destination
+  if (dst_source >= 0 && dst_source < nsrc) begin
+    j.entry.dst = sources[dst_source];
+  end else begin
+    j.entry.dst = alloc(len);
+    mem_fill_random(j.entry.dst, len);
+  end
+
+  crc = 32'(dgn_dpi_crc32(xor_load_acc, len));
+  j.entry.opcode = int'(OP_XOR);
+  j.entry.cid = new_cid();
+  j.entry.slot = $urandom_range(3);
+  j.entry.first = $urandom_range(3);
+  j.entry.last = $urandom_range(3);
+  j.entry.nimg = $urandom_range(7);
+  j.entry.sched = $urandom_range(3);
+  j.entry.size = size;
+  j.entry.mq = mq;
+  j.entry.pq = $urandom_range(32);
+  j.entry.crc = check == XOR_CHECK_NONE ? $urandom :
+                check == XOR_CHECK_MATCH ? crc : crc ^ (32'h1 << $urandom_range(31));
+  j.entry.llr = $urandom;
+  j.nsrc = nsrc;
+  j.check = check != XOR_CHECK_NONE;
+  xor_load_expect[j.entry.cid] = {};
+  for (int b = 0; b < len; b++) xor_load_expect[j.entry.cid].push_back(xor_load_acc[b]);
+  xor_load_dst[j.entry.cid] = j.entry.dst;
+  xor_load_sources[j.entry.cid] = sources;
+  return j;
+endfunction
+
+// NSRC and CHECK go into DW1 bits 31:24 of the packed entry
+function automatic void xor_load_pack(xor_load_job_t j);
+  sqe_pack(j.entry);
+  sqe_buf[7] = {j.check, 7'(j.nsrc)};
+endfunction
+
+function automatic int xor_load_queue(xor_load_job_t j);
+  longint unsigned addr = sq_base + 64 * sq_tail;
+  xor_load_pack(j);
+  mem_put_sqe(addr);
+  void'(dgn_dpi_tlm_submit(addr, sq_tail));
+  desc_crc[j.entry.cid] = j.entry.crc;
+  desc_opcode[j.entry.cid] = j.entry.opcode;
+  sq_tail = (sq_tail + 1) % sq_entries;
+  submitted++;
+  return j.entry.cid;
+endfunction
+
+task automatic xor_load_submit(xor_load_job_t j);
+  void'(xor_load_queue(j));
+  ring_doorbell();
+endtask
+
+// For the tests of other files, which come ahead of the types: an XOR job queued without the
+// doorbell, with CHECK and the matching CRC when asked. NSRC 0 gives an entry that completes at
+// fetch as BAD_DESC.
+function automatic int xor_queue_new(int nsrc, int size, int mq, bit check);
+  return xor_load_queue(xor_load_make(nsrc, size, mq, check ? XOR_CHECK_MATCH : XOR_CHECK_NONE));
+endfunction
+
+// The destination of a completed XOR job against the XOR computed here
+function automatic void xor_load_verify(int cid);
+  int status;
+  byte unsigned wanted[$];
+  if (!xor_load_expect.exists(cid) || !cpl_status.exists(cid)) begin
+    fail($sformatf("XOR job CID %0d has no completion to verify", cid));
+    return;
+  end
+  status = cpl_status[cid];
+  if (status != int'(ST_OK) && status != int'(ST_CRC_MISMATCH)) return;
+  wanted = xor_load_expect[cid];
+  foreach (wanted[b]) begin
+    byte unsigned value = u_mem.read_byte(xor_load_dst[cid] + 64'(b));
+    if (value != wanted[b]) begin
+      fail($sformatf("XOR job CID %0d: destination byte %0d is %h, the XOR of the sources is %h",
+                     cid, b, value, wanted[b]));
+      return;
+    end
+  end
+  xor_load_verified++;
+endfunction
+
+function automatic void xor_load_expect_status(int cid, int status, string what);
+  if (!cpl_status.exists(cid)) fail($sformatf("%s: CID %0d has no completion", what, cid));
+  else if (cpl_status[cid] != status)
+    fail($sformatf("%s: CID %0d completed with status %0d, expected %0d", what, cid,
+                   cpl_status[cid], status));
+endfunction
+
+// Read bursts of an XOR job as the interface counts them: one transfer per source and a list
+// beat for every four entries
+function automatic int xor_read_bursts(int cid, int len);
+  int bursts = 0;
+  longint unsigned sources[$] = xor_load_sources[cid];
+  foreach (sources[k]) bursts += image_bursts(sources[k], len);
+  return bursts + (sources.size() + 2) / 4;
+endfunction
+
+// COVER COUNTS
+typedef enum int {
+  XOR_COV_MS_OVERTAKE,  // an R beat of the min-sum reader overtook an older burst of another ID
+  XOR_COV_MS_INTERLEAVE,  // an R beat of the min-sum reader came between beats of another burst
+  XOR_COV_WAIT_READ,  // a min-sum read burst granted after waiting at least MS_WAIT cycles
+  XOR_COV_WAIT_WRITE,  // the same for a min-sum write burst
+  XOR_COV_RESET_READS,  // reset while an XOR job reads its sources
+  XOR_COV_RESET_OUTPUT,  // reset during an XOR job's output pass
+  XOR_COVS
+} xor_cov_e;
+logic [XOR_COVS-1:0][31:0] xor_cov = '0;  // packed, so that the cover points can take $past
+
+always @(posedge clk_i) begin
+  if (rst_ni && rvalid && rready && rid[3:2] == 2'(RD_MS)) begin
+    if (u_mem.r_overtakes) xor_cov[XOR_COV_MS_OVERTAKE] = xor_cov[XOR_COV_MS_OVERTAKE] + 1;
+    if (u_mem.r_switches) xor_cov[XOR_COV_MS_INTERLEAVE] = xor_cov[XOR_COV_MS_INTERLEAVE] + 1;
+  end
+end
+
+// Min-sum grants on AR and AW with their addresses, and the fast path's handshakes, while a test
+// watches them
+bit ms_grant_watch = 1'b0;
+longint unsigned ms_ar_cycle[$];
+longint unsigned ms_ar_addr[$];
+longint unsigned ms_aw_cycle[$];
+longint unsigned ms_aw_addr[$];
+longint unsigned load_ar_cycle[$];
+longint unsigned fast_aw_cycle[$];
+longint unsigned cpl_aw_cycle[$];
+
+always @(posedge clk_i) begin
+  if (rst_ni && ms_grant_watch) begin
+    if (arvalid && arready && arid[3:2] == 2'(RD_MS)) begin
+      ms_ar_cycle.push_back(cycle);
+      ms_ar_addr.push_back(64'(araddr));
+    end
+    if (arvalid && arready && arid[3:2] == 2'(RD_LOAD)) load_ar_cycle.push_back(cycle);
+    if (awvalid && awready && awid[3:2] == 2'(WR_MS)) begin
+      ms_aw_cycle.push_back(cycle);
+      ms_aw_addr.push_back(64'(awaddr));
+    end
+    if (awvalid && awready && awid[3:2] == 2'(WR_FAST)) fast_aw_cycle.push_back(cycle);
+    if (awvalid && awready && awid[3:2] == 2'(WR_CPL)) cpl_aw_cycle.push_back(cycle);
+  end
+end
+
+function automatic void ms_grant_clear();
+  ms_ar_cycle.delete();
+  ms_ar_addr.delete();
+  ms_aw_cycle.delete();
+  ms_aw_addr.delete();
+  load_ar_cycle.delete();
+  fast_aw_cycle.delete();
+  cpl_aw_cycle.delete();
+endfunction
+
+longint unsigned wait_start;  // doorbell of the latest wait-bound run
+
+// Grants of one job's bursts on one channel, picked by address, in cycles after the doorbell
+function automatic string grant_times(ref longint unsigned cycles[$], ref longint unsigned addrs[$],
+                                      input longint unsigned lo[$], input longint unsigned hi[$],
+                                      output longint unsigned last);
+  int bursts = 0;
+  longint unsigned first = 0;
+  last = 0;
+  foreach (cycles[i]) begin
+    foreach (lo[r]) begin
+      if (addrs[i] >= lo[r] && addrs[i] < hi[r]) begin
+        if (bursts == 0) first = cycles[i] - wait_start;
+        last = cycles[i] - wait_start;
+        bursts++;
+        break;
+      end
+    end
+  end
+  return $sformatf("%0d bursts granted from %0d to %0d", bursts, first, last);
+endfunction
+
+// Longest span in [from, to) without a fast-path handshake from the list
+function automatic longint unsigned fast_quiet(ref longint unsigned events[$],
+                                               input longint unsigned from,
+                                               input longint unsigned to);
+  longint unsigned last = from;
+  longint unsigned quiet = 0;
+  foreach (events[i]) begin
+    if (events[i] < from) continue;
+    if (events[i] >= to) break;
+    if (events[i] - last > quiet) quiet = events[i] - last;
+    last = events[i];
+  end
+  if (to - last > quiet) quiet = to - last;
+  return quiet;
+endfunction
+
+// REORDERED READ DATA
+// Read data of different IDs comes back out of order and interleaved beat by beat. An XOR job
+// and a soft decode, each with a 4 KiB page boundary inside a buffer, run beside fast-path sectors.
+task automatic test_xor_reorder();
+  int sectors = 48;
+  int jobs = 2;
+  int mq = 0;
+  xor_load_job_t xor_jobs[$];
+  sqe_t soft_jobs[$];
+  sqe_t fast[$];
+  void'($value$plusargs("JOBS=%d", sectors));
+  standard_setup();
+  memory_profile(80, 80, 90);
+  u_mem.reorder = 1'b1;
+  u_mem.interleave = 1'b1;
+
+  for (int n = 0; n < jobs; n++) begin
+    // source 0 of 16 beats straddles a page, half on either side, and the second job's list
+    // straddles one as well
+    longint unsigned src0 = alloc_across_page(512, 32 * (8 - 3 * n));
+    longint unsigned list = n == 1 ? alloc_across_page(64, 32) : 0;
+    xor_jobs.push_back(xor_load_make(8, 0, mq, XOR_CHECK_MATCH, src0, list));
+
+    begin
+      sqe_t e = draw_job(n % 2 ? 2 : 1, 0, 0, 0, 2, 2, 3 + n, SIGMA_SOFT, 2, int'(ST_OK));
+      int len = dgn_dpi_image_bytes(e.slot, 512, 0, 0);
+      longint unsigned img0 = alloc_across_page(len, 32 * (4 + 5 * n));
+      for (int b = 0; b < len; b++) xor_load_src[b] = u_mem.read_byte(e.img0 + 64'(b));
+      mem_put(img0, xor_load_src, len);
+      e.img0 = img0;
+      soft_jobs.push_back(e);
+    end
+  end
+  for (int n = 0; n < sectors; n++) fast.push_back(make_decode(1, 7, 8, 0, BER_1E3));
+
+  // the min-sum jobs among the first sectors
+  foreach (fast[i]) begin
+    void'(queue_entry(fast[i]));
+    if (i % 4 == 1 && i / 4 < jobs) begin
+      void'(xor_load_queue(xor_jobs[i/4]));
+      void'(queue_entry(soft_jobs[i/4]));
+    end
+  end
+  ring_doorbell();
+  finish_checks();
+
+  foreach (xor_jobs[n]) begin
+    xor_load_expect_status(xor_jobs[n].entry.cid, int'(ST_OK), "XOR job beside reordered reads");
+    xor_load_verify(xor_jobs[n].entry.cid);
+  end
+  foreach (soft_jobs[n]) xor_load_expect_status(soft_jobs[n].cid, int'(ST_OK), "soft decode beside reordered reads");
+  $display("tb: R beats overtaking an older burst of another ID, per client (ring, load, min-sum, encoder): %0d %0d %0d %0d",
+           u_mem.overtaking_beats[0], u_mem.overtaking_beats[1], u_mem.overtaking_beats[2],
+           u_mem.overtaking_beats[3]);
+  $display("tb: R beats interleaved with another ID's burst, per client: %0d %0d %0d %0d",
+           u_mem.interleaved_beats[0], u_mem.interleaved_beats[1], u_mem.interleaved_beats[2],
+           u_mem.interleaved_beats[3]);
+  if (u_mem.overtaking_beats[RD_MS] == 0 || u_mem.interleaved_beats[RD_MS] == 0)
+    fail("no min-sum read beat was reordered or interleaved");
+  u_mem.reorder = 1'b0;
+endtask
+
+// MIN-SUM WAIT BOUND
+// Slow-mode turns of each channel. The loader issues about ten bursts a sector and the result
+// writer about nine, so AR and AW turns this far apart keep a fast-path burst waiting on both.
+int slow_ar = 64;
+int slow_r = 2;
+int slow_aw = 80;
+int slow_w = 2;
+
+task automatic slow_memory(bit on);
+  memory_profile(80, 100, 100);
+  u_mem.in_order = on;
+  u_mem.aw_wait_percent = on ? 0 : 50;
+  u_mem.ar_every = on ? slow_ar : 1;
+  u_mem.r_every = on ? slow_r : 1;
+  u_mem.aw_every = on ? slow_aw : 1;
+  u_mem.w_every = on ? slow_w : 1;
+endtask
+
+// Cycles a min-sum read burst can take in the slow mode from the moment it is ready to its last
+// beat: the wait bound, a free slot of the 16 outstanding (the oldest burst's latency and beats),
+// the AR turn, and its own beats behind up to 16 full bursts of the memory's in-order queue
+function automatic longint unsigned read_burst_allowance();
+  return MS_WAIT + 64'(slow_ar) + 64'(u_mem.read_latency + 16 * slow_r) +
+         64'(u_mem.read_latency + 16 * 16 * slow_r);
+endfunction
+
+// The same for a write burst: the wait bound, the AW turn, the W beats of up to 16 bursts ahead
+// of it (the burst in progress and the bursts holding the slots), its own beats and its response
+function automatic longint unsigned write_burst_allowance();
+  return MS_WAIT + 64'(slow_aw) + 64'(17 * 16 * slow_w) + 64'(u_mem.write_latency) + 8;
+endfunction
+
+// Bit-flipping sectors back to back with a soft decode and an XOR job queued behind the first
+// sectors. Without the min-sum jobs their entries are replaced by ones that complete at fetch.
+// The time is taken from the doorbell to each completion.
+task automatic wait_run(ref sqe_t fast[$], input sqe_t soft_job, input xor_load_job_t x, input bit with_ms,
+                        input int ahead, output longint unsigned span,
+                        output longint unsigned soft_cycles, output longint unsigned xor_cycles,
+                        output longint unsigned fast_end);
+  longint unsigned start;
+  longint unsigned first_load;
+  int unsigned loads;
+  sqe_t s = soft_job;
+  xor_load_job_t j = x;
+  engine_drain();
+  wait_all();
+  engine_enable();
+  if (!with_ms) begin
+    s.slot = 3;
+    s.cid = new_cid();
+    j = xor_load_make(0, 0, 0, XOR_CHECK_NONE);
+  end
+  foreach (fast[i]) begin
+    fast[i].cid = new_cid();
+    void'(queue_entry(fast[i]));
+    if (i == ahead - 1) begin
+      void'(queue_entry(s));
+      void'(xor_load_queue(j));
+    end
+  end
+  ms_grant_clear();
+  ms_grant_watch = with_ms;
+  loads = axi_events[EV_AR][RD_LOAD];
+  start = cycle;
+  wait_start = start;
+  ring_doorbell();
+  while (axi_events[EV_AR][RD_LOAD] == loads) @(posedge clk_i);
+  first_load = axi_event_cycle[EV_AR][RD_LOAD];
+  wait_all(4000000);
+  ms_grant_watch = 1'b0;
+  fast_end = 0;
+  foreach (fast[i])
+    if (cpl_cycle.exists(fast[i].cid) && cpl_cycle[fast[i].cid] > fast_end)
+      fast_end = cpl_cycle[fast[i].cid];
+  span = fast_end - first_load;
+  fast_end -= start;
+  soft_cycles = cpl_cycle.exists(s.cid) ? cpl_cycle[s.cid] - start : 0;
+  xor_cycles = cpl_cycle.exists(j.entry.cid) ? cpl_cycle[j.entry.cid] - start : 0;
+endtask
+
+// Gaps between consecutive grants of the bursts of one job on one channel, with the bursts
+// picked by address
+function automatic void grant_gaps(ref longint unsigned cycles[$], ref longint unsigned addrs[$],
+                                   ref longint unsigned fast_events[$], input longint unsigned lo[$],
+                                   input longint unsigned hi[$], input longint unsigned allowance,
+                                   input string what, input xor_cov_e cov,
+                                   output longint unsigned max_gap, output int bursts,
+                                   output int waited);
+  longint unsigned last = 0;
+  bit have = 1'b0;
+  max_gap = 0;
+  bursts = 0;
+  waited = 0;
+  foreach (cycles[i]) begin
+    bit mine = 1'b0;
+    foreach (lo[r]) if (addrs[i] >= lo[r] && addrs[i] < hi[r]) mine = 1'b1;
+    if (!mine) continue;
+    bursts++;
+    if (have) begin
+      longint unsigned gap = cycles[i] - last;
+      if (gap > max_gap) max_gap = gap;
+      if (gap > allowance)
+        fail($sformatf("%s: a burst was granted %0d cycles after the one before, allowance %0d",
+                       what, gap, allowance));
+      // A gap of MS_WAIT with the fast path busy throughout is the wait bound at work
+      if (gap >= MS_WAIT && fast_quiet(fast_events, last, cycles[i]) < 64'(MS_WAIT / 2)) begin
+        waited++;
+        xor_cov[cov] = xor_cov[cov] + 1;
+      end
+    end
+    last = cycles[i];
+    have = 1'b1;
+  end
+endfunction
+
+task automatic test_ms_wait();
+  int sectors = 220;
+  int ahead = 8;
+  int xor_sources = 6;
+  int xor_size = 1;
+  sqe_t fast[$];
+  sqe_t soft_job;
+  xor_load_job_t x;
+  longint unsigned span[2];
+  longint unsigned soft_cycles[2];
+  longint unsigned xor_cycles[2];
+  longint unsigned fast_end[2];
+  int image_len;
+  int soft_reads;
+  int soft_writes;
+  int xor_reads;
+  int xor_writes;
+  int xor_len;
+  longint unsigned soft_engine;
+  longint unsigned xor_engine;
+  longint unsigned soft_bound;
+  longint unsigned xor_bound;
+  longint unsigned fetch_allowance;
+  longint unsigned backlog;
+  longint unsigned last_grant;
+  longint unsigned soft_last;
+  longint unsigned xor_last;
+  longint unsigned max_gap;
+  int bursts;
+  int waited;
+  longint unsigned lo[$];
+  longint unsigned hi[$];
+  longint unsigned sources[$];
+  void'($value$plusargs("JOBS=%d", sectors));
+  void'($value$plusargs("SLOW_AR=%d", slow_ar));
+  void'($value$plusargs("SLOW_AW=%d", slow_aw));
+  void'($value$plusargs("SLOW_R=%d", slow_r));
+  void'($value$plusargs("SLOW_W=%d", slow_w));
+  watchdog = 20000000;
+  standard_setup();
+  for (int n = 0; n < sectors && n < sq_entries - 3; n++) fast.push_back(make_decode(1, 7, 8, 0, BER_1E3));
+  soft_job = draw_job(2, 0, 0, 0, 2, 2, 3, SIGMA_SOFT, 2, int'(ST_OK));
+  x = xor_load_make(xor_sources, xor_size, 0, XOR_CHECK_MATCH);
+  xor_len = 512 * (xor_size + 1);
+
+  // Bursts of each job as the interface gives them. The soft stage reads the list and its
+  // images, and a converged stage reads image 0 again for CORRECTED.
+  image_len = dgn_dpi_image_bytes(soft_job.slot, 512, 0, 0);
+  soft_reads = 1 + 2 * image_bursts(soft_job.img0, image_len);
+  for (int k = 1; k < soft_job.nimg; k++) soft_reads += image_bursts(list_entry(soft_job.imglist, k), image_len);
+  soft_writes = image_bursts(soft_job.dst, 512);
+  xor_reads = xor_read_bursts(x.entry.cid, xor_len);
+  xor_writes = image_bursts(x.entry.dst, xor_len);
+
+  // The entries are fetched by the ring client, two bursts at most for the first ten entries,
+  // allowed like min-sum reads. The soft stage then adds its release bound, which holds its
+  // iterations and the completion path, and the XOR job, queued behind it, its engine time
+  // without the memory's share.
+  fetch_allowance = 2 * read_burst_allowance();
+  soft_engine = fetch_allowance + 64'(soft_reads) * read_burst_allowance() +
+                64'(soft_writes) * write_burst_allowance() +
+                64'(ms_release_bound(soft_job.slot, 0, 0, MS_ITER_CAP_RESET));
+  xor_engine = soft_engine + 64'(xor_reads) * read_burst_allowance() +
+               64'(xor_writes) * write_burst_allowance() +
+               64'((xor_reads + 2) * 24 + 2 * (xor_len / 32) + 64 + CPL_PATH_CYCLES);
+
+  slow_memory(1'b1);
+  wait_run(fast, soft_job, x, 1'b0, ahead, span[0], soft_cycles[0], xor_cycles[0], fast_end[0]);
+  wait_run(fast, soft_job, x, 1'b1, ahead, span[1], soft_cycles[1], xor_cycles[1], fast_end[1]);
+
+  // Completions are written in finish order, so a job's completion waits behind those of the
+  // other 63 tags. The interface bounds no wait of the completion client behind the fast path,
+  // so each of them is allowed one sector time of the run alone, and the job's own completion
+  // write a write burst.
+  backlog = 64'(TAGS - 1) * span[0] / 64'(fast.size()) + write_burst_allowance();
+  soft_bound = soft_engine + backlog;
+  xor_bound = xor_engine + backlog;
+
+  $display("tb: slow memory, AR every %0d cycles, R every %0d, AW every %0d, W every %0d, %0d-cycle read latency",
+           slow_ar, slow_r, slow_aw, slow_w, u_mem.read_latency);
+  $display("tb: min-sum bursts counted: soft decode %0d reads %0d writes, XOR job %0d reads %0d writes; allowance a read burst %0d, a write burst %0d",
+           soft_reads, soft_writes, xor_reads, xor_writes, read_burst_allowance(),
+           write_burst_allowance());
+  $display("tb: completion backlog allowed %0d cycles; engine bounds %0d for the soft decode, %0d for the XOR job",
+           backlog, soft_engine, xor_engine);
+  $display("tb: soft decode completed %0d cycles after the doorbell, bound %0d",
+           soft_cycles[1], soft_bound);
+  $display("tb: XOR job completed %0d cycles after the doorbell, bound %0d", xor_cycles[1], xor_bound);
+  $display("tb: last bit-flipping sector completed %0d cycles after the doorbell with the min-sum jobs",
+           fast_end[1]);
+  $display("tb: %0d bit-flipping sectors from the first load to the last completion: %0d cycles alone, %0d with the min-sum jobs, %0d lost (%0.1f a sector alone, %0.1f with them)",
+           fast.size(), span[0], span[1], longint'(span[1]) - longint'(span[0]),
+           real'(span[0]) / real'(fast.size()), real'(span[1]) / real'(fast.size()));
+
+  lo = {soft_job.img0, soft_job.imglist};
+  hi = {soft_job.img0 + 64'(image_len), soft_job.imglist + 64'd32};
+  for (int k = 1; k < soft_job.nimg; k++) begin
+    lo.push_back(list_entry(soft_job.imglist, k));
+    hi.push_back(list_entry(soft_job.imglist, k) + 64'(image_len));
+  end
+  $display("tb: soft decode reads: %s", grant_times(ms_ar_cycle, ms_ar_addr, lo, hi, last_grant));
+  soft_last = last_grant;
+  lo = {soft_job.dst};
+  hi = {soft_job.dst + 64'd512};
+  $display("tb: soft decode writes: %s", grant_times(ms_aw_cycle, ms_aw_addr, lo, hi, last_grant));
+  if (last_grant > soft_last) soft_last = last_grant;
+  lo = {x.entry.imglist};
+  hi = {x.entry.imglist + 64'(8 * (xor_sources - 1))};
+  sources = xor_load_sources[x.entry.cid];
+  foreach (sources[k]) begin
+    lo.push_back(sources[k]);
+    hi.push_back(sources[k] + 64'(xor_len));
+  end
+  $display("tb: XOR job reads: %s", grant_times(ms_ar_cycle, ms_ar_addr, lo, hi, last_grant));
+  lo = {x.entry.dst};
+  hi = {x.entry.dst + 64'(xor_len)};
+  $display("tb: XOR job writes: %s", grant_times(ms_aw_cycle, ms_aw_addr, lo, hi, xor_last));
+  if (soft_last > soft_engine)
+    fail($sformatf("the soft decode's last burst was granted %0d cycles after the doorbell, engine bound %0d",
+                   soft_last, soft_engine));
+  if (xor_last > xor_engine)
+    fail($sformatf("the XOR job's last burst was granted %0d cycles after the doorbell, engine bound %0d",
+                   xor_last, xor_engine));
+  lo.delete();
+  hi.delete();
+  $display("tb: completion writes granted %0d, longest span without one %0d cycles",
+           cpl_aw_cycle.size(), fast_quiet(cpl_aw_cycle, wait_start, wait_start + fast_end[1]));
+  xor_load_expect_status(soft_job.cid, int'(ST_OK), "soft decode under a saturated fast path");
+  xor_load_expect_status(x.entry.cid, int'(ST_OK), "XOR job under a saturated fast path");
+  xor_load_verify(x.entry.cid);
+  if (soft_cycles[1] == 0 || soft_cycles[1] > soft_bound)
+    fail($sformatf("the soft decode took %0d cycles, bound %0d", soft_cycles[1], soft_bound));
+  if (xor_cycles[1] == 0 || xor_cycles[1] > xor_bound)
+    fail($sformatf("the XOR job took %0d cycles, bound %0d", xor_cycles[1], xor_bound));
+
+  // Without the wait bound the min-sum jobs would end only after the stream, so the run shows
+  // nothing unless they end while sectors still stream.
+  if (xor_cycles[1] >= fast_end[1] || soft_cycles[1] >= fast_end[1])
+    fail($sformatf("the min-sum jobs ended at %0d and %0d cycles, not before the last sector at %0d",
+                   soft_cycles[1], xor_cycles[1], fast_end[1]));
+
+  // grants of one job's consecutive bursts, each within its allowance
+  sources = xor_load_sources[x.entry.cid];
+  foreach (sources[k]) begin
+    lo.push_back(sources[k]);
+    hi.push_back(sources[k] + 64'(xor_len));
+  end
+  lo.push_back(x.entry.imglist);
+  hi.push_back(x.entry.imglist + 64'(8 * (xor_sources - 1)));
+  grant_gaps(ms_ar_cycle, ms_ar_addr, load_ar_cycle, lo, hi,
+             read_burst_allowance() + 64'(u_mem.read_latency + 16 * slow_r + 64),
+             "XOR source reads", XOR_COV_WAIT_READ, max_gap, bursts, waited);
+  $display("tb: XOR job read bursts %0d, longest gap between grants %0d cycles, %0d grants after a wait of MS_WAIT with the loader busy",
+           bursts, max_gap, waited);
+  if (bursts > xor_reads)
+    fail($sformatf("the XOR job issued %0d read bursts, the interface allows %0d", bursts, xor_reads));
+  lo = {soft_job.dst};
+  hi = {soft_job.dst + 64'd512};
+  grant_gaps(ms_aw_cycle, ms_aw_addr, fast_aw_cycle, lo, hi,
+             write_burst_allowance() + 64, "soft decode writes", XOR_COV_WAIT_WRITE, max_gap,
+             bursts, waited);
+  $display("tb: soft decode write bursts %0d, longest gap %0d, %0d after a wait of MS_WAIT with fast-path writes busy",
+           bursts, max_gap, waited);
+  lo = {x.entry.dst};
+  hi = {x.entry.dst + 64'(xor_len)};
+  grant_gaps(ms_aw_cycle, ms_aw_addr, fast_aw_cycle, lo, hi,
+             write_burst_allowance() + 64, "XOR writes", XOR_COV_WAIT_WRITE, max_gap, bursts,
+             waited);
+  $display("tb: XOR write bursts %0d, longest gap %0d, %0d after a wait of MS_WAIT with fast-path writes busy",
+           bursts, max_gap, waited);
+  $display("tb: wait-bound grants seen: %0d reads, %0d writes", xor_cov[XOR_COV_WAIT_READ],
+           xor_cov[XOR_COV_WAIT_WRITE]);
+  slow_memory(1'b0);
+  finish_checks();
+endtask
+
+// RANDOM TRAFFIC WITH XOR JOBS
+function automatic int xor_random_sources();
+  int pick = $urandom_range(19);
+  if (pick < 13) return $urandom_range(1, 8);
+  if (pick < 18) return $urandom_range(9, 24);
+  return $urandom_range(25, XOR_SOURCES_MAX);
+endfunction
+
+// An error response on one source beat, on a list beat or on the destination
+function automatic void xor_random_error(xor_load_job_t j);
+  int len = 512 * (j.entry.size + 1) + 8 * j.entry.mq;
+  int target = $urandom_range(2);
+  logic [1:0] resp = $urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  longint unsigned sources[$] = xor_load_sources[j.entry.cid];
+  if (target == 1 && j.nsrc > 1) begin
+    data_error(j.entry.imglist + 64'(32 * $urandom_range((8 * (j.nsrc - 1) - 1) / 32)), 1'b0, resp);
+  end else if (target == 2) begin
+    data_error(j.entry.dst + 64'(32 * $urandom_range((len - 1) / 32)), 1'b1, resp);
+  end else begin
+    data_error(sources[$urandom_range(j.nsrc - 1)] + 64'(32 * $urandom_range((len - 1) / 32)),
+               1'b0, resp);
+  end
+endfunction
+
+task automatic test_xor_random();
+  int jobs = 80;
+  int xor_cids[$];
+  void'($value$plusargs("JOBS=%d", jobs));
+  watchdog = 30000000;
+  standard_setup();
+  memory_profile($urandom_range(1, 120), $urandom_range(30, 100), $urandom_range(30, 100));
+  u_mem.interleave = 1'b1;
+  ms_config($urandom_range(4, 16), $urandom_range(4));
+  for (int n = 0; n < jobs; n++) begin
+    int kind = $urandom_range(11);
+    int slot = $urandom_range(2);
+    int size = $urandom_range(7);
+    int mq = $urandom_range(8);
+    int pq = $urandom_range(32);
+    int cid;
+    sqe_t e;
+    while (submitted - completed > 40) @(posedge clk_i);
+    if (kind < 4) begin
+      int nsrc = xor_random_sources();
+      xor_check_e check = xor_check_e'($urandom_range(2));
+      xor_load_job_t j = xor_load_make(nsrc, size, mq, check, 0, 0,
+                                       $urandom_range(7) == 0 ? $urandom_range(nsrc - 1) : -1);
+      if ($urandom_range(11) == 0) xor_random_error(j);
+      xor_load_submit(j);
+      cid = j.entry.cid;
+      xor_cids.push_back(cid);
+    end else begin
+      if (kind == 4) begin
+        e = make_encode(slot, size, mq, pq);
+      end else if (kind == 5) begin
+        e = make_decode(slot, size, mq, pq, $urandom_range(2 * BER_1E3), IMG_CHANNEL, $urandom_range(3));
+      end else if (kind == 6 || kind == 7) begin
+        e = make_stages(slot, size, mq, pq, 0, 2, $urandom_range(2, 5),
+                        $urandom_range(SIGMA_BF, SIGMA_SOFT + 40), IMG_CHANNEL, $urandom_range(3));
+      end else if (kind == 8 || kind == 9) begin
+        e = make_stages(slot, size, mq, pq, 2, 2, $urandom_range(2, 5),
+                        $urandom_range(SIGMA_HARD, SIGMA_SOFT + 40), IMG_CHANNEL, $urandom_range(3));
+      end else if (kind == 10) begin
+        e = make_sweep(slot, size, mq, pq, $urandom_range(1, 5), -int'($urandom_range(200)),
+                       int'($urandom_range(200)));
+      end else begin
+        e = make_est_clean(slot, size, mq, pq, $urandom_range(1, 5));
+      end
+      if (e.opcode == int'(OP_DECODE) && $urandom_range(13) == 0) random_data_error(e);
+      submit(e);
+      cid = e.cid;
+    end
+    if ($urandom_range(14) == 0) begin
+      repeat ($urandom_range(3000)) @(posedge clk_i);
+      dgn_dpi_tlm_abort(cid, 0);
+      abort_write(cid, 2);
+    end
+    if ($urandom_range(9) == 0)
+      memory_profile($urandom_range(1, 120), $urandom_range(30, 100), $urandom_range(30, 100));
+    u_mem.reorder = $urandom_range(3) == 0;
+  end
+  finish_checks();
+  foreach (xor_cids[i]) xor_load_verify(xor_cids[i]);
+  $display("tb: %0d XOR jobs, %0d destinations checked against the XOR computed here",
+           xor_cids.size(), xor_load_verified);
+  if (xor_load_verified < xor_cids.size() / 3)
+    fail($sformatf("only %0d of %0d XOR jobs wrote their destination", xor_load_verified,
+                   xor_cids.size()));
+  u_mem.reorder = 1'b0;
+  ms_config(MS_ITER_CAP_RESET, MS_OFFSET_RESET);
+endtask
+
+// RESET IN MID-XOR
+// The block and the memory are reset together while an XOR job is in flight. The consumer stops
+// and the model drops the unfinished jobs first, as in the other reset tests.
+task automatic xor_reset_now(int cid, xor_cov_e cov, int cycles);
+  if (cpl_status.exists(cid)) fail($sformatf("XOR job CID %0d completed before its reset", cid));
+  else xor_cov[cov] = xor_cov[cov] + 1;
+  @(posedge clk_i);
+  consumer_pause = 1'b1;
+  // a doorbell write of the consumer still in flight would be cut by the reset
+  while (apb_busy) @(posedge clk_i);
+  u_mem.check_writes = 1'b0;
+  dgn_dpi_tlm_drop_unfinished();
+  submitted = completed;
+  dgn_dpi_tlm_stats_clear();
+  u_mem.clear_error_log();
+  rst_ni <= 1'b0;
+  repeat (cycles) @(posedge clk_i);
+endtask
+
+// Reset released with an APB access in the first cycle after it, then the block is set up again
+task automatic xor_reset_release(logic [15:0] addr, logic [31:0] value, bit write);
+  logic [31:0] rdata_first;
+  bit err;
+  rst_ni <= 1'b1;
+  apb_access(write, addr, value, write ? 4'hF : 4'h0, rdata_first, err, 1'b1);
+  if (err) fail($sformatf("APB access to %h in the first cycle after the reset failed", addr));
+  if (!write && rdata_first != value)
+    fail($sformatf("APB read of %h in the first cycle after the reset gave %h, expected %h", addr,
+                   rdata_first, value));
+  u_mem.check_writes = 1'b1;
+  cq_clear();
+  cq_head = 0;
+  cq_phase = 1'b1;
+  consumer_pause = 1'b0;
+endtask
+
+task automatic test_xor_reset();
+  xor_load_job_t j;
+  sqe_t e;
+  standard_setup();
+  memory_profile(60, 80, 80);
+
+  // during the source reads, beside fast-path sectors
+  j = xor_load_make(24, 7, 8, XOR_CHECK_MATCH);
+  for (int n = 0; n < 4; n++) submit(make_decode(1, 7, 8, 0, BER_1E3));
+  xor_load_submit(j);
+  wait_axi(EV_AR, RD_MS, 6 + $urandom_range(20), 400000);
+  if (axi_events[EV_AW][WR_MS] != 0) fail("the XOR job wrote before its last source was read");
+  xor_reset_now(j.entry.cid, XOR_COV_RESET_READS, 4);
+  xor_reset_release(REG_VERSION, VERSION_VALUE, 1'b0);
+  reset_values_check("reset during an XOR job's source reads");
+  slots_default_setup();
+  rings_setup(256, 256);
+  engine_enable();
+  j = xor_load_make(5, 7, 8, XOR_CHECK_MATCH);
+  xor_load_submit(j);
+  e = make_decode(0, 7, 8, 0, BER_1E3);
+  submit(e);
+  wait_all();
+  xor_load_expect_status(j.entry.cid, int'(ST_OK), "XOR job after a reset during source reads");
+  xor_load_verify(j.entry.cid);
+
+  // during the output pass, after its first write burst
+  begin
+    int unsigned writes = axi_events[EV_AW][WR_MS];
+    j = xor_load_make(3, 7, 8, XOR_CHECK_NONE);
+    xor_load_submit(j);
+    wait_axi(EV_AW, WR_MS, 1, 400000);
+    repeat ($urandom_range(20)) @(posedge clk_i);
+    if (axi_events[EV_AW][WR_MS] - writes >= 9) fail("the XOR job's output pass ended before the reset");
+  end
+  xor_reset_now(j.entry.cid, XOR_COV_RESET_OUTPUT, 3);
+  xor_reset_release(REG_MS_OFFSET, 32'd6, 1'b1);
+  reg_expect(REG_MS_OFFSET, '1, 32'd6, "MS_OFFSET written in the first cycle after the reset");
+  reg_write(REG_MS_OFFSET, 32'(MS_OFFSET_RESET));
+  reset_values_check("reset during an XOR job's output pass");
+  slots_default_setup();
+  rings_setup(256, 256);
+  engine_enable();
+  j = xor_load_make(9, 3, 4, XOR_CHECK_MATCH);
+  xor_load_submit(j);
+  e = make_stages(1, 7, 8, 0, 0, 2, 3, SIGMA_HARD);
+  submit(e);
+  submit(make_decode(2, 7, 8, 0, BER_1E3));
+  finish_checks();
+  xor_load_expect_status(j.entry.cid, int'(ST_OK), "XOR job after a reset during the output pass");
+  xor_load_verify(j.entry.cid);
+endtask

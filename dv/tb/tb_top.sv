@@ -859,6 +859,25 @@ module tb_top;
     u_mem.clear_error_log();
   endtask
 
+  // WAIT-BOUND GRANTS
+  // Under the conditions of the fast-path target no min-sum burst may wait MS_WAIT cycles
+  // (interface specification, Min-sum wait bound), so the throughput tests fail on any
+  // grant that the bound forced. The netlist has no such signal, so gate-level runs skip it.
+  int unsigned wait_grants[2] = '{0, 0};  // read, write
+
+`ifndef GATE_LEVEL
+  always @(posedge clk_i) begin
+    if (u_dut.u_axi_mgr.u_rd.wait_grant) wait_grants[0]++;
+    if (u_dut.u_axi_mgr.u_wr.wait_grant) wait_grants[1]++;
+  end
+`endif
+
+  function automatic void check_no_wait_grant();
+    $display("tb: wait-bound grants: %0d read, %0d write", wait_grants[0], wait_grants[1]);
+    if (wait_grants[0] != 0 || wait_grants[1] != 0)
+      fail("a min-sum burst waited MS_WAIT cycles under the fast-path target conditions");
+  endfunction
+
   task automatic finish_checks();
     wait_all();
     engine_drain();
