@@ -191,7 +191,9 @@ signals done. For other outcomes the writer writes nothing.
 
 The writer answers the job engine after the last B response of the job, with the status
 ``OK``, ``CRC_MISMATCH``, ``UNCORRECTABLE``, ``READ_ERROR``, ``WRITE_ERROR`` or
-``ABORTED``, and counts the statistics.
+``ABORTED``. The statistics sit in a child module, ``dgn_result_stats``, which counts
+the writer's own answers and the min-sum answers that the job engine takes. A min-sum
+answer marked as an XOR job's (``ms_stat_xor_i``) is never counted.
 
 Decode and write-out share the flip plane and run one after the other, about 100 + 130
 cycles for a 4 KiB sector at four iterations. With the load overlapped and 50%
@@ -365,6 +367,26 @@ estimate fields of the command register (5). The descriptor store keeps the same
 Synthesis of ``dgn_job_engine`` alone at the slow corner counted 28,443 bits before and
 28,605 after, with every path inside 2.5 ns (the list entry check has 294 ps to spare).
 
+XOR jobs
+--------
+
+An XOR job is checked at fetch by its own rules: NSRC, MQ, and IMG0, DST and the list,
+each aligned, within 40 bits and ending at or below 2^40. The end checks add a short
+length to the low address bits in the second fetch stage, from registered lengths. The
+job names no slot, so it takes no use count and skips the slot check, and it has no
+overlap check.
+
+The job needs no new per-tag storage. LAST = 3 in its descriptor marks it as an XOR job,
+and NSRC and CHECK ride in the LLR word, which an XOR job does not use. It joins the
+min-sum queue in fetch order with the min-sum stages and goes to the engine as a
+``STAGE_XOR`` command. It never escalates.
+
+The engine raises ``ms_xor_commit_i`` for one cycle when the running XOR job begins its
+output pass. The table then marks that tag committed, so an abort in that cycle or later
+is late and the job completes as the engine answers. The completion carries STAGE 0. The
+XOR path added 15 flops to the engine: NSRC and CHECK in the first fetch register, the
+tag of the running min-sum command and a second bit of its stage.
+
 AXI manager
 ===========
 
@@ -399,8 +421,19 @@ and not foreseen by these signals: a sector that fails or is aborted frees its p
 without a write, a fast-path write can start while a min-sum write burst is on W, and a
 memory that reorders may return min-sum beats first. Each costs the fast path at most the
 two outstanding min-sum read bursts or the one buffered min-sum write burst. While the fast
-path runs at full rate the min-sum engine gets the gaps between its loads and writes, and
-nothing bounds its wait if those gaps close.
+path runs at full rate the min-sum engine gets the gaps between its loads and writes.
+
+If the gaps close, the wait bound takes over. ``dgn_axi_issue`` serves both directions and
+counts, in ``wait_q`` (14 bits per direction), the cycles in which a min-sum burst is
+ready (split off, with a free outstanding record, and for writes all its data buffered)
+and not granted. The count restarts on a min-sum grant and whenever no min-sum burst is
+ready. At ``MS_WAIT`` = 8,192 the min-sum burst wins the next grant alone, past the
+priority and the hold-back rules, which now enter the issue module on a port of their own
+(``hold_i``). The limit of 16 outstanding bursts, the address register and the W order
+queue still gate that grant. Below the bound the winner logic is as before, so the fast
+path loses nothing while it leaves gaps. The assertions ``WaitGrantAlone_A`` and
+``WaitGrantNext_A`` check that a full count grants the min-sum burst and nothing else in
+the first cycle the channel can take a burst.
 
 Registers and code table
 ========================
@@ -731,6 +764,55 @@ sit in two modules beside them: ``dgn_ms_intake`` runs steps 1 to 3 below, and
 An abort stops new reads, stops the decode at the next row boundary, lets an output pass
 that has started finish and skips the count pass. A read error stops new requests and the
 decode, and the stage answers once its transfers have drained.
+
+The engine requests no read in the first three cycles after it takes a command. A job
+aborted while it waited in the queue is announced to the engine two cycles after its
+hand-over, so the abort is seen before any read of the job is requested. The engine also
+takes a command only with no read in flight (``AcceptReadsIdle_A``), so no beat of one job
+reaches the next.
+
+XOR jobs
+--------
+
+An XOR job runs in the shell alone. The sequencer, the datapath's passes and the code
+view stay idle, and the accumulator is bit 0 of each lane's APP word, the bit that the
+region count of the soft combiner already reads back.
+
+* Reads. ``dgn_ms_sources`` orders the transfers: list beat 0 first, then source 0,
+  sources 1 to 4, list beat 1 just ahead of source 4, and so on. List beat b is requested
+  just before source 4b, so it returns behind source 4b - 1 and the next source never
+  waits a read latency for its address. Its entries replace the previous beat's in the
+  four ``list_addr_q`` registers of the image list once source 4b has taken the last of
+  them. The image 0 register holds the list pointer after source 0 is requested. A
+  request is raised only when the read client can take it at once, because a request
+  cannot be withdrawn and an abort must stop every source not yet taken.
+* Routing. All min-sum reads use one ID and return in request order. Only one list beat
+  is open at a time, and it is the only one-beat transfer of an XOR job, so its place
+  among the open transfers (three flops) routes every beat. ``BeatOfOldestTransfer_A``
+  checks that each beat belongs to the oldest open transfer.
+* Entry checks. The entries in use of an arriving list beat are checked for alignment,
+  bits 63:40 and the end of the buffer, which can pass 2^40 only when the entry starts in
+  the last 256 beats, so an 8-bit add suffices. A bad entry or a read error stops new
+  requests, and the job answers once its transfers have drained.
+* Accumulation. Each source is one transfer of ceil((S + M) / 32) beats through
+  ``dgn_rate_match_in`` without parity, which clears the bytes past S + M. The soft
+  combiner's ``xor_i`` mode writes the bit of source 0 and XORs each later source into the
+  stored bit, reading a column in the cycle it arrives and writing it the next.
+* Output pass. The shell reads columns 0 to n_info - 1 from the APP memory through its
+  own port and pushes bit 0 of each lane into the decision FIFO of ``dgn_ms_output`` while
+  two entries are free. CRC-32 and the write to DST take the decode's output path. The
+  cycle the pass begins raises ``xor_commit_o``, and from then on the shell ignores aborts.
+* Response. ``OK`` when CHECK is clear or the CRC matches, ``CRC_MISMATCH`` otherwise
+  (``XorCheckedOnlyMatch_A``, proved by ``make formal-ms_decoder``), with ``rsp_xor_o``
+  set so that the result writer leaves the job out of the statistics.
+
+The XOR path added 30 flops to the shell: wider source counters (12), two job fields, the
+routing state and list marks of ``dgn_ms_sources`` and the shell's output reader and
+commit flag. The engine's reads are capped at two bursts of 16 beats, so an XOR job reads
+at most 32 beats ahead of the fast path, as a soft decode does. The min-sum unit test
+measured a 64-source 4 KiB + 64 B job at 11,239 cycles with a 21-cycle read latency and
+29,012 cycles at 81, against the specification's bounds of 27,144 and 62,904 cycles
+(``make test-ms_decoder``).
 
 Code view and sequencer
 -----------------------

@@ -353,8 +353,8 @@ A decode is also a bad descriptor when:
 * LAST is 2 (soft) and NIMG is 1,
 * NIMG > 1 and IMGLIST is not 32-byte aligned or has a bit set in 63:40.
 
-An XOR job is checked by its own rules in place of the address and overlap checks above
-(see `XOR jobs`_), and names no slot, so it never completes as ``BAD_SLOT`` and takes no use
+An XOR job is checked by its own rules in place of every check above but the OPCODE check
+(see `XOR jobs`_), so its PQ is never checked. It names no slot, so it never completes as ``BAD_SLOT`` and takes no use
 count.
 
 An entry that passes these checks but names a slot whose ``SLOT_STATUS.ENABLED`` is 0 at
