@@ -328,17 +328,34 @@ def select(rows, args):
             and (not args.ids or r["id"] in args.ids)]
 
 
-def added_lines(rel, rev):
+def old_texts(rev):
+    """Every line of the RTL at rev, stripped, so that a moved line is not taken as new."""
+    names = subprocess.run(["git", "ls-tree", "--name-only", rev, "rtl/"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    texts = set()
+    for name in names:
+        if name.endswith(".sv"):
+            body = subprocess.run(["git", "show", f"{rev}:{name}"], cwd=ROOT, capture_output=True,
+                                  text=True, check=True).stdout
+            texts.update(line.strip() for line in body.splitlines())
+    return texts
+
+
+def added_lines(rel, rev, before):
+    """Numbers of the lines of rel that are new since rev and were in no RTL file then."""
     diff = subprocess.run(["git", "diff", "-U0", rev, "--", rel], cwd=ROOT, capture_output=True,
                           text=True, check=True).stdout
-    if not diff and subprocess.run(["git", "cat-file", "-e", f"{rev}:{rel}"], cwd=ROOT,
-                                   capture_output=True).returncode != 0:
-        return None  # a file that did not exist at rev is new in every line
-    numbers = set()
-    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
-        first, count = int(match.group(1)), int(match.group(2) or 1)
-        numbers.update(range(first, first + count))
-    return numbers
+    known = subprocess.run(["git", "cat-file", "-e", f"{rev}:{rel}"], cwd=ROOT,
+                           capture_output=True).returncode == 0
+    lines = (ROOT / rel).read_text().splitlines()
+    if known:
+        numbers = set()
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            first, count = int(match.group(1)), int(match.group(2) if match.group(2) else 1)
+            numbers.update(range(first, first + count))
+    else:
+        numbers = set(range(1, len(lines) + 1))
+    return {n for n in numbers if lines[n - 1].strip() not in before}
 
 
 def cmd_draw(args):
@@ -348,9 +365,10 @@ def cmd_draw(args):
     rows = read_table()
     new_lines = {}
     if args.new_since:
+        before = old_texts(args.new_since)
         for unit in args.units or UNIT_TEST:
             rel = f"rtl/{unit}.sv"
-            new_lines[rel] = added_lines(rel, args.new_since)
+            new_lines[rel] = added_lines(rel, args.new_since, before)
     seed = SEED.read_text().strip()
     draw = max([int(r["draw"]) for r in rows] + [0]) + 1
     taken = {(r["file"], r["old"]) for r in rows}
@@ -371,7 +389,7 @@ def cmd_draw(args):
                 rel = f"rtl/{unit}.sv"
                 fresh = new_lines.get(rel)
                 for number, raw, start in candidate_lines(ROOT / rel):
-                    if args.new_since and fresh is not None and number not in fresh:
+                    if args.new_since and number not in fresh:
                         continue
                     if (rel, raw) not in taken and mutations(raw, start):
                         pool[f"{rel}:{number}"] = (unit, rel, number, raw, start)
@@ -622,7 +640,7 @@ def main():
     draw.add_argument("--units", nargs="+", default=[])
     draw.add_argument("--rows", type=int, default=CLASS_ROWS, help="rows per class of the units")
     draw.add_argument("--new-since", metavar="REV",
-                      help="draw only lines added or changed since this commit, --rows more per class")
+                      help="draw only lines written since this commit (not moved), --rows more per class")
     for name in ("check", "prune", "run"):
         command = sub.add_parser(name)
         command.add_argument("--work", type=Path,
