@@ -51,13 +51,13 @@ module dgn_job_dispatch
     input  logic         enc_cmd_ready_i,
 
     // Min-sum engine, one stage in flight
-    output logic        ms_cmd_valid_o,
-    output dgn_ms_cmd_t ms_cmd_o,
-    input  logic        ms_cmd_ready_i,
-    input  logic        ms_rsp_fire_i,
-    output dgn_stage_e             ms_stage_o,  // stage in flight
-    output logic                   ms_more_o,   // its failure goes to the soft stage
-    output logic       [TAG_W-1:0] ms_tag_o,
+    output logic                    ms_cmd_valid_o,
+    output dgn_ms_cmd_t             ms_cmd_o,
+    input  logic                    ms_cmd_ready_i,
+    input  logic                    ms_rsp_fire_i,
+    output dgn_stage_e              ms_stage_o,      // stage in flight
+    output logic                    ms_more_o,       // its failure goes to the soft stage
+    output logic        [TAG_W-1:0] ms_tag_o,
 
     output logic [TAGS-1:0] dispatched_o,
     output logic [ TAG_W:0] queued_o
@@ -471,7 +471,7 @@ module dgn_job_dispatch
   always_comb begin
     ms_cmd_o = ms_cmd_q;
     if (ms_cmd_q.stage == STAGE_XOR) begin
-      ms_cmd_o.nsrc  = ms_xor_word.nsrc;
+      ms_cmd_o.nsrc = ms_xor_word.nsrc;
       ms_cmd_o.check = ms_xor_word.check;
       ms_cmd_o.llr[XOR_LLR_ENTRIES-1:0] = '0;
     end
@@ -648,10 +648,9 @@ module dgn_job_dispatch
   `DGN_ASSERT(MsRspInFlight_A, ms_rsp_fire_i |-> ms_busy_q)
   `DGN_ASSERT(MsMoreOnlyHard_A, ms_busy_q && run_more_q |-> run_stage_q == STAGE_HARD)
   `DGN_ASSERT(XorNeverSoft_A, read_ms && read_xor |-> !read_soft_q)
-  `DGN_ASSERT(XorCmdFields_A,
-              ms_cmd_valid_o && ms_cmd_o.stage == STAGE_XOR |-> ms_cmd_o.slot == '0 &&
-              ms_cmd_o.code == '0 && ms_cmd_o.geom.pq == '0 && ms_cmd_o.nimg == '0 &&
-              ms_cmd_o.llr == '0 && ms_cmd_o.cap == '0 && ms_cmd_o.offset == '0 && !ms_more_q)
+  `DGN_ASSERT(
+      XorCmdFields_A,
+      ms_cmd_valid_o && ms_cmd_o.stage == STAGE_XOR |-> ms_cmd_o.slot == '0 && ms_cmd_o.code == '0 && ms_cmd_o.geom.pq == '0 && ms_cmd_o.nimg == '0 && ms_cmd_o.llr == '0 && ms_cmd_o.cap == '0 && ms_cmd_o.offset == '0 && !ms_more_q)
   `DGN_COVER(XorAfterStage_C, ms_fire && ms_cmd_q.stage == STAGE_XOR && run_stage_q != STAGE_XOR)
   `DGN_ASSERT(MsRunTag_A,
               ms_busy_q && esc_valid_i && esc_stage_i == STAGE_SOFT |-> esc_tag_i == run_tag_q)

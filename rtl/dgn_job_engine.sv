@@ -67,7 +67,7 @@ module dgn_job_engine
     input  logic         ms_rsp_valid_i,
     input  dgn_job_rsp_t ms_rsp_i,
     output logic         ms_rsp_ready_o,
-    input  logic         ms_xor_commit_i,  // the running XOR job's output pass begins
+    input  logic         ms_xor_commit_i, // the running XOR job's output pass begins
 
     output logic             abort_tag_valid_o,
     output logic [TAG_W-1:0] abort_tag_o
@@ -279,13 +279,13 @@ module dgn_job_engine
   // An entry completing at once waits for a cycle without a unit response or an estimate
   // ending at the dispatch, and a min-sum entry for a cycle in which no response can
   // escalate into the min-sum queue.
-  assign now_ready      = !fp_rsp_valid_i && !ms_rsp_valid_i && !enc_rsp_valid_i && !est_done_valid;
-  assign ms_push_ready  = !fp_rsp_valid_i && !ms_rsp_valid_i;
-  assign entry_wait     = entry_now ? !now_ready : entry_ms && !ms_push_ready;
-  assign entry_ready    = free_valid && !abort_valid_i && !entry_wait;
-  assign alloc          = entry_valid && entry_ready;
+  assign now_ready = !fp_rsp_valid_i && !ms_rsp_valid_i && !enc_rsp_valid_i && !est_done_valid;
+  assign ms_push_ready = !fp_rsp_valid_i && !ms_rsp_valid_i;
+  assign entry_wait = entry_now ? !now_ready : entry_ms && !ms_push_ready;
+  assign entry_ready = free_valid && !abort_valid_i && !entry_wait;
+  assign alloc = entry_valid && entry_ready;
   assign alloc_dispatch = alloc && !entry_now;
-  assign alloc_now      = alloc && entry_now;
+  assign alloc_now = alloc && entry_now;
 
   // Captured job parameters
   always_comb begin

@@ -313,8 +313,9 @@ module dgn_job_table
   `DGN_ASSERT(AllocFreeTag_A, alloc_valid_i |-> free_valid_o && !busy_q[free_tag_o])
   `DGN_ASSERT(AllocNotInAbort_A, alloc_valid_i |-> !abort_valid_i)
   // The response of an XOR job follows its early commit
-  `DGN_ASSERT(CommitOnce_A, commit_valid_i |-> busy_q[commit_tag_i] &&
-              (!committed_q[commit_tag_i] || xor_done_q[commit_tag_i]))
+  `DGN_ASSERT(
+      CommitOnce_A,
+      commit_valid_i |-> busy_q[commit_tag_i] && (!committed_q[commit_tag_i] || xor_done_q[commit_tag_i]))
   `DGN_ASSERT(XorCommitOpen_A,
               xor_commit_i |-> busy_q[xor_commit_tag_i] && !committed_q[xor_commit_tag_i])
   `DGN_ASSERT_NEVER(XorCommitWithCommit_A,

@@ -17,8 +17,8 @@ module dgn_ms_decoder
     input  logic                     rsp_ready_i,
     input  logic                     abort_tag_valid_i,
     input  logic         [TAG_W-1:0] abort_tag_i,
-    output logic                     rsp_xor_o,     // the response is an XOR job's
-    output logic                     xor_commit_o,  // the running XOR job's output pass begins
+    output logic                     rsp_xor_o,          // the response is an XOR job's
+    output logic                     xor_commit_o,       // the running XOR job's output pass begins
 
     // Code table
     output logic                        ct_req_valid_o,
@@ -53,6 +53,10 @@ module dgn_ms_decoder
 
   // SUB-UNIT WIRES
   logic                                seq_start;
+  logic             [      SLOT_W-1:0] seq_slot;
+  logic             [        MB_W-1:0] seq_mb;
+  dgn_geom_t                           seq_geom;
+  logic             [      ITER_W-1:0] seq_cap;
   logic                                view_done;
   logic                                decode_pulse;
   logic                                decode_done;
@@ -112,6 +116,10 @@ module dgn_ms_decoder
       .wr_rsp_err_i     (wr_rsp_err_i),
       .wr_rsp_ready_o   (wr_rsp_ready_o),
       .seq_start_o      (seq_start),
+      .seq_slot_o       (seq_slot),
+      .seq_mb_o         (seq_mb),
+      .seq_geom_o       (seq_geom),
+      .seq_cap_o        (seq_cap),
       .seq_view_done_i  (view_done),
       .seq_decode_o     (decode_pulse),
       .seq_decode_done_i(decode_done),
@@ -136,17 +144,17 @@ module dgn_ms_decoder
   );
 
   // SEQUENCER AND DATAPATH
-  // The sequencer samples the command fields with its start, straight from the command port.
+  // The sequencer samples the stage's fields with its start, from the shell's held command.
   dgn_layer_seq #(
       .OUT_CREDITS(OUT_CREDITS)
   ) u_layer_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (seq_start),
-      .slot_i          (cmd_i.slot),
-      .mb_i            (cmd_i.code.mb),
-      .geom_i          (cmd_i.geom),
-      .cap_i           (cmd_i.cap),
+      .slot_i          (seq_slot),
+      .mb_i            (seq_mb),
+      .geom_i          (seq_geom),
+      .cap_i           (seq_cap),
       .view_done_o     (view_done),
       .decode_i        (decode_pulse),
       .decode_done_o   (decode_done),

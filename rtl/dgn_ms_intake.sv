@@ -113,6 +113,7 @@ module dgn_ms_intake
     end else if (accept) begin
       cmd_q <= '{
           tag: cmd_i.tag,
+          slot: cmd_i.slot,
           mb: cmd_mb,
           geom: cmd_geom,
           img0: cmd_i.img0,
@@ -272,9 +273,9 @@ module dgn_ms_intake
   // START SETTLE
   // A job aborted while it waited in the queue is announced to the engine up to two cycles
   // after its hand-over, so no read is requested before then and the abort stops them all.
-  logic [1:0] settle_q;
-  logic       list0_q;  // the first list beat waits for the settle
-  logic       settled;
+  logic      [            1:0] settle_q;
+  logic                        list0_q;  // the first list beat waits for the settle
+  logic                        settled;
 
   assign settled = settle_q == '0;
 

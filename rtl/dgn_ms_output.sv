@@ -340,7 +340,7 @@ module dgn_ms_output
   assign rsp_o = rsp_q;
 
   logic unused_signals;
-  assign unused_signals = ^{job_i.img0, job_i.llr, job_i.cap, job_i.offset, col_i.err};
+  assign unused_signals = ^{job_i.slot, job_i.img0, job_i.llr, job_i.cap, job_i.offset, col_i.err};
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(WrReqValidKnown_A, wr_req_valid_o)

@@ -45,16 +45,20 @@ module dgn_ms_shell
     output logic       wr_rsp_ready_o,
 
     // Layer sequencer
-    output logic           seq_start_o,
-    input  logic           seq_view_done_i,
-    output logic           seq_decode_o,
-    input  logic           seq_decode_done_i,
-    input  dgn_ms_result_t seq_result_i,
-    output logic           seq_out_pass_o,
-    output logic           seq_out_all_o,
-    output logic           seq_out_free_o,
-    output logic           seq_abort_o,
-    input  logic           seq_busy_i,
+    output logic                        seq_start_o,
+    output logic           [SLOT_W-1:0] seq_slot_o,
+    output logic           [  MB_W-1:0] seq_mb_o,
+    output dgn_geom_t                   seq_geom_o,
+    output logic           [ITER_W-1:0] seq_cap_o,
+    input  logic                        seq_view_done_i,
+    output logic                        seq_decode_o,
+    input  logic                        seq_decode_done_i,
+    input  dgn_ms_result_t              seq_result_i,
+    output logic                        seq_out_pass_o,
+    output logic                        seq_out_all_o,
+    output logic                        seq_out_free_o,
+    output logic                        seq_abort_o,
+    input  logic                        seq_busy_i,
 
     // Datapath
     output logic [ MS_OFFSET_W-1:0] offset_o,
@@ -341,14 +345,31 @@ module dgn_ms_shell
     end
   end
 
-  assign busy_o         = state_q != MS_IDLE;
-  assign rsp_xor_o      = job.xor_job;
-  assign xor_commit_o   = xor_enter;
-  assign rsp_valid_o    = state_q == MS_RESPOND;
+  assign busy_o       = state_q != MS_IDLE;
+  assign rsp_xor_o    = job.xor_job;
+  assign xor_commit_o = xor_enter;
+  assign rsp_valid_o  = state_q == MS_RESPOND;
+
+  // SEQUENCER START
+  // The sequencer starts the cycle after acceptance from the held command, so its start does
+  // not wait on the command's fields in the cycle they arrive.
+  logic seq_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_start_q <= 1'b0;
+    end else begin
+      seq_start_q <= accept && !xor_cmd;
+    end
+  end
 
   // SEQUENCER AND DATAPATH
   // An XOR job leaves the sequencer idle.
-  assign seq_start_o    = accept && !xor_cmd;
+  assign seq_start_o    = seq_start_q;
+  assign seq_slot_o     = job.slot;
+  assign seq_mb_o       = job.mb;
+  assign seq_geom_o     = job.geom;
+  assign seq_cap_o      = job.cap;
   assign seq_decode_o   = decode_pulse;
   assign seq_out_pass_o = (out_start && !job.xor_job) || count_start_q;
   assign seq_out_free_o = out_free && !job.xor_job;

@@ -493,6 +493,7 @@ package dgn_pkg;
   // Fields of a min-sum command kept for the whole stage
   typedef struct packed {
     logic [TAG_W-1:0] tag;
+    logic [SLOT_W-1:0] slot;
     logic [MB_W-1:0] mb;  // 0 for an XOR job
     dgn_geom_t geom;  // P = 0 for an XOR job
     logic [AXI_ADDR_W-1:0] img0;  // XOR: source 0, then the next list beat

@@ -66,81 +66,81 @@ module dgn_sq_fetch
   localparam int unsigned END_LOW_W = IMAGE_LEN_W + 1;  // address bits a buffer length reaches
 
   // RING POINTERS AND CREDITS
-  logic      [ RING_IDX_W-1:0] req_idx_d;
-  logic      [ RING_IDX_W-1:0] req_idx_q;  // next entry to request
-  logic      [ RING_IDX_W-1:0] head_d;
-  logic      [ RING_IDX_W-1:0] head_q;  // next entry to hand over
-  logic      [        TAG_W:0] fetch_entries_d;
-  logic      [        TAG_W:0] fetch_entries_q;  // requested, not yet handed over
-  logic                        drop_d;
-  logic                        drop_q;  // discard beats after a read error
-  logic                        req_valid_d;
-  logic                        req_valid_q;
-  dgn_xfer_t                   req_d;
-  dgn_xfer_t                   req_q;
+  logic          [ RING_IDX_W-1:0] req_idx_d;
+  logic          [ RING_IDX_W-1:0] req_idx_q;  // next entry to request
+  logic          [ RING_IDX_W-1:0] head_d;
+  logic          [ RING_IDX_W-1:0] head_q;  // next entry to hand over
+  logic          [        TAG_W:0] fetch_entries_d;
+  logic          [        TAG_W:0] fetch_entries_q;  // requested, not yet handed over
+  logic                            drop_d;
+  logic                            drop_q;  // discard beats after a read error
+  logic                            req_valid_d;
+  logic                            req_valid_q;
+  dgn_xfer_t                       req_d;
+  dgn_xfer_t                       req_q;
 
-  logic                        tail_ahead;
-  logic      [ RING_IDX_W-1:0] tail_gap;
-  logic      [ RING_IDX_W-1:0] end_gap;
-  logic      [        TAG_W:0] credit;
-  logic      [    COUNT_W-1:0] req_count;
-  logic                        req_load;
-  logic                        req_fire;
-  logic                        rewind;
+  logic                            tail_ahead;
+  logic          [ RING_IDX_W-1:0] tail_gap;
+  logic          [ RING_IDX_W-1:0] end_gap;
+  logic          [        TAG_W:0] credit;
+  logic          [    COUNT_W-1:0] req_count;
+  logic                            req_load;
+  logic                            req_fire;
+  logic                            rewind;
 
   // BEAT COLLECTION
-  logic                        beat_odd_d;
-  logic                        beat_odd_q;
-  logic      [ AXI_DATA_W-1:0] low_d;
-  logic      [ AXI_DATA_W-1:0] low_q;
-  logic                        beat_fire;
-  logic                        beat_drop;
-  logic                        entry_drop;
-  logic                        s1_load;
-  dgn_sqe_t                    s1_d;
+  logic                            beat_odd_d;
+  logic                            beat_odd_q;
+  logic          [ AXI_DATA_W-1:0] low_d;
+  logic          [ AXI_DATA_W-1:0] low_q;
+  logic                            beat_fire;
+  logic                            beat_drop;
+  logic                            entry_drop;
+  logic                            s1_load;
+  dgn_sqe_t                        s1_d;
 
   // PIPELINE
-  logic                        s1_valid_q;
-  logic                        s2_valid_q;
-  logic                        s3_valid_q;
-  logic                        s1_ready;
-  logic                        s2_ready;
-  logic                        s3_ready;
-  dgn_sqe_t                    s1_q;
-  dgn_sqe_t                    s2_q;
-  dgn_sqe_t                    s3_q;
-  logic                        s2_fmt_bad_q;
-  logic      [IMAGE_LEN_W-1:0] s2_src_len_q;
-  logic      [IMAGE_LEN_W-1:0] s2_dst_len_q;
-  logic      [      GAP_W-1:0] s2_dst_gap_q;
-  logic      [      GAP_W-1:0] s2_src_gap_q;
-  logic                        s3_bad_q;
-  logic                        s2_xor;
-  dgn_xor_word_t               s2_xor_word;
-  logic      [IMAGE_LEN_W-1:0] s2_list_len;
-  logic                        s2_ends_high;
-  logic                        entry_fire;
+  logic                            s1_valid_q;
+  logic                            s2_valid_q;
+  logic                            s3_valid_q;
+  logic                            s1_ready;
+  logic                            s2_ready;
+  logic                            s3_ready;
+  dgn_sqe_t                        s1_q;
+  dgn_sqe_t                        s2_q;
+  dgn_sqe_t                        s3_q;
+  logic                            s2_fmt_bad_q;
+  logic          [IMAGE_LEN_W-1:0] s2_src_len_q;
+  logic          [IMAGE_LEN_W-1:0] s2_dst_len_q;
+  logic          [      GAP_W-1:0] s2_dst_gap_q;
+  logic          [      GAP_W-1:0] s2_src_gap_q;
+  logic                            s3_bad_q;
+  logic                            s2_xor;
+  dgn_xor_word_t                   s2_xor_word;
+  logic          [IMAGE_LEN_W-1:0] s2_list_len;
+  logic                            s2_ends_high;
+  logic                            entry_fire;
 
   // Stage 1 checks
-  logic                        s1_encode;
-  logic                        s1_decode;
-  logic                        s1_estimate;
-  logic                        s1_xor;
-  dgn_xor_word_t               s1_xor_word;
-  logic                        s1_xor_bad;
-  logic                        s1_fmt_bad;
-  logic                        s1_images_bad;
-  logic                        s1_decode_bad;
-  logic                        s1_estimate_bad;
-  dgn_geom_t                   s1_geom;
-  logic      [IMAGE_LEN_W-1:0] s1_info_len;
-  logic      [IMAGE_LEN_W-1:0] s1_image_len;
-  logic      [IMAGE_LEN_W-1:0] s1_dst_len;
-  logic      [      GAP_W-1:0] s1_dst_gap;  // destination less source
-  logic      [      GAP_W-1:0] s1_src_gap;  // source less destination
-  logic                        s2_dst_in_src;
-  logic                        s2_src_in_dst;
-  logic                        s2_overlap;
+  logic                            s1_encode;
+  logic                            s1_decode;
+  logic                            s1_estimate;
+  logic                            s1_xor;
+  dgn_xor_word_t                   s1_xor_word;
+  logic                            s1_xor_bad;
+  logic                            s1_fmt_bad;
+  logic                            s1_images_bad;
+  logic                            s1_decode_bad;
+  logic                            s1_estimate_bad;
+  dgn_geom_t                       s1_geom;
+  logic          [IMAGE_LEN_W-1:0] s1_info_len;
+  logic          [IMAGE_LEN_W-1:0] s1_image_len;
+  logic          [IMAGE_LEN_W-1:0] s1_dst_len;
+  logic          [      GAP_W-1:0] s1_dst_gap;  // destination less source
+  logic          [      GAP_W-1:0] s1_src_gap;  // source less destination
+  logic                            s2_dst_in_src;
+  logic                            s2_src_in_dst;
+  logic                            s2_overlap;
 
   // Signed distance of two ring addresses
   // The upper half is formed for both borrows of the lower half and then selected, because
@@ -315,10 +315,13 @@ module dgn_sq_fetch
   assign s2_xor = s2_q.opcode == OP_XOR;
   assign s2_xor_word = dgn_xor_word_t'(s2_q.llr);
   assign s2_list_len = IMAGE_LEN_W'(s2_xor_word.nsrc - 1'b1) * IMAGE_LEN_W'(LIST_ENTRY_BYTES);
-  assign s2_ends_high = ends_above(s2_q.img0[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q) ||
-      ends_above(s2_q.dst[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q) ||
-      (s2_xor_word.nsrc > SRC_COUNT_W'(1) &&
-       ends_above(s2_q.imglist[AXI_ADDR_W-1:LINE_LSB], s2_list_len));
+  assign s2_ends_high = ends_above(
+      s2_q.img0[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q
+  ) || ends_above(
+      s2_q.dst[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q
+  ) || (s2_xor_word.nsrc > SRC_COUNT_W'(1) && ends_above(
+      s2_q.imglist[AXI_ADDR_W-1:LINE_LSB], s2_list_len
+  ));
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -472,8 +475,9 @@ module dgn_sq_fetch
   `DGN_COVER(XorEndsHigh_C, s3_ready && s2_valid_q && s2_xor && s2_ends_high && !s2_fmt_bad_q)
   `DGN_COVER(XorOverlapIgnored_C,
              s3_ready && s2_valid_q && s2_xor && s2_overlap && !s2_ends_high && !s2_fmt_bad_q)
-  `DGN_ASSERT(XorWordInLlr_A, s1_valid_q && s1_xor |->
-              s1_xor_word.nsrc == s1_q.nsrc && s1_xor_word.check == s1_q.check)
+  `DGN_ASSERT(
+      XorWordInLlr_A,
+      s1_valid_q && s1_xor |-> s1_xor_word.nsrc == s1_q.nsrc && s1_xor_word.check == s1_q.check)
   `DGN_COVER(FetchHeldForList_C, req_hold_i && !req_valid_q && sq_tail_i != req_idx_q)
 
 endmodule
