@@ -626,7 +626,7 @@ MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_write
 # Rows of the min-sum units and the soft combiner. M39 is listed but not simulated: its
 # Verilator model runs too slowly for the script's time limit, and waivers.csv names the
 # proof that replaces the run (dv/mutants/README.rst).
-MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52
+MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52 M59 M61 M62 M66 M67
 MUTANT_FLAGS ?=
 
 .PHONY: mutants
