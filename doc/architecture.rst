@@ -542,8 +542,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 766,366 bits (235,870 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 1,634 under the limit. The stores as built:
+``make synth`` counts 766,455 bits (235,959 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 1,545 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -562,9 +562,9 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 20 x 256 x 15 in flops, two rows read every cycle
      - 76,800
    * - Other min-sum flops
-     - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell and
-       decision FIFO
-     - 28,699
+     - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell with
+       its XOR source reader, and decision FIFO
+     - 28,745
    * - Channel planes
      - 2 x 150 x 256: 8 register files of 128 x 64 and two 22-row flop tails
      - 76,800
@@ -580,17 +580,18 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 37,073
    * - Job engine
      - descriptor and completion stores in 16 register files of 32 x 46, job table, list
-       step of estimates
-     - 28,569
+       step of estimates, XOR fields of the fetch and the running min-sum command
+     - 28,584
    * - AXI manager
-     - four 16 x 288 write buffers (18,432), issue queues and slices
-     - 23,389
+     - four 16 x 288 write buffers (18,432), issue queues and slices, two wait-bound
+       counters (28)
+     - 23,417
    * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
      - 15,484
    * - Total
      - 
-     - 766,366
+     - 766,455
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -598,7 +599,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 1,634 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 1,545 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -620,56 +621,58 @@ units of the top kept as modules):
      - Macros um2
      - Logic um2
    * - ``dgn_ms_decoder``
-     - 118,043
-     - 34,545
+     - 118,089
+     - 34,562
      - 83
      - 15,322
-     - 45,750
+     - 45,890
    * - ``dgn_bf_decoder``
      - 65,876
      - 19,273
      - 8
      - 2,202
-     - 59,366
+     - 59,372
    * - ``dgn_axi_mgr``
-     - 23,389
-     - 6,891
+     - 23,417
+     - 6,902
      - 0
      - 0
-     - 5,580
+     - 5,538
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,303
+     - 3,362
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,342
+     - 4,304
    * - ``dgn_job_engine``
-     - 5,017
-     - 1,517
+     - 5,032
+     - 1,522
      - 16
      - 1,319
-     - 1,603
+     - 1,630
    * - ``dgn_result_writer``
      - 2,575
      - 805
      - 0
      - 0
-     - 1,194
+     - 1,206
    * - ``dgn_regs``
      - 424
      - 161
      - 0
      - 0
-     - 142
+     - 144
 
-The block's cell area is 210,824 um2, 91 um2 of it in the port and fanout buffers that
-synthesis puts at the top, outside the units. The weight count of the flipping core
+The block's cell area is 211,015 um2, 86 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. XOR jobs and the wait bound added 89 flops
+(46 in the min-sum engine, 15 in the job engine, 28 in the AXI manager) and about 190 um2
+to the 210,824 um2 before them. The weight count of the flipping core
 through lane 0 (*Stop rule*) took about 480 um2 of logic out of ``dgn_bf_decoder``
 against the row select it replaced (211,458 um2 before). Moving the code table from 22,880 reset flops with
 four read ports into register files, before the min-sum engine was added, changed the
@@ -731,7 +734,8 @@ Stage flow
 ----------
 
 ``dgn_ms_decoder`` takes one ``dgn_ms_cmd_t`` while idle and starts the sequencer in the
-same cycle, so the code view builds while image 0 is read. It holds the stage state
+next cycle from the command held in the shell, so the code view builds while image 0 is
+read. It holds the stage state
 machine and the instances of the sequencer (with its view) and the datapath. The passes
 sit in two modules beside them: ``dgn_ms_intake`` runs steps 1 to 3 below, and
 ``dgn_ms_output`` runs steps 5 to 7. Both read the stage state from the decoder.
@@ -806,9 +810,10 @@ region count of the soft combiner already reads back.
   (``XorCheckedOnlyMatch_A``, proved by ``make formal-ms_decoder``), with ``rsp_xor_o``
   set so that the result writer leaves the job out of the statistics.
 
-The XOR path added 30 flops to the shell: wider source counters (12), two job fields, the
-routing state and list marks of ``dgn_ms_sources`` and the shell's output reader and
-commit flag. The engine's reads are capped at two bursts of 16 beats, so an XOR job reads
+The XOR path, the start settle and the held sequencer start added 46 flops to the engine
+by ``make synth``: wider source counters, the job fields of an XOR job and the held slot,
+the routing state and list marks of ``dgn_ms_sources``, the shell's output reader and
+commit flag, and the settle counter. The engine's reads are capped at two bursts of 16 beats, so an XOR job reads
 at most 32 beats ahead of the fast path, as a soft decode does. The min-sum unit test
 measured a 64-source 4 KiB + 64 B job at 11,239 cycles with a 21-cycle read latency and
 29,012 cycles at 81, against the specification's bounds of 27,144 and 62,904 cycles

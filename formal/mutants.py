@@ -84,6 +84,11 @@ MUTANTS = [
      "rsp_d.status     = (crc == job_i.crc) ? ST_OK : ST_CRC_MISMATCH;",
      "rsp_d.status     = (crc[15:0] == job_i.crc[15:0]) ? ST_OK : ST_CRC_MISMATCH;", "crc_f",
      None, "formal", 36),
+    # An XOR job with CHECK set answers OK only on a matching CRC; its output pass of 16
+    # columns also ends about 24 cycles after reset.
+    ("ms_xor", "ms_decoder", "prove", "dgn_ms_output.sv",
+     "      if (!job_i.check) begin\n", "      if (!job_i.check || job_i.xor_job) begin\n", "xor_f",
+     None, "formal", 36),
     # The code table's checks need an enable walk, a use count or a port wait first.
     ("ct_window", "code_table", "slots", "dgn_code_table.sv",
      "      || (use_q[ct_req_i.slot] != '0);", "      || 1'b0;", "window_f",
