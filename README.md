@@ -58,6 +58,11 @@ start.
 - Read-threshold estimate job: the syndrome weight and ones count of up to five reads
   taken a threshold step apart, weighed on the fast path without decoding, with the run
   of least weights and a parabola-refined offset in a 32-byte record
+- XOR job for parity recovery across dies: the byte-wise XOR of 1 to 64 buffers of user
+  data, with an optional CRC check, on the min-sum engine, to build a stripe's parity
+  sector or rebuild a lost member
+- A wait bound for the min-sum engine on both AXI channels, so its decodes and XOR jobs
+  progress under a fast path that never leaves a gap
 
 The interface is specified in `doc/interface.rst`, the implementation is described in
 `doc/architecture.rst`, and `doc/design_review.rst` lists the review findings, the fix of
@@ -66,18 +71,17 @@ each and the test, proof or check that covers it, where one does. Software uses
 
 ## Release status
 
-Release 1.1 adds the read-threshold estimate job to the units of release 1.0: the APB
-registers and interrupt, the code table with four protected slots, the job engine with 64
-tags, abort and escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the
-soft combiner, the bit-flipping decoder, and the layered min-sum decoder with its
-check-node unit, APP memory, circulant network and layer sequencer, with the statistics of
-every stage. No data corruption is known. A min-sum job can wait without bound behind a
-fast path that leaves no gaps on a channel. The other later work of the requirements is
-not built (*Known issues*).
+Release 1.2 adds XOR parity recovery across dies and the wait bound of the min-sum
+engine to the units of release 1.1: the APB registers and interrupt, the code table with
+four protected slots, the job engine with 64 tags, abort and escalation, the AXI4 manager,
+rate matching and CRC-32, the encoder, the soft combiner, the bit-flipping decoder, the
+layered min-sum decoder with its check-node unit, APP memory, circulant network and layer
+sequencer, the statistics of every stage, and the read-threshold estimate job. No data
+corruption is known. The other later work of the requirements is not built (*Known
+issues*).
 
 Every criterion of a release passes on the current RTL, as the table gives. The release
-keeps the weaknesses listed under *Known issues*, among them the unbounded wait of the
-min-sum engine above.
+keeps the weaknesses listed under *Known issues*.
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -87,24 +91,24 @@ min-sum engine above.
 | Mutants, every row killed or proved equivalent, at most two waived | pass | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
 | Storage at most 768,000 bits, clock by the synthesis estimate | pass | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all 13 units meet every criterion in one call (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass: all 13 routed netlists proved | `make pnr-equiv` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: the four units that XOR jobs and the wait bound changed meet every criterion in one call on the current RTL, and the other nine keep their results from the last call of all thirteen, whose RTL they still have (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | pass: the four relaid units proved on the current RTL, the other nine in the last call of all thirteen | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
 
 | Target of the requirements | Figure | Measured by |
 |---|---|---|
-| Fast path at least 3.0 GB/s per instance | 5.36 and 5.39 GB/s (seeds 1 and 2) | `make test-top_throughput` |
-| Min-sum path adds no cycles to the fast path | 13,757 cycles with and without soft jobs on seed 1, 13,732 with and without on seed 2 | `make test-top_throughput_soft` |
+| Fast path at least 3.0 GB/s per instance | 4.93 and 4.99 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors; 5.37 and 5.43 GB/s alone | `make test-top_throughput`, `make test-top_throughput_soft` |
+| Min-sum path adds no cycles to the fast path | 13,760 cycles with and without soft jobs on seed 1, 13,690 with and without on seed 2, and the same with four 8-source XOR jobs | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 766,366 bits, 19.96 per bit | `make synth` |
-| Encoder parity within 40 cycles of the last beat | at most 26 cycles | `make test-encoder` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 766,455 bits, 19.96 per bit | `make synth` |
+| Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
-| Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK` | `make formal`, `make test` |
+| Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 266 ps to spare, and by all 13 laid-out units at WC and at BC, the least setup slack +5.8 ps (`code_table`) and the least hold slack +4.5 ps (`ms_seq`) (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 254 ps to spare, and by all 13 laid-out units at WC and at BC, the least setup slack +3.2 ps (`job_engine`) and the least hold slack +4.5 ps (`ms_seq`) (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -130,10 +134,11 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure | at least 3.0 GB/s at 400 MHz | 5.36 GB/s (seed 1, simulator), 5.39 GB/s (seed 2) | `make test-top_throughput` |
-| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.00 and 5.02 GB/s against 5.36 and 5.39 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,757 cycles from the first load to the last result write, as many as alone (seed 1; 13,732 both on seed 2, in-order memory at a fixed 80-cycle latency) | `make test-top_throughput_soft` |
-| Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.11 and 5.15 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
-| Encoder parity after the last input beat | within 40 cycles | at most 26 cycles | `make test-encoder` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them | at least 3.0 GB/s at 400 MHz | 4.93 GB/s (seed 1, simulator), 4.99 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
+| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.01 and 4.96 GB/s against 5.37 and 5.43 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,760 cycles from the first load to the last result write, as many as alone (seed 1; 13,690 both on seed 2, in-order memory at a fixed 80-cycle latency) | `make test-top_throughput_soft` |
+| The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources | | 13,760 and 13,690 cycles, as many as alone; three of the four jobs still ran when the last sector ended | `make test-top_throughput_soft` |
+| Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.15 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
+| Encoder parity after the last input beat | within 40 cycles | at most 30 cycles (27 on seed 2) | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
 | Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
@@ -141,19 +146,22 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 266 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +16.1 ps, no negative slack, from the code table's information-column flag of a lane (`bf_info_q`) through that lane of the flipping core to its flip register (see *Known issues*) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,366 bits (235,870 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 210,824 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
-| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | all 13 units meet every criterion in one call of 1,510 s, under the port budget counted from reference registers (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | all 13 routed units proved, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
-| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,835 and 10,045 cycles); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 254 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +123.9 ps, no negative slack, from the code table's information-column flag of a lane (`bf_info_q`) through that lane of the flipping core to its flip register (see *Known issues*) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,455 bits (235,959 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 211,015 um2, macros included (per unit in `doc/architecture.rst`); XOR jobs and the wait bound added about 190 um2 and 89 flops | `make synth` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | `ms_shell`, `axi_mgr`, `job_engine` and `result_writer` meet every criterion in one call of 295 s on the current RTL; the other nine units met in the last call of all thirteen (1,510 s), and their RTL has not changed since (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | the four relaid units proved on the current RTL, and a planted change caught; the other nine proved after the last call of all thirteen (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,768 and 10,670 cycles); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
-| Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,920 cycles against a bound of 26,568 (15,798 alone); the loads alone at 6.84 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
+| Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,946 cycles against a bound of 26,607 (15,822 alone); the loads at 6.83 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
+| XOR engine time, from acceptance to response, at a fixed read latency and no other client | within the bound of the interface specification, *Engine time* | 64 sources of 4 KiB + 64 B: 11,242 cycles at a 21-cycle latency (bound 27,144) and 29,015 at 81 (bound 62,904); 1 source of 512 B: 90 and 150 cycles (bounds 276 and 516) (seed 1) | `make test-ms_decoder` |
+| XOR destination bytes and completions against the model | byte for byte | every XOR job of the unit and top-level tests, and the rebuilt sector of `test_xor_stripe` equal to the lost member's user data at 4 KiB + 64 B, 2 KiB + 40 B and 512 B + 8 B | `make test` |
+| Min-sum wait bound, a memory so slow that the fast path keeps a request on both channels, 220 sectors back to back beside a soft decode and an XOR job | both jobs complete within the bound that MS_WAIT = 8,192 gives | soft decode in 114,148 cycles (bound 237,201), XOR job in 163,188 (bound 443,605); the fast path lost 544 of 176,033 cycles (seed 1; 111,748, 149,508 and 576 on seed 2) | `make test-top_ms_wait` |
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
-| Mutants killed | every row, at most two waived | 55 rows: 49 killed, M32, M41 and M54 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
-| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
+| Mutants killed | every row, at most two waived | 65 rows: 59 killed, M32, M41 and M54 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
+| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after 7 listed exclusions (98.4% and 99.3% before), 176 of 176 cover points | `make coverage` |
 
 ### Read-threshold estimate
@@ -194,6 +202,35 @@ On the fast path an estimate costs a sector load per read. In `make test-top_est
 (seed 1, simulator). The test's bound of 26,568 cycles takes the specification's cost,
 five sector times and the list read's latency for each estimate, with the sector time of
 the run alone. The estimates added exactly the load bursts of their reads.
+
+### XOR jobs
+
+An XOR job (opcode 4) writes the byte-wise XOR of 1 to 64 buffers of S + M bytes to its
+destination. On the write path it builds the user data of a stripe's parity sector, which
+an encode job then encodes. On the read path it rebuilds a member that stays
+uncorrectable from the decoded data of the others and of the parity sector, and with
+CHECK set it compares the CRC of the result with the lost member's CRC. The rules are in
+*Dungun-LDPC interface specification*, section *XOR jobs*.
+
+The job runs on the min-sum engine, in order with its decode stages, and accumulates in
+one bit of each APP memory word, so it adds no store. Its reads share the engine's
+read client, with one ID and at most two bursts of 16 beats in flight, and the list of
+source addresses is read a 32-byte beat at a time as the job goes.
+
+`test_xor_stripe` encodes eight sectors, builds their parity with an XOR job and encodes
+it, programs the nine pages in the flash model, makes one member fail every stage,
+decodes the other eight, and rebuilds the lost member with a checked XOR job, which
+completes `OK` with every byte equal to the original. The engine time of the unit test
+and the cost beside the fast path are in *Measured results*. A 64-source XOR job reading
+beside back-to-back sectors under random backpressure takes the fast path from 5.37 to
+4.93 GB/s on seed 1 (*Known issues*). With an in-order memory at a fixed latency it costs
+no cycle (`make test-top_throughput_soft`).
+
+The min-sum engine's reads and writes have the lowest priority. A min-sum burst that has
+been ready for `MS_WAIT` = 8,192 cycles without a grant goes first for one burst. The
+longest wait we saw under the fast-path target conditions was about 2,100 cycles, and the
+throughput tests fail on any grant that the bound forces. `make test-top_ms_wait` shows
+it at work under a memory that the fast path saturates.
 
 ### Min-sum defaults
 
@@ -597,8 +634,33 @@ them than metal spacing.
 
 ### Results
 
-The table comes from `scripts/pnr_table.py` over one call of `make pnr` (`PNR_JOBS=2`,
-`PNR_CORES=4`) on the current RTL and settings, after the route. Cells and area are those
+XOR jobs and the wait bound changed the RTL of four units: `ms_shell`, `axi_mgr`,
+`job_engine` and `result_writer`. They were laid out again in one call, `make pnr
+PNR_UNITS="ms_shell axi_mgr job_engine result_writer"` (`PNR_JOBS=2`, `PNR_CORES=4`, 295 s
+while a coverage run shared the machine), and all four meet every criterion:
+
+| Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ms_shell | 47,849 | 0 | 9,680 | 5,448 | 56 | 53.6 | 0.0 | 10.4 | 156.9 | 53.1 | 137/75 | 72-141 | 0 | 0 | 0 | 83 | met |
+| axi_mgr | 101,202 | 0 | 26,367 | 14,405 | 55 | 174.0 | 0.0 | 6.8 | 319.1 | 47.0 | 239/133 | 120-244 | 0 | 0 | 0 | 116 | met |
+| job_engine | 27,139 | 16 | 9,580 | 5,256 | 55 | 3.2 | 0.0 | 9.2 | 132.1 | 52.4 | 296/159 | 74-299 | 0 | 0 | 0 | 56 | met |
+| result_writer | 16,303 | 0 | 3,971 | 2,263 | 57 | 51.7 | 0.0 | 8.7 | 153.9 | 59.1 | 122/66 | 64-128 | 0 | 0 | 0 | 40 | met |
+
+The first attempt at `ms_shell` missed setup by 140 ps at WC, and hold by 27 ps at BC, on
+`seq_start_o`. The sequencer's start had become the command's valid gated by its stage
+field, a path from the job engine's command register through the shell to the sequencer
+in one cycle, with no budget for it. The shell now starts the sequencer one cycle after
+acceptance from its held copy of the command, and the second attempt met. `make
+pnr-equiv` proved all four routed netlists equal to the current RTL and caught the planted
+change in a copy of `result_writer`. `make pnr-wiring` passes, and `make pnr-budget`, on
+the netlists of `make pnr-syn-<unit>` of all thirteen units of the current RTL, found
+18,881 crossing bits between 54 pairs of units with no violation and caught both removed
+entries.
+
+The other nine units are unchanged since the call below: their syntheses by `make
+pnr-syn-<unit>` on the current RTL give exactly the cells and areas of the *Partition*
+table. Their rows and that call's figures stand. The table below comes from `scripts/pnr_table.py` over one call of `make pnr` (`PNR_JOBS=2`,
+`PNR_CORES=4`) on the RTL and settings of that time, after the route. Cells and area are those
 of the routed unit, with its buffers, clock tree and tie cells and without taps and
 fillers. Reference is the clock arrival at the unit's reference register after its clock
 port, the latest at WC and the earliest at BC, and clock is the range over all its register
@@ -875,17 +937,29 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 12 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 11 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,835 cycles | 161 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,045 cycles | 133 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 3 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 2 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,768 cycles | 33 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,670 cycles | 37 s |
 
 These figures come from a run on the netlist of the current RTL by `make synth`, on the
-8-core machine while two layouts and a CI run shared it, which is why the runs took longer
-than their 2 to 42 s on an idle machine. The job mix holds no estimate.
+8-core machine while a coverage run shared it. The job mix holds no estimate and no XOR
+job.
 
-Equivalence of the routed units of *Layout*, *Results* (`make pnr-equiv` over the status
-file of that call of `make pnr`). All thirteen units were proved in one call of `make
+The four units relaid for XOR jobs and the wait bound (*Layout*, *Results*) were proved by
+one call of `make pnr-equiv` over the status file of their call of `make pnr`, on two
+threads, and the checker found the planted change in a copy of `result_writer`:
+
+| Unit | Top | Routed cells (macros) | Result | Proof time |
+|---|---|---|---|---|
+| ms_shell | `dgn_ms_shell` | 47,849 | proved (reference findings: x) | 14 s |
+| axi_mgr | `dgn_axi_mgr` | 101,202 | proved | 17 s |
+| job_engine | `dgn_job_engine` | 27,139 (16) | proved | 6 s |
+| result_writer | `dgn_result_writer` | 16,303 | proved (reference findings: x) | 7 s |
+| planted change in a copy of result_writer | `dgn_result_writer` | | caught, exit 1 | 24 s |
+
+Equivalence of the routed units of the earlier call of all thirteen (`make pnr-equiv` over
+the status file of that call of `make pnr`). All thirteen units were proved in one call of `make
 pnr-equiv` on three threads, and the checker found the planted change in the copy of
 `regs`. Cells are those of the routed unit, and proof time is the checker's alone.
 
@@ -916,9 +990,13 @@ Every test of `make test` passes, and every target and release criterion is met.
 
 Features not built yet, weaknesses and open checks:
 
-- The later work of the requirements other than the read-threshold estimate is not built:
-  two sectors interleaved in the min-sum pipeline, XOR parity recovery across dies, an
-  error-floor post-processor and an 8 KiB codeword.
+- The later work of the requirements other than the read-threshold estimate and XOR parity
+  recovery is not built: two sectors interleaved in the min-sum pipeline, an error-floor
+  post-processor and an 8 KiB codeword.
+- The last layout call covered only the four units that XOR jobs and the wait bound
+  changed. The other nine keep the results of the last call of all thirteen, whose
+  syntheses equal those of the current RTL (*Layout*, *Results*). `job_engine` met with
+  +3.2 ps of setup slack at WC.
 - The layout is checked unit by unit. The rules for assembling the units (the clock at
   every unit's reference register within 50 ps at WC and at BC, wires between units
   within 200 ps, and the block's own ports counted from the references) are not checked
@@ -930,19 +1008,21 @@ Features not built yet, weaknesses and open checks:
 - `ms_cnu` (479,019 routed cells) and `bf_core` (404,448) stay above the size we aim at
   for one layout. A split into lane slices is not done for either.
 - The worst slack of `make synth` before placement moves with the nets of high fanout that
-  synthesis leaves unbuffered for the layout: +16.1 ps now, into a flip register of the
-  flipping core, +147.8 ps on the RTL before its new weight count, and -111.1 ps in the
-  job engine on the RTL before the flipping core kept its set register copy apart. The
-  synthesis estimate of the layout, which counts those buffers, meets the clock with
-  266 ps to spare.
+  synthesis leaves unbuffered for the layout: +123.9 ps now, into a flip register of the
+  flipping core, +16.1 ps on the RTL before XOR jobs with the same path, +147.8 ps on the
+  RTL before its new weight count, and -111.1 ps in the job engine on the RTL before the
+  flipping core kept its set register copy apart. The synthesis estimate of the layout,
+  which counts those buffers, meets the clock with 254 ps to spare.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
   again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
   fails or is aborted (its plane frees without a write), a fast-path write that starts while
-  a min-sum write burst is on W, or a memory that returns bursts out of order. Only the
-  in-order case at a fixed latency is measured. The min-sum engine waits without bound
-  while the fast path leaves no gaps on a channel.
-- The storage count is 766,366 bits, 1,634 under the limit, so no store can move from
+  a min-sum write burst is on W, or a memory that returns bursts out of order. The in-order
+  case at a fixed latency costs no cycle, with soft jobs or XOR jobs beside the sectors.
+  Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
+  takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
+  above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
+- The storage count is 766,455 bits, 1,545 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
@@ -1007,3 +1087,22 @@ Features not built yet, weaknesses and open checks:
   (`make formal-m54`).
 - The popcounts of the loader, the flipping core and the min-sum datapath are written
   out in each module rather than shared.
+- Completion writes have no wait bound of their own behind the fast path. Under a memory
+  that the fast path saturates, completions leave at about one a sector, so
+  `test_ms_wait` allows 63 sector times for a min-sum job's completion after its last
+  burst, a figure the specification does not state.
+- After a read error, a bad list entry or an abort, an XOR job still reads the rest of
+  the transfers it has already handed to the AXI manager: the rest of the current source
+  and at most the next source or list beat, since a request cannot be withdrawn. The
+  specification counts them among the reads in flight.
+- The top-level check that a completing job has no read outstanding matches reads by
+  address alone, so tests keep jobs that read the same buffer apart in time
+  (`test_xor_stripe` runs its encodes and parity XOR one after another).
+- The XOR fetch checks are not proved, because the proof of the job engine cuts the fetch
+  out, and the list sequencing and beat routing of the min-sum engine are checked in
+  simulation only. The planted bugs of the job engine's XOR properties were run by hand
+  (`formal/README.rst`) and have no row in `formal/mutants.py`.
+- The gate-level job mix holds no XOR job.
+- A job aborted while it waits in the queue is announced to its unit two cycles after the
+  hand-over. The min-sum engine requests no read in its first three cycles, so such a job
+  reads nothing there.
