@@ -162,7 +162,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 65 rows: 59 killed, M32, M41 and M54 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after 7 listed exclusions (98.4% and 99.3% before), 176 of 176 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.8% of branches after 7 listed exclusions (98.5% and 99.4% before), 207 of 207 cover points | `make coverage` |
 
 ### Read-threshold estimate
 
