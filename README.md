@@ -122,8 +122,9 @@ and `make coverage` runs the same tests and seeds in Verilator, which measures l
 branch coverage of the RTL and its cover points.
 
 CI runs `.ci/run`. On a clean clone of the current tree with an empty home folder it took
-20 min from start to end on an otherwise idle 8-core machine, `make mutants` included, and
-36 min at a lower priority beside one call of `make pnr` and its equivalence check. Most of it goes to the Verilator coverage runs of the top-level tests and the
+30 min from start to end on an otherwise idle 8-core machine, `make mutants` included. The
+XOR and wait-bound tests added about 10 minutes to the 20 of the tree before them, most of
+it in their Verilator coverage runs. Most of it goes to the Verilator coverage runs of the top-level tests and the
 layer sequencer's proofs, which run beside them. The tools behind each step, with their versions, are listed in
 `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
