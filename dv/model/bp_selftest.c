@@ -15,16 +15,7 @@
 #define SECTOR 4096
 #define META 64
 
-static int failures;
-
-#define CHECK(cond, ...)            \
-  do {                              \
-    if (!(cond)) {                  \
-      failures++;                   \
-      printf("FAIL: " __VA_ARGS__); \
-      printf("\n");                 \
-    }                               \
-  } while (0)
+#include "dgn_check.h"
 
 /* TEST BENCH */
 typedef struct {

@@ -5,16 +5,7 @@
 #include "dgn_model.h"
 #include "dgn_tlm.h"
 
-static int failures;
-
-#define CHECK(cond, ...)            \
-  do {                              \
-    if (!(cond)) {                  \
-      failures++;                   \
-      printf("FAIL: " __VA_ARGS__); \
-      printf("\n");                 \
-    }                               \
-  } while (0)
+#include "dgn_check.h"
 
 /* INDEPENDENT SYNDROME */
 /* Check equations evaluated straight on the byte image of a full, unpunctured codeword. */

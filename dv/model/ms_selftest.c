@@ -15,16 +15,7 @@
 #define CHANNEL_GAIN 1.0 /* APP units per unit of LLR, the default of the precision sweep */
 #define HARD_INDEX 3u /* hard reads at +8 and -8 */
 
-static int failures;
-
-#define CHECK(cond, ...)            \
-  do {                              \
-    if (!(cond)) {                  \
-      failures++;                   \
-      printf("FAIL: " __VA_ARGS__); \
-      printf("\n");                 \
-    }                               \
-  } while (0)
+#include "dgn_check.h"
 
 /* TABLES TYPED FROM THE SPECIFICATION */
 static const int spec_llr_mag[8] = {1, 3, 5, 8, 10, 13, 18, 27};

@@ -5,16 +5,7 @@
 #include "dgn_model.h"
 #include "dgn_tlm.h"
 
-static int failures;
-
-#define CHECK(cond, ...)            \
-  do {                              \
-    if (!(cond)) {                  \
-      failures++;                   \
-      printf("FAIL: " __VA_ARGS__); \
-      printf("\n");                 \
-    }                               \
-  } while (0)
+#include "dgn_check.h"
 
 /* INDEPENDENT REFERENCE */
 /* Bitwise CRC-32 without a table: reflected polynomial 0xEDB88320, init and final XOR all ones */
