@@ -451,7 +451,10 @@ module dgn_job_dispatch
         crc: read_desc.crc,
         llr: read_desc.llr,
         cap: read_desc.ms_cap,
-        offset: read_desc.ms_offset
+        offset: read_desc.ms_offset,
+        pp: 1'b0,
+        pp_wmax: '0,
+        pp_cap: '0
     };
     if (read_xor) begin
       ms_next.slot    = '0;

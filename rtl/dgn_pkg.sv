@@ -78,6 +78,13 @@ package dgn_pkg;
   localparam int unsigned SRC_COUNT_W = 7;  // sources of a job, 1..64
   localparam int unsigned LIST_BEAT_ENTRIES = COL_BYTES / 8;  // 64-bit addresses a list beat
 
+  // Error-floor post-processor
+  localparam int unsigned PP_LIST = 16;  // suspect list entries, the largest PP_WMAX
+  localparam int unsigned PP_WEIGHT_W = 5;  // PP_WMAX and the weight that started a run, 0..16
+  localparam int unsigned PP_LIST_W = $clog2(PP_LIST);
+  localparam logic [PP_WEIGHT_W-1:0] PP_WMAX_RESET = '0;  // post-processor off
+  localparam logic [ITER_W-1:0] PP_CAP_RESET = ITER_W'(30);
+
   // Soft-bit tables in APP units (8 units per unit of LLR). Message code i stands for
   // 2 atanh((2i + 1) / 32), and |Q| takes code i when it reaches MS_QUANT_EDGE[i], the
   // rounded 2 atanh(i / 16). Channel magnitude j stands for 2 atanh((2j + 1) / 16).
@@ -311,7 +318,9 @@ package dgn_pkg;
     logic [SIZE_W-1:0] size;
     logic check;  // XOR: compare the CRC
     logic [SRC_COUNT_W-1:0] nsrc;  // XOR: sources
-    logic [5:0] dw1_rsvd_c;
+    logic [2:0] dw1_rsvd_d;
+    logic pp;  // decode: post-process a failing last min-sum stage
+    logic [1:0] dw1_rsvd_c;
     logic [1:0] sched;
     logic [0:0] dw1_rsvd_b;
     logic [2:0] nimg;
@@ -327,7 +336,8 @@ package dgn_pkg;
   } dgn_sqe_t;  // 512 bits, dword 0 in the low bits
 
   typedef struct packed {
-    logic [7:0] rsvd3;
+    logic [2:0] rsvd3;
+    logic [PP_WEIGHT_W-1:0] pp_weight;
     logic [ITER_COUNT_W-1:0] iterations;
     logic [3:0] rsvd2;
     logic [RING_IDX_W-1:0] sq_head;
@@ -337,7 +347,8 @@ package dgn_pkg;
     logic [CORRECTED_COUNT_W-1:0] corrected;
     logic phase;
     logic [6:0] rsvd0;
-    logic [1:0] rsvd0b;
+    logic rsvd0b;
+    logic pp;  // the post-processor ran
     logic [1:0] stage;
     dgn_status_e status;
     logic [CID_W-1:0] cid;
@@ -416,7 +427,9 @@ package dgn_pkg;
     logic [CORRECTED_COUNT_W-1:0] corrected;
     logic [SYND_WEIGHT_W-1:0] synd_weight;
     logic [31:0] crc;
-  } dgn_job_rsp_t;  // fast-path and encoder responses
+    logic pp;  // min-sum: the post-processor ran
+    logic [PP_WEIGHT_W-1:0] pp_weight;  // min-sum: the weight that started it
+  } dgn_job_rsp_t;  // fast-path, encoder and min-sum responses
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -444,6 +457,9 @@ package dgn_pkg;
     logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr;
     logic [ITER_W-1:0] cap;
     logic [MS_OFFSET_W-1:0] offset;
+    logic pp;  // post-process when this stage fails (the job's PP flag and LAST stage)
+    logic [PP_WEIGHT_W-1:0] pp_wmax;
+    logic [ITER_W-1:0] pp_cap;
   } dgn_ms_cmd_t;
 
   // Passes of the min-sum datapath
@@ -612,6 +628,8 @@ package dgn_pkg;
     logic [ITER_W-1:0] ms_cap;
     logic [3:0] ms_offset;
     logic [BF_SCHEDS-1:0][BF_SCHED_W-1:0] sched;
+    logic [PP_WEIGHT_W-1:0] pp_wmax;  // PP_CTRL, written only while the engine is idle
+    logic [ITER_W-1:0] pp_cap;
   } dgn_cfg_t;
 
   typedef struct packed {
@@ -643,6 +661,8 @@ package dgn_pkg;
     logic [31:0] crc_fail;
     logic [31:0] bits;
     logic [31:0] iters;
+    logic [31:0] pp_runs;
+    logic [31:0] pp_rescues;
   } dgn_stats_t;
 
   // HELPERS
