@@ -27,6 +27,9 @@ typedef struct {
   int synd_weight; /* SYNDROME: 0 when converged, the final weight at the cap */
   int edges;       /* E of the release bound: edges of the job's code view */
   int check_passes;
+  int pp;            /* 1 when the post-processor ran */
+  int pp_weight;     /* syndrome weight that started it, 0 otherwise */
+  int pp_iterations; /* re-decode iterations, 0 otherwise */
 } dgn_ms_result_t;
 
 /* Bit-exact min-sum stage of the interface specification, section "Min-sum path".
@@ -75,6 +78,49 @@ void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, in
                           int p, int stage, int nimg, const uint8_t *const images[],
                           uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
                           dgn_ms_result_t *res);
+
+/* POST-PROCESSOR */
+#define DGN_MS_PP_WMAX_MAX 16
+#define DGN_MS_PP_CAP_MAX 63
+#define DGN_MS_PP_LIST_MAX 16
+
+/* The stage with the post-processor. A stage that fails at its cap with final weight w,
+   0 < w <= pp_wmax, re-reads the channel, erases every bit of each unsatisfied check of
+   its last check pass and decodes again for up to pp_cap iterations. iterations is then
+   the cap plus the re-decode's iterations. pp_wmax = 0 gives dgn_ms_decode's result. */
+void dgn_ms_decode_pp(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
+                      const uint8_t *const images[], uint32_t llr, int cap, int offset,
+                      int pp_wmax, int pp_cap, uint8_t *out, dgn_ms_result_t *res);
+
+/* Rule variants for experiments. DGN_MS_PP_ERASE with erase_value 0 and erase_least 0 is
+   the specified rule. DGN_MS_PP_CONTINUE runs pp_cap further iterations from the failed
+   stage's state without a re-read, as a control. */
+#define DGN_MS_PP_ERASE 0
+#define DGN_MS_PP_CONTINUE 1
+
+typedef struct {
+  int wmax, cap;
+  int mode;
+  int erase_value; /* erased bits take this magnitude with their channel sign */
+  int erase_least; /* 0: every bit of a listed check, n: its n bits of least posterior magnitude */
+} dgn_ms_pp_t;
+
+/* dgn_ms_decode_pp with a parameter set and a rule variant. hard as for
+   dgn_ms_decode_params, from the re-decode when the post-processor ran. */
+void dgn_ms_decode_pp_params(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp,
+                             const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
+                             const uint8_t *const images[], uint32_t llr, int cap, int offset,
+                             uint8_t *out, uint8_t *hard, dgn_ms_result_t *res);
+
+/* Suspect list of the last decode's failed stage: row and check bit of each unsatisfied
+   check, in row order then bit order. Returns the count (up to max entries written), 0 when
+   the stage converged, or -1 when the weight passed DGN_MS_PP_LIST_MAX. */
+int dgn_ms_last_list(int *row, int *bit, int max);
+
+/* Q of every column after the erase of the last post-processed decode, column c bit j at
+   q[DGN_Z * c + j] for c below DGN_KB + MB, inactive columns 0. Returns 1 when the
+   post-processor ran in that decode, else 0 and q is left unchanged. */
+int dgn_ms_last_pp_input(int8_t *q);
 
 /* CHECK-NODE FOLD */
 /* New row state of one check bit, built edge by edge in any order */
