@@ -236,9 +236,10 @@ Submission entry
 ----------------
 
 The entry is 16 little-endian dwords. Reserved bits are ignored, and so are fields the
-opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, CRC, IMGLIST, LLR, NSRC and
-CHECK, an estimate ignores FIRST, LAST, SCHED, CRC, LLR, NSRC and CHECK, a decode ignores NSRC
-and CHECK, and an XOR job ignores SLOT, FIRST, LAST, NIMG, SCHED, PQ and LLR).
+opcode does not use (an encode ignores FIRST, LAST, NIMG, SCHED, PP, CRC, IMGLIST, LLR, NSRC
+and CHECK, an estimate ignores FIRST, LAST, SCHED, PP, CRC, LLR, NSRC and CHECK, a decode
+ignores NSRC and CHECK, and an XOR job ignores SLOT, FIRST, LAST, NIMG, SCHED, PP, PQ and
+LLR).
 
 .. list-table::
    :header-rows: 1
@@ -276,6 +277,11 @@ and CHECK, and an XOR job ignores SLOT, FIRST, LAST, NIMG, SCHED, PQ and LLR).
      - 17:16
      - SCHED
      - Flip threshold schedule, selects ``BF_SCHED0`` to ``BF_SCHED3``
+   * - 1
+     - 20
+     - PP
+     - A decode whose LAST stage is a min-sum stage may run the post-processor
+       (`Post-processor`_)
    * - 1
      - 30:24
      - NSRC
@@ -404,6 +410,10 @@ Completion entry
      - STAGE
      - Last stage run (0 bit flipping, 1 hard min-sum, 2 soft min-sum)
    * - 0
+     - 22
+     - PP
+     - The post-processor ran on the last stage
+   * - 0
      - 31
      - PHASE
      - Phase bit
@@ -427,7 +437,11 @@ Completion entry
    * - 3
      - 23:16
      - ITERATIONS
-     - Iterations of the last stage run
+     - Iterations of the last stage run, with those of its post-processor
+   * - 3
+     - 28:24
+     - PP_WEIGHT
+     - Syndrome weight that started the post-processor, 0 when PP is 0
    * - 0 to 3
      - others
      - 
@@ -462,7 +476,8 @@ and CRC not named in the table are 0.
    * - 1
      - ``UNCORRECTABLE``
      - Untouched
-     - ITERATIONS = the job's cap, SYNDROME = final weight
+     - ITERATIONS = the job's cap (plus the post-processor's iterations), SYNDROME = final
+       weight
    * - 2
      - ``CRC_MISMATCH``
      - Holds the decoded S + M bytes
@@ -522,7 +537,7 @@ throughout, and is fetched once. Each min-sum stage reads its images again from 
   mismatch ends the job as ``CRC_MISMATCH``, with the decoded bytes of that stage in the
   destination, because a further stage would start from the same reads.
 * The completion gives in STAGE the last stage run, and ITERATIONS, CORRECTED and
-  SYNDROME of that stage. An ``ABORTED`` completion gives the stage the job had reached,
+  SYNDROME of that stage, with its post-processor where it ran. An ``ABORTED`` completion gives the stage the job had reached,
   running or queued.
 * Bit flipping uses ``BF_ITER_CAP`` and the schedule selected by SCHED, and min-sum
   uses ``MS_ITER_CAP`` and ``MS_OFFSET``, all as captured at fetch.
@@ -697,6 +712,64 @@ at the cap takes at most cap x 2 x (E + 16 x MB) + 256 cycles from the end of it
 input passes to its response. Input passes and the output and count passes are paced by
 memory. The code view is built while image 0 is read, and any part of that build that
 is not hidden there adds at most 2 x (n_info + MB) + 16 cycles.
+
+Post-processor
+--------------
+
+A min-sum decoder that fails on a trapping set stops with a few unsatisfied checks, and
+more iterations rarely help. The post-processor erases the channel values of the bits
+that take part in those checks and decodes again from the channel, so the other bits
+carry their reads and pull the erased ones back. It runs in the min-sum engine on the
+job's last stage and holds no state between jobs.
+
+Trigger. The post-processor runs when all of these hold:
+
+* the job is a decode with PP set, and the stage is its LAST stage and a min-sum stage,
+* the stage fails at its cap, with final weight w from the cap's check pass,
+* 0 < w <= ``PP_CTRL.WMAX``.
+
+A stage below LAST, a converged stage, a bit-flipping stage, an estimate and an XOR job
+never post-process. ``PP_CTRL.WMAX`` = 0 turns the post-processor off. ``PP_CTRL`` is
+written only while the engine is disabled and idle (`PP_CTRL`_), so every job sees one
+value, and PP is the only post-processor field held with a job.
+
+Steps. The engine runs these after the cap's check pass, bit-exact with the model:
+
+#. List pass. A check pass with no writes records every unsatisfied check (r, i), row r
+   and check bit i in row r's order, in a list of 16 entries. The list then holds
+   exactly the w checks found at the cap. More than 16 cannot occur, because w <= 16.
+#. Re-read. The stage's images are read again and its input passes run as at the
+   start of the stage, so Q[c] holds the channel values and no column has a last writer.
+   The code view is built again and is the same, because the slot cannot change while
+   the job holds its use count.
+#. Erase pass. For each listed (r, i) and each edge (c, s) of row r, bit
+   j = (i + s) mod 256 of column c is set to Q[c][j] = 0, unless it is a shortened bit
+   of the partial column n_info - 1, which keeps +63. Punctured bits are 0 already. The
+   data stays in the column's own order and no last writer is set.
+#. Re-decode. Every row is fresh and no column has a last writer. Iterations t = 1 to
+   ``PP_CTRL.CAP`` run with the update, check pass and termination of `Min-sum path`_.
+
+Outcome. A re-decode that converges completes like a converged stage, as ``OK`` or
+``CRC_MISMATCH``, with its decisions written and CORRECTED counted against image 0. A
+re-decode that fails at ``PP_CTRL.CAP`` completes as ``UNCORRECTABLE`` with the
+destination untouched. The completion has PP = 1 and PP_WEIGHT = w. ITERATIONS is the
+stage's cap plus the re-decode's iterations, so it never exceeds
+``MS_ITER_CAP`` + ``PP_CTRL.CAP``, and SYNDROME is 0 after convergence and the last
+weight found otherwise.
+
+Errors and abort. A read error in the re-read ends the job as ``READ_ERROR`` with the
+destination untouched, and a write error as ``WRITE_ERROR``, as in a stage. An abort is
+taken as in a stage: during the re-read as during input passes, and at the next row
+boundary of the list, erase and decode passes. The job then completes as ``ABORTED``
+with the destination untouched. The wait bound of `Min-sum wait bound`_ applies to the
+re-read as to every min-sum read.
+
+Release bound. A stage that runs the post-processor takes at most
+(cap + ``PP_CTRL.CAP`` + 1) x 2 x (E + 16 x MB) + 512 cycles from the end of its input
+passes to its response, not counting the re-read's input passes, which memory paces.
+This covers the cap's iterations and check passes, the list pass, the erase pass and the
+re-decode's iterations and check passes. The jobs queued behind it in the min-sum queue
+wait that long.
 
 Estimate jobs
 =============
@@ -1201,6 +1274,10 @@ Registers not given a reset value reset to 0.
      - ``MS_OFFSET``
      - RW
      - [3:0] min-sum offset, reset 2
+   * - ``0x07C``
+     - ``PP_CTRL``
+     - RW
+     - [4:0] WMAX, reset 0; [13:8] CAP, reset 30
    * - ``0x080 + 4n``
      - ``BF_SCHEDn``, n = 0 to 3
      - RW
@@ -1241,6 +1318,14 @@ Registers not given a reset value reset to 0.
      - ``STAT_ITERS``
      - RO
      - Sum of ITERATIONS
+   * - ``0x118``
+     - ``STAT_PP_RUNS``
+     - RO
+     - Min-sum results with PP = 1
+   * - ``0x11C``
+     - ``STAT_PP_RESCUES``
+     - RO
+     - Min-sum results with PP = 1 and status ``OK``
    * - ``0x120``
      - ``ERR_ADDR_LO``
      - RO
@@ -1404,6 +1489,26 @@ A write to ``BF_ITER_CAP`` or ``MS_ITER_CAP`` whose cap field (bits 5:0) is 0 fa
 with PSLVERR, whatever the higher bits hold, so 0x40 fails too. ``MS_OFFSET``
 takes any value 0 to 15.
 
+PP_CTRL
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 4:0
+     - WMAX
+     - Largest final weight that starts the post-processor, 0 to 16. 0 turns it off.
+   * - 13:8
+     - CAP
+     - Iteration cap of the re-decode, 1 to 63
+
+A write fails with PSLVERR and changes nothing when ``CTRL.EN`` = 1 or ``STATUS.IDLE`` =
+0, when WMAX is above 16, or when CAP is 0.
+
 Statistics
 ----------
 
@@ -1415,7 +1520,9 @@ is not counted. A job whose completion the engine turns into ``ABORTED`` because
 abort came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR`` and
 ``STAT_CRC_FAIL`` count the results with status ``OK``, ``UNCORRECTABLE`` and
 ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up their CORRECTED and
-ITERATIONS fields. When both decoders hand over a result in the same cycle, both are
+ITERATIONS fields. ``STAT_PP_RUNS`` counts the min-sum results that ran the
+post-processor and ``STAT_PP_RESCUES`` those of them with status ``OK``. When both
+decoders hand over a result in the same cycle, both are
 counted. A ``BAD_DESC`` from the image-list check counts in ``STAT_DECODES`` only. Jobs
 that complete at fetch and XOR jobs are not counted.
 
