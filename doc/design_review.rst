@@ -16,7 +16,11 @@ come from a review of its replacement, which counts every unit's port delays fro
 reference register of the unit. Rows 52 to 55 come from a review of XOR parity recovery
 and the min-sum wait bound. That reviewer also recounted the storage, the spacing of the
 read-modify-write at the smallest sector and the wait bound under the fast-path target
-conditions, and found no fault there.
+conditions, and found no fault there. Rows 56 to 60 come from a review of the error-floor
+post-processor. That reviewer also worked the policy exclusions, punctured bits, the
+scoreboard between the erase pass and the re-decode, the reporting fields, abort, errors
+and reset, the paths of the list extraction and the mask, the fast path and the
+soft-path measurement, and found no fault there.
 
 .. list-table::
    :header-rows: 1
@@ -496,3 +500,52 @@ conditions, and found no fault there.
        drain, with nothing written.
      - test_xor_bad (each kind of bad entry, in the first and a later list beat, each with
        one ``BAD_DESC`` completion and an untouched destination), the min-sum unit test
+   * - 56
+     - An erase pass that rotates the data through the shifter leaves it rotated. A listed
+       check at row 5 bit 10, column 40 on row 5 (shift 17) and row 0 (shift 200): clearing
+       lane 10 in row 5's order writes the column back 17 lanes over, so the re-decode's
+       row 0 puts every bit of the column on the wrong check. At S = 512 and M = 8 a listed
+       check through column 16 also reaches 192 shortened lanes, whose known zeros would
+       become erasures
+     - Serious
+     - The erase works like an input pass, with the data at rotation 0 and no last writer
+       set. The row's check mask is turned into the column's order by the edge's shift and
+       cleared on the shortened lanes of the partial column, and it changes only between
+       rows.
+     - test_pp_limits (a column on two listed rows, and the S = 512, M = 8 frame with a
+       listed check through the partial column), the min-sum unit test
+   * - 57
+     - Capturing the post-processor's limits with each of 64 tags costs 704 bits, and with
+       the list, mask and counters the post-processor took about 1,330 of the 1,545 bits
+       left under the storage limit
+     - Serious
+     - Only the PP flag is held per tag. ``PP_CTRL`` is written only while the engine is
+       disabled and idle, the stage's iteration counter is reused, and the list is about
+       220 bits.
+     - ``make synth`` (storage count with the new rows in the storage table of the
+       architecture), test_pp_errors (a ``PP_CTRL`` write while a job is in flight fails
+       with PSLVERR and changes nothing)
+   * - 58
+     - Fresh marks set only at job start would let an escalated soft stage subtract the
+       hard stage's messages, which it never added
+     - Not a fault
+     - The sequencer already sets every fresh mark at the start of every stage, and it does
+       so again at the start of the re-decode.
+     - test_pp_escalate (an escalated soft stage gives the decisions and iterations of a
+       soft-first job on the same images)
+   * - 59
+     - At rate 0.867 with ``PP_CTRL.CAP`` = 63 the re-decode adds about 70,700 cycles, so a
+       release bound that allowed one more stage was low
+     - Serious
+     - The bound counts the list pass, the erase pass and ``PP_CTRL.CAP`` iterations with
+       their check passes, and a job's iterations never exceed its cap plus
+       ``PP_CTRL.CAP``.
+     - test_pp_bound (``PP_CTRL.CAP`` = 63 on the rate-0.867 code), the release-bound
+       assertion of the min-sum engine
+   * - 60
+     - The list's overflow flag had no defined effect, and ``PP_CTRL.WMAX`` above the list
+       size would start runs with an incomplete list
+     - Minor
+     - The list holds 16 entries, a weight above 16 never starts the post-processor, and a
+       WMAX above 16 fails with PSLVERR.
+     - test_pp_limits (w = 16 runs, w = 17 does not), test_pp_errors (the PSLVERR write)
