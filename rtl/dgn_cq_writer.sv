@@ -191,6 +191,8 @@ module dgn_cq_writer
     cqe.crc         = read_rsp.crc;
     cqe.sq_head     = sq_head_i;
     cqe.iterations  = read_rsp.iterations;
+    cqe.pp          = read_rsp.pp;
+    cqe.pp_weight   = read_rsp.pp_weight;
   end
 
   // WRITE REQUEST AND BEAT
@@ -345,6 +347,7 @@ module dgn_cq_writer
   `DGN_ASSERT(TailInRing_A, tail_q <= cq_size_i || queued == '0)
   `DGN_ASSERT(BeatCarriesCqe_A, wr_beat_valid_o |-> wr_beat_o.last && $countones(wr_beat_o.strb)
                                 == CQE_BYTES)
+  `DGN_ASSERT(PpOnDecodeStage_A, read_valid_q && cqe.pp |-> cqe.stage != STAGE_BF && cqe.status inside {ST_OK, ST_CRC_MISMATCH, ST_UNCORRECTABLE})
   `DGN_COVER(RingFullStall_C, issue_ptr_q != push_ptr_q && ring_full && !halted_i)
   `DGN_COVER(PhaseWrap_C, rsp_ok && tail_q == cq_size_i)
   `DGN_COVER(WriteRetry_C, rewind)
