@@ -18,6 +18,11 @@ module dgn_job_dispatch
     input dgn_fp_cmd_t push_cmd_i,
     input dgn_ms_cmd_t push_ms_cmd_i,  // stage holds FIRST
     input dgn_stage_e  push_last_i,    // STAGE_XOR marks an XOR job
+    input logic        push_pp_i,      // a decode with PP set
+
+    // PP_CTRL, constant while any job is held
+    input logic [PP_WEIGHT_W-1:0] pp_wmax_i,
+    input logic [     ITER_W-1:0] pp_cap_i,
 
     // Job moving to the next stage
     input logic                   esc_valid_i,
@@ -57,6 +62,7 @@ module dgn_job_dispatch
     input  logic                    ms_rsp_fire_i,
     output dgn_stage_e              ms_stage_o,      // stage in flight
     output logic                    ms_more_o,       // its failure goes to the soft stage
+    output logic                    ms_pp_o,         // its command had PP
     output logic        [TAG_W-1:0] ms_tag_o,
 
     output logic [TAGS-1:0] dispatched_o,
@@ -85,7 +91,28 @@ module dgn_job_dispatch
     logic [ITER_W-1:0]                      ms_cap;
     logic [MS_OFFSET_W-1:0]                 ms_offset;
     logic                                   estimate;
+    logic                                   pp;
   } desc_t;
+
+  // Stored word. It fills the register-file slices exactly, so the estimate mark is kept as
+  // LAST = STAGE_XOR to leave room for PP. LAST of an estimate means nothing, and an XOR job
+  // never reaches the fast-path queue, so the mark is read on the fast-path side only.
+  typedef struct packed {
+    logic [SLOT_W-1:0]                      slot;
+    dgn_geom_t                              geom;
+    logic [LINE_W-1:0]                      img0;
+    logic [LINE_W-1:0]                      dst;
+    logic [31:0]                            crc;
+    logic [BF_SCHED_W-1:0]                  thresholds;
+    logic [ITER_W-1:0]                      bf_cap;
+    dgn_stage_e                             last;  // STAGE_XOR on an XOR job and an estimate
+    logic [NIMG_W-1:0]                      nimg;
+    logic [LINE_W-1:0]                      imglist;
+    logic [LLR_ENTRIES-1:0][LLR_CODE_W-1:0] llr;
+    logic [ITER_W-1:0]                      ms_cap;
+    logic [MS_OFFSET_W-1:0]                 ms_offset;
+    logic                                   pp;
+  } store_t;
 
   typedef enum logic [1:0] {
     UNIT_FP  = 2'd0,
@@ -106,7 +133,7 @@ module dgn_job_dispatch
     EST_ABORTED
   } est_state_e;
 
-  localparam int unsigned DESC_W = $bits(desc_t);
+  localparam int unsigned STORE_W = $bits(store_t);
   localparam int unsigned LIST_ENTRIES = IMAGES_MAX - 1;
   localparam int unsigned LIST_IDX_W = $clog2(LIST_ENTRIES);
   localparam int unsigned ENTRY_BITS = 64;
@@ -136,7 +163,7 @@ module dgn_job_dispatch
   logic          [     COUNT_W-1:0] ms_count;
 
   // DESCRIPTOR READ
-  desc_t                            push_desc;
+  store_t                           push_store;
   logic                             fp_slot_free;
   logic                             enc_slot_free;
   logic                             ms_slot_free;
@@ -147,7 +174,8 @@ module dgn_job_dispatch
   logic          [       TAG_W-1:0] read_tag_d;
   logic          [       TAG_W-1:0] read_tag_q;
   logic                             read_soft_q;
-  logic          [      DESC_W-1:0] read_data;
+  logic          [     STORE_W-1:0] read_data;
+  store_t                           read_store;
   desc_t                            read_desc;
   dgn_slot_cfg_t                    read_code;
   logic                             read_fp;
@@ -168,6 +196,7 @@ module dgn_job_dispatch
   dgn_enc_cmd_t                     enc_cmd_q;
   dgn_ms_cmd_t                      ms_cmd_q;
   logic                             ms_more_q;
+  logic                             ms_pp;
   logic                             fp_fire;
   logic                             enc_fire;
   logic                             ms_fire;
@@ -198,6 +227,7 @@ module dgn_job_dispatch
   logic          [       TAG_W-1:0] run_tag_q;
   dgn_stage_e                       run_stage_q;
   logic                             run_more_q;
+  logic                             run_pp_q;
 
   assign fp_push  = push_valid_i && !push_encode_i && !push_ms_i;
   assign enc_push = push_valid_i && push_encode_i;
@@ -263,32 +293,32 @@ module dgn_job_dispatch
 
   // DESCRIPTOR STORE
   always_comb begin
-    push_desc            = '0;
-    push_desc.slot       = push_cmd_i.slot;
-    push_desc.geom       = push_cmd_i.geom;
-    push_desc.img0       = push_cmd_i.img0[AXI_ADDR_W-1:LINE_LSB];
-    push_desc.dst        = push_cmd_i.dst[AXI_ADDR_W-1:LINE_LSB];
-    push_desc.crc        = push_cmd_i.crc;
-    push_desc.thresholds = push_cmd_i.thresholds;
-    push_desc.bf_cap     = push_cmd_i.cap;
-    push_desc.last       = push_last_i;
-    push_desc.nimg       = push_ms_cmd_i.nimg;
-    push_desc.imglist    = push_ms_cmd_i.imglist[AXI_ADDR_W-1:LINE_LSB];
-    push_desc.llr        = push_ms_cmd_i.llr;
-    push_desc.ms_cap     = push_ms_cmd_i.cap;
-    push_desc.ms_offset  = push_ms_cmd_i.offset;
-    push_desc.estimate   = push_cmd_i.estimate;
+    push_store            = '0;
+    push_store.slot       = push_cmd_i.slot;
+    push_store.geom       = push_cmd_i.geom;
+    push_store.img0       = push_cmd_i.img0[AXI_ADDR_W-1:LINE_LSB];
+    push_store.dst        = push_cmd_i.dst[AXI_ADDR_W-1:LINE_LSB];
+    push_store.crc        = push_cmd_i.crc;
+    push_store.thresholds = push_cmd_i.thresholds;
+    push_store.bf_cap     = push_cmd_i.cap;
+    push_store.last       = push_cmd_i.estimate ? STAGE_XOR : push_last_i;
+    push_store.nimg       = push_ms_cmd_i.nimg;
+    push_store.imglist    = push_ms_cmd_i.imglist[AXI_ADDR_W-1:LINE_LSB];
+    push_store.llr        = push_ms_cmd_i.llr;
+    push_store.ms_cap     = push_ms_cmd_i.cap;
+    push_store.ms_offset  = push_ms_cmd_i.offset;
+    push_store.pp         = push_pp_i;
   end
 
   dgn_ram_1r1w #(
       .DEPTH  (TAGS),
-      .WIDTH  (DESC_W),
+      .WIDTH  (STORE_W),
       .TAIL_RF(1)
   ) u_desc_ram (
       .clk_i  (clk_i),
       .we_i   (push_valid_i),
       .waddr_i(push_cmd_i.tag),
-      .wdata_i(push_desc),
+      .wdata_i(push_store),
       .re_i   (read_valid_d),
       .raddr_i(read_tag_d),
       .rdata_o(read_data)
@@ -322,7 +352,28 @@ module dgn_job_dispatch
     end
   end
 
-  assign read_desc = desc_t'(read_data);
+  assign read_store = store_t'(read_data);
+
+  always_comb begin
+    read_desc = '{
+        slot: read_store.slot,
+        geom: read_store.geom,
+        img0: read_store.img0,
+        dst: read_store.dst,
+        crc: read_store.crc,
+        thresholds: read_store.thresholds,
+        bf_cap: read_store.bf_cap,
+        last: read_store.last,
+        nimg: read_store.nimg,
+        imglist: read_store.imglist,
+        llr: read_store.llr,
+        ms_cap: read_store.ms_cap,
+        ms_offset: read_store.ms_offset,
+        estimate: read_unit_q == UNIT_FP && read_store.last == STAGE_XOR,
+        pp: read_store.pp
+    };
+  end
+
   assign read_code = slot_cfg_i[read_desc.slot];
   assign read_xor = read_desc.last == STAGE_XOR;
 
@@ -371,6 +422,7 @@ module dgn_job_dispatch
       ms_busy_q    <= 1'b0;
       run_stage_q  <= STAGE_BF;
       run_more_q   <= 1'b0;
+      run_pp_q     <= 1'b0;
     end else begin
       read_valid_q <= read_valid_d;
       read_unit_q  <= read_unit_d;
@@ -381,6 +433,7 @@ module dgn_job_dispatch
       if (ms_fire) begin
         run_stage_q <= ms_cmd_q.stage;
         run_more_q  <= ms_more_q;
+        run_pp_q    <= ms_cmd_q.pp;
       end
     end
   end
@@ -435,6 +488,9 @@ module dgn_job_dispatch
   // MIN-SUM COMMAND
   // An XOR job gets the fields it uses and zero in the others, PQ included. Its NSRC and
   // CHECK stay in the LLR word of the register and are moved to their fields at the output.
+  // Only the job's LAST stage may post-process, so the hard stage of a soft job does not.
+  assign ms_pp = read_desc.pp && read_desc.last == (read_soft_q ? STAGE_SOFT : STAGE_HARD);
+
   always_comb begin
     ms_next = '{
         tag: read_tag_q,
@@ -452,9 +508,9 @@ module dgn_job_dispatch
         llr: read_desc.llr,
         cap: read_desc.ms_cap,
         offset: read_desc.ms_offset,
-        pp: 1'b0,
-        pp_wmax: '0,
-        pp_cap: '0
+        pp: ms_pp,
+        pp_wmax: pp_wmax_i,
+        pp_cap: pp_cap_i
     };
     if (read_xor) begin
       ms_next.slot    = '0;
@@ -464,6 +520,9 @@ module dgn_job_dispatch
       ms_next.nimg    = '0;
       ms_next.cap     = '0;
       ms_next.offset  = '0;
+      ms_next.pp      = 1'b0;
+      ms_next.pp_wmax = '0;
+      ms_next.pp_cap  = '0;
     end
   end
 
@@ -610,6 +669,7 @@ module dgn_job_dispatch
   assign ms_cmd_valid_o = ms_valid_q && !ms_busy_q;
   assign ms_stage_o = run_stage_q;
   assign ms_more_o = run_more_q;
+  assign ms_pp_o = run_pp_q;
   assign ms_tag_o = run_tag_q;
   assign dispatched_o    = (fp_fire ? TAGS'(1) << fp_cmd_q.tag : '0) |
       (enc_fire ? TAGS'(1) << enc_cmd_q.tag : '0) | (ms_fire ? TAGS'(1) << ms_cmd_q.tag : '0);
@@ -628,6 +688,7 @@ module dgn_job_dispatch
                          push_ms_cmd_i.code, push_ms_cmd_i.geom, push_ms_cmd_i.img0,
                          push_ms_cmd_i.imglist[LINE_LSB-1:0], push_ms_cmd_i.dst,
                          push_ms_cmd_i.crc, push_ms_cmd_i.nsrc, push_ms_cmd_i.check,
+                         push_ms_cmd_i.pp, push_ms_cmd_i.pp_wmax, push_ms_cmd_i.pp_cap,
                          ms_xor_word.rsvd, fp_push_ready, enc_push_ready, ms_push_ready,
                          list_beat_i.last};
 
@@ -654,6 +715,17 @@ module dgn_job_dispatch
   `DGN_ASSERT(
       XorCmdFields_A,
       ms_cmd_valid_o && ms_cmd_o.stage == STAGE_XOR |-> ms_cmd_o.slot == '0 && ms_cmd_o.code == '0 && ms_cmd_o.geom.pq == '0 && ms_cmd_o.nimg == '0 && ms_cmd_o.llr == '0 && ms_cmd_o.cap == '0 && ms_cmd_o.offset == '0 && !ms_more_q)
+  `DGN_ASSERT(MsPpOnLastStage_A,
+              ms_cmd_valid_o && ms_cmd_o.pp |-> ms_cmd_o.stage inside {STAGE_HARD, STAGE_SOFT} && !ms_more_q)
+  `DGN_ASSERT(MsPpRunOnLastStage_A, ms_busy_q && run_pp_q |-> run_stage_q != STAGE_XOR && !run_more_q)
+  `DGN_ASSERT(PpOnlyDecode_A,
+              push_valid_i && push_pp_i |-> !push_encode_i && !push_cmd_i.estimate && push_last_i != STAGE_XOR)
+  `DGN_ASSERT(EstimateOnFastPath_A, push_valid_i && push_cmd_i.estimate |-> !push_encode_i && !push_ms_i)
+  `DGN_ASSERT(FastPathDecodeLast_A,
+              push_valid_i && !push_encode_i && !push_ms_i && !push_cmd_i.estimate |-> push_last_i != STAGE_XOR)
+  `DGN_COVER(MsPpCommand_C, ms_fire && ms_cmd_o.pp)
+  `DGN_COVER(MsPpSoftCommand_C, ms_fire && ms_cmd_o.pp && ms_cmd_o.stage == STAGE_SOFT)
+  `DGN_COVER(MsPpHeldBelowLast_C, read_ms && read_desc.pp && !ms_pp)
   `DGN_COVER(XorAfterStage_C, ms_fire && ms_cmd_q.stage == STAGE_XOR && run_stage_q != STAGE_XOR)
   `DGN_ASSERT(MsRunTag_A,
               ms_busy_q && esc_valid_i && esc_stage_i == STAGE_SOFT |-> esc_tag_i == run_tag_q)

@@ -85,6 +85,7 @@ module dgn_job_engine
   logic            [    NIMG_W-1:0] entry_nimg;
   logic            [    SLOT_W-1:0] entry_slot;
   logic            [           1:0] entry_sched;
+  logic                             entry_pp;
   dgn_geom_t                        entry_geom;
   logic            [AXI_ADDR_W-1:0] entry_img0;
   logic            [AXI_ADDR_W-1:0] entry_dst;
@@ -126,6 +127,7 @@ module dgn_job_engine
   dgn_status_e                      entry_status;
   logic                             entry_ms;  // first stage is min-sum, or an XOR job
   logic                             entry_use;  // takes a slot use count
+  logic                             entry_pp_decode;  // a decode that may post-process
   logic                             now_ready;
   logic                             ms_push_ready;
   logic                             entry_wait;
@@ -144,6 +146,8 @@ module dgn_job_engine
   logic                             ms_rsp_fire;
   dgn_stage_e                       ms_stage;
   logic                             ms_more;
+  logic                             ms_pp;
+  logic                             rsp_pp_valid;  // a min-sum decode result that shows PP
   logic            [     TAG_W-1:0] ms_tag;
   logic                             escalate;
   dgn_stage_e                       esc_stage;
@@ -221,6 +225,7 @@ module dgn_job_engine
       .entry_nimg_o    (entry_nimg),
       .entry_slot_o    (entry_slot),
       .entry_sched_o   (entry_sched),
+      .entry_pp_o      (entry_pp),
       .entry_geom_o    (entry_geom),
       .entry_img0_o    (entry_img0),
       .entry_dst_o     (entry_dst),
@@ -274,6 +279,8 @@ module dgn_job_engine
 
   assign entry_ms = !entry_encode && !entry_estimate && (entry_xor || entry_first != STAGE_BF);
   assign entry_use = !entry_xor;
+  assign entry_pp_decode = entry_pp && !entry_encode && !entry_estimate && !entry_xor &&
+      entry_last != STAGE_BF;
 
   // Allocation waits out the abort cycle, so the entry is matched by the latch instead.
   // An entry completing at once waits for a cycle without a unit response or an estimate
@@ -367,6 +374,9 @@ module dgn_job_engine
       .push_cmd_i       (job_cmd),
       .push_ms_cmd_i    (job_ms_cmd),
       .push_last_i      (entry_xor ? STAGE_XOR : dgn_stage_e'(entry_last)),
+      .push_pp_i        (entry_pp_decode),
+      .pp_wmax_i        (cfg_i.pp_wmax),
+      .pp_cap_i         (cfg_i.pp_cap),
       .esc_valid_i      (escalate),
       .esc_tag_i        (rsp.tag),
       .esc_stage_i      (esc_stage),
@@ -394,6 +404,7 @@ module dgn_job_engine
       .ms_rsp_fire_i    (ms_rsp_fire),
       .ms_stage_o       (ms_stage),
       .ms_more_o        (ms_more),
+      .ms_pp_o          (ms_pp),
       .ms_tag_o         (ms_tag),
       .dispatched_o     (dispatched),
       .queued_o         (queued)
@@ -437,6 +448,11 @@ module dgn_job_engine
   assign commit_valid = (rsp_valid && !escalate) || est_take;
   assign commit_tag = rsp_valid ? rsp.tag : est_done_tag;
 
+  // PP and PP_WEIGHT are reported only by a post-processing decode stage that ends as OK,
+  // CRC_MISMATCH or UNCORRECTABLE. Other responses leave them 0, as the abort below does.
+  assign rsp_pp_valid = rsp_from_ms && ms_stage != STAGE_XOR && ms_pp &&
+      rsp.status inside {ST_OK, ST_CRC_MISMATCH, ST_UNCORRECTABLE};
+
   // COMMIT
   // One finished job enters the completion queue a cycle: a unit response, then fetch.
   always_comb begin
@@ -454,6 +470,10 @@ module dgn_job_engine
         push_rsp.synd_weight = rsp.synd_weight;
       end else begin
         push_rsp = rsp;
+        if (!(rsp_pp_valid && rsp.pp)) begin
+          push_rsp.pp        = 1'b0;
+          push_rsp.pp_weight = '0;
+        end
       end
       if (commit_aborted) begin
         push_rsp        = '0;
@@ -594,6 +614,13 @@ module dgn_job_engine
   `DGN_ASSERT(XorCommitRunning_A, ms_xor_commit_i |-> ms_stage == STAGE_XOR && !ms_rsp_valid_i)
   `DGN_ASSERT(XorNoUseCount_A, alloc && entry_xor |-> !use_inc_valid_o)
   `DGN_ASSERT(XorNoEscalation_A, escalate |-> !(rsp_from_ms && ms_stage == STAGE_XOR))
+  `DGN_ASSERT(PpOnlyFromDecodeStage_A,
+              push_valid && push_rsp.pp |-> commit_valid && !commit_aborted && rsp_from_ms && ms_stage inside {STAGE_HARD, STAGE_SOFT} && !ms_more)
+  `DGN_ASSERT(PpWeightOnlyWithPp_A, push_valid && !push_rsp.pp |-> push_rsp.pp_weight == '0)
+  `DGN_ASSERT(MsPpOnlyWhenAsked_A, ms_rsp_valid_i && ms_rsp_i.pp |-> ms_pp)
+  `DGN_COVER(PpCompletion_C, push_valid && push_rsp.pp)
+  `DGN_COVER(PpCompletionOk_C, push_valid && push_rsp.pp && push_rsp.status == ST_OK)
+  `DGN_COVER(PpAbortedAtCommit_C, commit_valid && commit_aborted && rsp_pp_valid && rsp.pp)
   `DGN_COVER(XorEntryWaitsForQueue_C, entry_valid && !entry_now && entry_xor && !ms_push_ready)
   `DGN_COVER(XorCommitWithAbort_C, ms_xor_commit_i && abort_valid_i)
   `DGN_COVER(XorCommitWithResponse_C, ms_xor_commit_i && commit_valid)

@@ -41,6 +41,7 @@ module dgn_sq_fetch
     output logic      [    NIMG_W-1:0] entry_nimg_o,
     output logic      [    SLOT_W-1:0] entry_slot_o,
     output logic      [           1:0] entry_sched_o,
+    output logic                       entry_pp_o,
     output dgn_geom_t                  entry_geom_o,
     output logic      [AXI_ADDR_W-1:0] entry_img0_o,
     output logic      [AXI_ADDR_W-1:0] entry_dst_o,
@@ -402,6 +403,7 @@ module dgn_sq_fetch
   assign entry_nimg_o     = s3_q.nimg;
   assign entry_slot_o     = s3_q.slot;
   assign entry_sched_o    = s3_q.sched;
+  assign entry_pp_o       = s3_q.pp;
   assign entry_geom_o     = '{size: s3_q.size, mq: s3_q.mq, pq: s3_q.pq};
   assign entry_img0_o     = s3_q.img0[AXI_ADDR_W-1:0];
   assign entry_dst_o      = s3_q.dst[AXI_ADDR_W-1:0];
@@ -429,7 +431,7 @@ module dgn_sq_fetch
   assign unused_fields = ^{s3_q.dw15, s3_q.dw14, s3_q.dw13, s3_q.dw12, s3_q.dw11,
                            s3_q.dst[63:AXI_ADDR_W], s3_q.imglist[63:AXI_ADDR_W],
                            s3_q.img0[63:AXI_ADDR_W], s3_q.dw2_rsvd, s3_q.dw2_rsvd_b,
-                           s3_q.check, s3_q.nsrc, s3_q.dw1_rsvd_c, s3_q.dw1_rsvd_b,
+                           s3_q.check, s3_q.nsrc, s3_q.dw1_rsvd_d, s3_q.dw1_rsvd_c, s3_q.dw1_rsvd_b,
                            s3_q.dw1_rsvd_a2, s3_q.dw1_rsvd_a1, s3_q.dw1_rsvd_a0, s3_q.dw0_rsvd,
                            rd_beat_i.last};
 

@@ -138,6 +138,14 @@ module tb_job_engine;
   bit xor_commit_hold;  // the min-sum model holds an XOR job before its output pass
   bit xor_rsp_hold;  // and its answer after the output pass has begun
 
+  // Post-processor flags seen on commands and completions
+  int pp_cmds_hard;
+  int pp_cmds_soft;
+  int pp_cmds_below_last;  // stages of a PP decode below its LAST stage
+  int pp_cpl;
+  int pp_cpl_ok;
+  int pp_cpl_masked;  // PP answered with a status that does not show it
+
   // SCOREBOARD
   // Each decode draws the outcome of every stage at submission. The completion is the
   // outcome of the first stage from FIRST that does not fail, or of LAST.
@@ -336,6 +344,7 @@ module tb_job_engine;
     d.img0   = 64'(IMG_BASE + (AXI_ADDR_W'(cid) << 16));
     d.dst    = 64'(DST_BASE + (AXI_ADDR_W'(cid) << 16));
     d.llr    = $urandom();
+    d.pp     = 1'($urandom_range(1));
     d.dw11   = $urandom();  // reserved dwords are ignored
     if (kind == K_MIN_SUM) begin
       d.first = 2'($urandom_range(2, 1));
@@ -536,6 +545,7 @@ module tb_job_engine;
     d.sched  = 2'($urandom_range(3));
     d.pq     = 6'($urandom_range(63));
     d.llr    = $urandom();
+    d.pp     = 1'($urandom_range(1));
     d.dw11   = $urandom();
     d.size   = 3'($urandom_range(7));
     d.mq     = 4'($urandom_range(MQ_MAX));
@@ -672,6 +682,22 @@ module tb_job_engine;
     return int'(d.last);
   endfunction
 
+  // A decode with PP post-processes on its LAST stage when that is a min-sum stage
+  function automatic bit stage_pp(int cid, int stage);
+    dgn_sqe_t d;
+    d = desc_by_cid[cid];
+    return d.opcode == OP_DECODE && d.pp && stage != 0 && stage == int'(d.last);
+  endfunction
+
+  // Whether the model's post-processor starts on a stage that may run it, and its weight
+  function automatic bit pp_started(int cid, int stage);
+    return (cid * 5 + stage) % 4 != 0;
+  endfunction
+
+  function automatic logic [PP_WEIGHT_W-1:0] pp_weight_of(int cid);
+    return PP_WEIGHT_W'(1 + cid % PP_LIST);
+  endfunction
+
   function automatic dgn_job_rsp_t unit_rsp(logic [TAG_W-1:0] tag, int cid, bit encode,
                                             int stage);
     dgn_job_rsp_t r;
@@ -683,6 +709,12 @@ module tb_job_engine;
       r.corrected   = encode ? 16'd0 : 16'(cid * 3 + stage);
       r.synd_weight = encode ? 13'd0 : 13'(cid + 1000 * stage);
       r.crc         = {16'(cid), 14'(~cid), 2'(stage)};
+    end
+    // The model flags PP on every status of a post-processing stage, read and write errors
+    // of the re-read included, and the completion must show it on three of them only.
+    if (!encode && stage_pp(cid, stage) && pp_started(cid, stage)) begin
+      r.pp        = 1'b1;
+      r.pp_weight = pp_weight_of(cid);
     end
     return r;
   endfunction
@@ -904,10 +936,21 @@ module tb_job_engine;
     end else begin
       r = unit_rsp('0, cid, encode, expect_stage[cid]);
     end
+    if (r.pp && !(dgn_status_e'(status) inside {ST_OK, ST_CRC_MISMATCH, ST_UNCORRECTABLE})) begin
+      r.pp        = 1'b0;
+      r.pp_weight = '0;
+      pp_cpl_masked++;
+    end
     if (cqe.iterations != r.iterations || cqe.corrected != r.corrected ||
         cqe.synd_weight != r.synd_weight || cqe.crc != r.crc) begin
       fail($sformatf("CID %0d result fields differ", cid));
     end
+    if (cqe.pp != r.pp || cqe.pp_weight != r.pp_weight) begin
+      fail($sformatf("CID %0d status %0d stage %0d: PP %0d weight %0d, expected %0d and %0d", cid,
+                     status, cqe.stage, cqe.pp, cqe.pp_weight, r.pp, r.pp_weight));
+    end
+    if (cqe.pp) pp_cpl++;
+    if (cqe.pp && status == ST_OK) pp_cpl_ok++;
     if (status == ST_READ_ERROR || status == ST_WRITE_ERROR) data_err_expected++;
 
     // Completions of one source keep submission order
@@ -1354,6 +1397,7 @@ module tb_job_engine;
   // MIN-SUM ENGINE MODEL
   // One stage at a time: the command is taken only while no stage runs.
   unit_job_t ms_job;
+  bit        ms_job_pp;  // its command asked for the post-processor
   bit        ms_job_valid;
   int        ms_job_stage;
   int        ms_accepted[STAGES+1];  // STAGE_XOR last
@@ -1407,6 +1451,17 @@ module tb_job_engine;
         (d.nimg > 3'd1 && ms_cmd.imglist != d.imglist[AXI_ADDR_W-1:0])) begin
       fail($sformatf("min-sum parameters of CID %0d differ", cid));
     end
+    if (ms_cmd.pp != stage_pp(cid, int'(ms_cmd.stage))) begin
+      fail($sformatf("CID %0d stage %0d (LAST %0d, PP %0d): command PP %0d", cid, ms_cmd.stage,
+                     d.last, d.pp, ms_cmd.pp));
+    end
+    if (ms_cmd.pp_wmax != cfg.pp_wmax || ms_cmd.pp_cap != cfg.pp_cap) begin
+      fail($sformatf("CID %0d: PP_CTRL %0d/%0d in the command, %0d/%0d in the register", cid,
+                     ms_cmd.pp_wmax, ms_cmd.pp_cap, cfg.pp_wmax, cfg.pp_cap));
+    end
+    if (ms_cmd.pp && ms_cmd.stage == STAGE_HARD) pp_cmds_hard++;
+    if (ms_cmd.pp && ms_cmd.stage == STAGE_SOFT) pp_cmds_soft++;
+    if (d.pp && d.opcode == OP_DECODE && int'(ms_cmd.stage) < int'(d.last)) pp_cmds_below_last++;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -1430,6 +1485,7 @@ module tb_job_engine;
         if (ms_job_valid) fail("second min-sum stage handed over before the first answered");
         xor_held = 1'b0;
         ms_job.tag = ms_cmd.tag;
+        ms_job_pp = ms_cmd.pp;
         check_ms_cmd(ms_job.cid);
         ms_job.wait_cycles = $urandom_range(unit_delay_max);
         if (ms_cmd.stage == STAGE_XOR) ms_job.wait_cycles += XOR_READ_MIN;
@@ -1479,8 +1535,14 @@ module tb_job_engine;
         if (ms_job.wait_cycles > 0 && !ms_job.aborted) begin
           ms_job.wait_cycles--;
         end else begin
+          dgn_job_rsp_t answer;
+          answer = unit_rsp(ms_job.tag, ms_job.cid, 1'b0, ms_job_stage);
+          if (!ms_job_pp) begin
+            answer.pp        = 1'b0;
+            answer.pp_weight = '0;
+          end
           ms_rsp_valid <= 1'b1;
-          ms_rsp <= unit_rsp(ms_job.tag, ms_job.cid, 1'b0, ms_job_stage);
+          ms_rsp <= answer;
           if (ms_job.aborted && !ignore_abort) begin
             ms_rsp <= '{tag: ms_job.tag, status: ST_ABORTED, default: '0};
           end else begin
@@ -1850,6 +1912,8 @@ module tb_job_engine;
     cfg.bf_cap  = 6'd20;
     cfg.ms_cap  = 6'd30;
     cfg.sched   = {BF_SCHED3_RESET, BF_SCHED2_RESET, BF_SCHED1_RESET, BF_SCHED0_RESET};
+    cfg.pp_wmax = PP_WEIGHT_W'($urandom_range(PP_LIST));
+    cfg.pp_cap  = ITER_W'($urandom_range(63, 1));
     rst_n       = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1867,6 +1931,10 @@ module tb_job_engine;
     if (ms_accepted[STAGE_HARD] == 0 || ms_accepted[STAGE_SOFT] == 0) begin
       fail("mixed: min-sum stages not exercised");
     end
+
+    // PP_CTRL changes only while the engine is idle
+    cfg.pp_wmax <= PP_WEIGHT_W'($urandom_range(PP_LIST));
+    cfg.pp_cap  <= ITER_W'($urandom_range(63, 1));
 
     // Estimates of every kind beside decodes and encodes
     est_pct = 70;
@@ -2730,6 +2798,14 @@ module tb_job_engine;
     if (est_estimated == 0 || est_list_errors == 0 || est_entry_bad == 0 ||
         list_behind_fetch == 0) begin
       fail("estimates: a kind of outcome never occurred");
+    end
+    $display("post-processor: %0d hard and %0d soft commands with PP, %0d stages below LAST,",
+             pp_cmds_hard, pp_cmds_soft, pp_cmds_below_last);
+    $display("  %0d completions with PP (%0d OK), %0d PP answers not shown", pp_cpl, pp_cpl_ok,
+             pp_cpl_masked);
+    if (pp_cmds_hard == 0 || pp_cmds_soft == 0 || pp_cmds_below_last == 0 || pp_cpl == 0 ||
+        pp_cpl_ok == 0 || pp_cpl_masked == 0) begin
+      fail("post-processor: a kind of command or completion never occurred");
     end
     if (errors == 0) $display("PASS tb_job_engine seed %0d", seed);
     else $error("FAIL tb_job_engine: %0d errors", errors);
