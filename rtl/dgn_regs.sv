@@ -52,6 +52,13 @@ module dgn_regs
   localparam int unsigned ERR_COUNT_W = 32;
   localparam logic [3:0] FULL_STRB = 4'hF;
 
+  // PP_CTRL and its statistics
+  localparam logic [15:0] REG_PP_CTRL = 16'h007C;
+  localparam logic [15:0] REG_STAT_PP_RUNS = 16'h0118;
+  localparam logic [15:0] REG_STAT_PP_RESCUES = 16'h011C;
+  localparam int unsigned PP_CTRL_WMAX_LSB = 0;
+  localparam int unsigned PP_CTRL_CAP_LSB = 8;
+
   typedef enum logic {
     APB_IDLE,
     APB_TABLE
@@ -99,6 +106,10 @@ module dgn_regs
   logic [3:0] ms_offset_q;
   logic [BF_SCHEDS-1:0][BF_SCHED_W-1:0] sched_d;
   logic [BF_SCHEDS-1:0][BF_SCHED_W-1:0] sched_q;
+  logic [PP_WEIGHT_W-1:0] pp_wmax_d;
+  logic [PP_WEIGHT_W-1:0] pp_wmax_q;
+  logic [ITER_W-1:0] pp_cap_d;
+  logic [ITER_W-1:0] pp_cap_q;
 
   logic [IRQ_CAUSES-1:0] irq_status_d;
   logic [IRQ_CAUSES-1:0] irq_status_q;
@@ -133,6 +144,11 @@ module dgn_regs
   logic idle_all;
   logic strb_ok;
   logic abort_blocked;
+  logic [PP_WEIGHT_W-1:0] pp_wmax_write;
+  logic [ITER_W-1:0] pp_cap_write;
+  logic pp_ctrl_busy;
+  logic pp_wmax_bad;
+  logic pp_cap_bad;
 
   assign setup = psel_i && !penable_i && (apb_state_q == APB_IDLE);
   assign idle_all = eng_status_i.idle && axi_idle_i;
@@ -141,6 +157,13 @@ module dgn_regs
   // The engine may take a cycle or more to show PENDING, so an accepted abort blocks the
   // next one until the engine reports a decision or PENDING.
   assign abort_blocked = eng_status_i.abort_pending || (abort_busy_q && !eng_events_i.abort_done);
+
+  // PP_CTRL is written only while the engine is disabled and idle, so every job sees one value
+  assign pp_wmax_write = pwdata_i[PP_CTRL_WMAX_LSB+:PP_WEIGHT_W];
+  assign pp_cap_write = pwdata_i[PP_CTRL_CAP_LSB+:ITER_W];
+  assign pp_ctrl_busy = ctrl_en_q || !idle_all;
+  assign pp_wmax_bad = pp_wmax_write > PP_WEIGHT_W'(PP_LIST);
+  assign pp_cap_bad = pp_cap_write == '0;
 
   // ADDRESS DECODE
   logic aligned;
@@ -284,6 +307,11 @@ module dgn_regs
         REG_MS_OFFSET: begin
           read_data[3:0] = ms_offset_q;
         end
+        REG_PP_CTRL: begin
+          read_data[PP_CTRL_WMAX_LSB+:PP_WEIGHT_W] = pp_wmax_q;
+          read_data[PP_CTRL_CAP_LSB+:ITER_W] = pp_cap_q;
+          field_err = pp_ctrl_busy || pp_wmax_bad || pp_cap_bad;
+        end
         REG_STAT_DECODES: begin
           read_only = 1'b1;
           read_data = stats_i.decodes;
@@ -307,6 +335,14 @@ module dgn_regs
         REG_STAT_ITERS: begin
           read_only = 1'b1;
           read_data = stats_i.iters;
+        end
+        REG_STAT_PP_RUNS: begin
+          read_only = 1'b1;
+          read_data = stats_i.pp_runs;
+        end
+        REG_STAT_PP_RESCUES: begin
+          read_only = 1'b1;
+          read_data = stats_i.pp_rescues;
         end
         REG_ERR_ADDR_LO: begin
           read_only = 1'b1;
@@ -389,6 +425,8 @@ module dgn_regs
     bf_cap_d      = bf_cap_q;
     ms_cap_d      = ms_cap_q;
     ms_offset_d   = ms_offset_q;
+    pp_wmax_d     = pp_wmax_q;
+    pp_cap_d      = pp_cap_q;
     sched_d       = sched_q;
     irq_enable_d  = irq_enable_q;
     abort_valid_d = 1'b0;
@@ -425,6 +463,10 @@ module dgn_regs
         REG_BF_ITER_CAP: bf_cap_d = pwdata_i[ITER_W-1:0];
         REG_MS_ITER_CAP: ms_cap_d = pwdata_i[ITER_W-1:0];
         REG_MS_OFFSET: ms_offset_d = pwdata_i[3:0];
+        REG_PP_CTRL: begin
+          pp_wmax_d = pp_wmax_write;
+          pp_cap_d  = pp_cap_write;
+        end
         default: begin
         end
       endcase
@@ -518,6 +560,8 @@ module dgn_regs
       bf_cap_q       <= BF_ITER_CAP_RESET;
       ms_cap_q       <= MS_ITER_CAP_RESET;
       ms_offset_q    <= MS_OFFSET_RESET;
+      pp_wmax_q      <= PP_WMAX_RESET;
+      pp_cap_q       <= PP_CAP_RESET;
       sched_q        <= {BF_SCHED3_RESET, BF_SCHED2_RESET, BF_SCHED1_RESET, BF_SCHED0_RESET};
       irq_status_q   <= '0;
       irq_enable_q   <= '0;
@@ -552,6 +596,8 @@ module dgn_regs
       bf_cap_q       <= bf_cap_d;
       ms_cap_q       <= ms_cap_d;
       ms_offset_q    <= ms_offset_d;
+      pp_wmax_q      <= pp_wmax_d;
+      pp_cap_q       <= pp_cap_d;
       sched_q        <= sched_d;
       irq_status_q   <= irq_status_d;
       irq_enable_q   <= irq_enable_d;
@@ -595,6 +641,8 @@ module dgn_regs
     cfg_o.ms_cap    = ms_cap_q;
     cfg_o.ms_offset = ms_offset_q;
     cfg_o.sched     = sched_q;
+    cfg_o.pp_wmax   = pp_wmax_q;
+    cfg_o.pp_cap    = pp_cap_q;
   end
 
   // PPROT carries no meaning for this block.
@@ -643,6 +691,19 @@ module dgn_regs
   `DGN_ASSERT(TailInRing_A, $rose(cfg_o.en) |-> (cfg_o.sq_tail == '0 && cfg_o.cq_head == '0))
   `DGN_ASSERT(BfCapNonZero_A, bf_cap_q != '0)
   `DGN_ASSERT(MsCapNonZero_A, ms_cap_q != '0)
+
+  `DGN_ASSERT(PpCtrlWhileIdle_A,
+              (pp_wmax_d != pp_wmax_q || pp_cap_d != pp_cap_q) |-> !ctrl_en_q && idle_all)
+  `DGN_ASSERT(PpWmaxInRange_A, pp_wmax_q <= PP_WEIGHT_W'(PP_LIST))
+  `DGN_ASSERT(PpCapNonZero_A, pp_cap_q != '0)
+
+  `DGN_COVER(PpCtrlWritten_C, write_ok && paddr_i == REG_PP_CTRL)
+  `DGN_COVER(PpCtrlRefusedEnabled_C, reg_write && paddr_i == REG_PP_CTRL && ctrl_en_q)
+  `DGN_COVER(PpCtrlRefusedBusy_C, reg_write && paddr_i == REG_PP_CTRL && !ctrl_en_q && !idle_all)
+  `DGN_COVER(PpCtrlRefusedWmax_C,
+             reg_write && paddr_i == REG_PP_CTRL && !pp_ctrl_busy && pp_wmax_bad && !pp_cap_bad)
+  `DGN_COVER(PpCtrlRefusedCap_C,
+             reg_write && paddr_i == REG_PP_CTRL && !pp_ctrl_busy && !pp_wmax_bad && pp_cap_bad)
 
   `DGN_COVER(TableWait_C, (apb_state_q == APB_TABLE) && !ct_rsp_valid_i)
   `DGN_COVER(WriteRefused_C, pready_o && pslverr_o && pwrite_i)

@@ -9,6 +9,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 PKG = ROOT / "rtl" / "dgn_pkg.sv"
+REGS = ROOT / "rtl" / "dgn_regs.sv"
 HEADER = ROOT / "sw" / "dgn_regs.h"
 
 ENUMS = ("dgn_opcode_e", "dgn_stage_e", "dgn_status_e", "dgn_slot_err_e")
@@ -52,20 +53,51 @@ def evaluate(expr, env):
         if (isinstance(node, ast.Call) and isinstance(node.func, ast.Name)
                 and node.func.id == "clog2" and len(node.args) == 1):
             return max(walk(node.args[0]) - 1, 0).bit_length()
+        if (isinstance(node, ast.Call) and isinstance(node.func, ast.Name)
+                and node.func.id == "cast" and len(node.args) == 2):
+            return walk(node.args[1]) & ((1 << walk(node.args[0])) - 1)
         raise ValueError(ast.dump(node))
 
     expr = SIZED.sub(lambda m: str(literal(m)[1]), expr).replace("$clog2(", "clog2(")
+    # A width cast W'(x) and the fill '0
+    expr = re.sub(r"(\w+)\s*'\s*\(", r"cast(\1, ", expr)
+    expr = re.sub(r"(?<![\w)])'0\b", "0", expr)
     return walk(ast.parse(expr, mode="eval").body)
 
 
-def parse_package():
-    text = re.sub(r"//[^\n]*", "", re.sub(r"/\*.*?\*/", " ", PKG.read_text(), flags=re.S))
-    params = {}
+def strip_comments(path):
+    return re.sub(r"//[^\n]*", "", re.sub(r"/\*.*?\*/", " ", path.read_text(), flags=re.S))
+
+
+def localparams(text, env):
+    found = {}
     for name, expr in re.findall(r"localparam\b[^=;]*?\b(\w+)\s*=\s*([^;]*);", text):
         try:
-            params[name] = evaluate(expr, params)
+            found[name] = evaluate(expr, {**env, **found})
         except (ValueError, SyntaxError, KeyError, AttributeError) as error:
             print(f"note  localparam {name} not evaluated ({error})")
+    return found
+
+
+def register_file_params(params, failures):
+    """Offsets (REG_*) and field positions (*_LSB, *_BIT of a register) that the register
+    file declares itself, merged into the package's."""
+    found = localparams(strip_comments(REGS), params)
+    registers = [n[4:] for n in found if n.startswith("REG_")]
+    for name, value in found.items():
+        own = name.startswith("REG_") or (
+            name.endswith(("_LSB", "_BIT")) and any(name.startswith(r + "_") for r in registers))
+        if not own:
+            continue
+        if name in params and params[name] != value:
+            failures.append(f"{name} is 0x{params[name]:X} in the package and 0x{value:X} in "
+                            f"{REGS.name}")
+        params[name] = value
+
+
+def parse_package():
+    text = strip_comments(PKG)
+    params = localparams(text, {})
 
     enums = {}
     widths = {}
@@ -129,6 +161,8 @@ def main():
     args = parser.parse_args()
 
     params, enums, widths, structs = parse_package()
+    failures = []
+    register_file_params(params, failures)
     objects = []
     functions = []
     for name, call, body in re.findall(r"^\s*#\s*define\s+(DGN_\w+)(\()?(.*)$", HEADER.read_text(), re.M):
@@ -170,8 +204,9 @@ def main():
         ("ERR_INFO_CLIENT", structs["dgn_axi_err_t"], "client"))}
     width.update(ABORT_CID=params["CID_W"], ERR_INFO_CID=params["CID_W"],
                  SLOT_ERR=widths["dgn_slot_err_e"], SQ_BASE_LO=32 - params["SQ_BASE_LO_LSB"],
-                 CQ_BASE_LO=32 - params["CQ_BASE_LO_LSB"])
-    failures = []
+                 CQ_BASE_LO=32 - params["CQ_BASE_LO_LSB"],
+                 PP_CTRL_WMAX=structs["dgn_cfg_t"]["pp_wmax"][1],
+                 PP_CTRL_CAP=structs["dgn_cfg_t"]["pp_cap"][1])
     for name in sorted(n for n in params if n.endswith(("_BIT", "_LSB"))):
         stem = name.rsplit("_", 1)[0]
         if name.endswith("_BIT") or stem in width:

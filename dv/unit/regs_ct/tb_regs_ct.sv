@@ -561,6 +561,12 @@ module tb_regs_ct;
     expect_reset_table();
   endtask
 
+  // PP_CTRL and its counters, at the offsets of the specification
+  localparam logic [APB_ADDR_W-1:0] PP_CTRL_ADDR = 16'h007C;
+  localparam logic [APB_ADDR_W-1:0] STAT_PP_RUNS_ADDR = 16'h0118;
+  localparam logic [APB_ADDR_W-1:0] STAT_PP_RESCUES_ADDR = 16'h011C;
+  localparam int STAT_REGS = 8;  // STAT_DECODES to STAT_PP_RESCUES
+
   // TESTS
   task automatic test_reset_values();
     rd_check(REG_VERSION, VERSION_VALUE);
@@ -593,13 +599,16 @@ module tb_regs_ct;
       rd_check(APB_ADDR_W'(REG_SLOT_STATUS0 + 4 * s), 32'h0);
       rd_check(APB_ADDR_W'(REG_SLOT_CFG0 + 4 * s), cfg_word(exp_mb[s], exp_m[s], exp_x[s]));
     end
-    for (int r = 0; r < 6; r++) rd_check(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'h0);
+    for (int r = 0; r < STAT_REGS; r++) rd_check(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'h0);
+    rd_check(PP_CTRL_ADDR, 32'(PP_CAP_RESET) << 8);
     rd_check(REG_ERR_ADDR_LO, 32'h0);
     rd_check(REG_ERR_ADDR_HI, 32'h0);
     rd_check(REG_ERR_INFO, 32'h0);
     rd_check(REG_ERR_COUNT, 32'h0);
     check(cfg.bf_cap == 6'd20 && cfg.ms_cap == 6'd30 && cfg.ms_offset == 4'd2 && !cfg.en,
           "cfg_o reset values");
+    check(cfg.pp_wmax == 5'd0 && cfg.pp_cap == 6'd30, $sformatf(
+          "cfg_o PP_CTRL after reset: WMAX %0d CAP %0d, want 0 and 30", cfg.pp_wmax, cfg.pp_cap));
     check(cfg.sched == {BF_SCHED3_RESET, BF_SCHED2_RESET, BF_SCHED1_RESET, BF_SCHED0_RESET},
           "cfg_o schedules after reset");
 
@@ -725,7 +734,7 @@ module tb_regs_ct;
     wr(REG_CQ_TAIL, 32'h1, 1'b1);
     wr(REG_ABORT_STATUS, 32'h1, 1'b1);
     wr(REG_SLOT_STATUS0 + 16'h4, 32'h1, 1'b1);
-    for (int r = 0; r < 6; r++) wr(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'h1, 1'b1);
+    for (int r = 0; r < STAT_REGS; r++) wr(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'h1, 1'b1);
     for (int r = 0; r < 4; r++) wr(APB_ADDR_W'(REG_ERR_ADDR_LO + 4 * r), 32'h1, 1'b1);
     check(n_abort == 0, "write to ABORT_STATUS started an abort");
 
@@ -946,9 +955,13 @@ module tb_regs_ct;
         uncorr: 32'd13,
         crc_fail: 32'd14,
         bits: 32'd15,
-        iters: 32'd16
+        iters: 32'd16,
+        pp_runs: 32'd17,
+        pp_rescues: 32'd18
     };
-    for (int r = 0; r < 6; r++) rd_check(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'(11 + r));
+    for (int r = 0; r < STAT_REGS; r++) begin
+      rd_check(APB_ADDR_W'(REG_STAT_DECODES + 4 * r), 32'(11 + r));
+    end
     stats = '0;
     wr(REG_CTRL, 32'h4, 1'b0);
     rd_check(REG_ERR_COUNT, 32'h0);
@@ -1509,6 +1522,119 @@ module tb_regs_ct;
              stream_cycle);
   endtask
 
+  // PP_CTRL: WMAX 0 to 16, CAP 1 to 63, written only while disabled and idle
+  int pp_refused[4];  // enabled, busy, WMAX, CAP
+
+  function automatic logic [31:0] pp_word(input int wmax, input int cap);
+    return (32'(cap) << 8) | 32'(wmax);
+  endfunction
+
+  task automatic pp_check_held(input int wmax, input int cap, input string what);
+    rd_check(PP_CTRL_ADDR, pp_word(wmax, cap));
+    check(int'(cfg.pp_wmax) == wmax && int'(cfg.pp_cap) == cap, $sformatf(
+          "%s: cfg_o WMAX %0d CAP %0d, want %0d and %0d", what, cfg.pp_wmax, cfg.pp_cap, wmax,
+          cap));
+  endtask
+
+  task automatic test_pp_ctrl();
+    int wmax;
+    int cap;
+    logic [31:0] data;
+    bit err;
+
+    // Reserved bits are ignored, both limits are taken
+    wr(PP_CTRL_ADDR, 32'hFFFF_C7E3, 1'b0);
+    pp_check_held(3, 7, "reserved bits");
+    wr(PP_CTRL_ADDR, pp_word(16, 63), 1'b0);
+    pp_check_held(16, 63, "WMAX 16, CAP 63");
+    wr(PP_CTRL_ADDR, pp_word(0, 1), 1'b0);
+    pp_check_held(0, 1, "WMAX 0, CAP 1");
+    wr(PP_CTRL_ADDR, pp_word(9, 30), 1'b0);
+    pp_check_held(9, 30, "WMAX 9, CAP 30");
+
+    // Each reason alone fails the write with PSLVERR and changes nothing
+    wr(PP_CTRL_ADDR, pp_word(17, 20), 1'b1);
+    pp_check_held(9, 30, "WMAX 17");
+    wr(PP_CTRL_ADDR, pp_word(31, 20), 1'b1);
+    pp_check_held(9, 30, "WMAX 31");
+    wr(PP_CTRL_ADDR, pp_word(4, 0), 1'b1);
+    pp_check_held(9, 30, "CAP 0");
+    wr(PP_CTRL_ADDR, 32'h0000_C004, 1'b1);  // CAP field 0, bits 15:14 set
+    pp_check_held(9, 30, "CAP field 0");
+    wr(REG_CTRL, 32'h1, 1'b0);
+    wr(PP_CTRL_ADDR, pp_word(4, 20), 1'b1);
+    pp_check_held(9, 30, "CTRL.EN = 1");
+    wr(REG_CTRL, 32'h0, 1'b0);
+    eng_status.idle = 1'b0;
+    wr(PP_CTRL_ADDR, pp_word(4, 20), 1'b1);
+    pp_check_held(9, 30, "engine busy");
+    eng_status.idle = 1'b1;
+    axi_idle = 1'b0;
+    wr(PP_CTRL_ADDR, pp_word(4, 20), 1'b1);
+    pp_check_held(9, 30, "AXI busy");
+    axi_idle = 1'b1;
+    apb_access(PP_CTRL_ADDR, 1'b1, pp_word(4, 20), 4'h3, data, err);
+    check(err, "PSTRB 3 on PP_CTRL: no PSLVERR");
+    pp_check_held(9, 30, "PSTRB 3");
+    wr(PP_CTRL_ADDR, pp_word(4, 20), 1'b0);
+    pp_check_held(4, 20, "write once idle again");
+
+    // Random writes in random engine states against the rule
+    for (int n = 0; n < 200; n++) begin
+      bit en;
+      bit busy;
+      bit want_err;
+      logic [31:0] value;
+      int old_wmax;
+      int old_cap;
+      old_wmax = int'(cfg.pp_wmax);
+      old_cap = int'(cfg.pp_cap);
+      en = ($urandom_range(3) == 0);
+      busy = ($urandom_range(3) == 0);
+      value = $urandom;
+      if ($urandom_range(1)) value[4:0] = 5'($urandom_range(16));
+      if ($urandom_range(1)) value[13:8] = 6'($urandom_range(63, 1));
+      else if ($urandom_range(7) == 0) value[13:8] = '0;
+      wmax = int'(value[4:0]);
+      cap = int'(value[13:8]);
+      if (en) wr(REG_CTRL, 32'h1, 1'b0);
+      if (busy) begin
+        if ($urandom_range(1)) eng_status.idle = 1'b0;
+        else axi_idle = 1'b0;
+      end
+      want_err = en || busy || wmax > 16 || cap == 0;
+      if (en) pp_refused[0]++;
+      else if (busy) pp_refused[1]++;
+      if (wmax > 16) pp_refused[2]++;
+      if (cap == 0) pp_refused[3]++;
+      wr(PP_CTRL_ADDR, value, want_err);
+      eng_status.idle = 1'b1;
+      axi_idle = 1'b1;
+      if (en) wr(REG_CTRL, 32'h0, 1'b0);
+      if (want_err) pp_check_held(old_wmax, old_cap, $sformatf("refused write %0d", n));
+      else pp_check_held(wmax, cap, $sformatf("write %0d", n));
+    end
+    check(pp_refused[0] > 0 && pp_refused[1] > 0 && pp_refused[2] > 0 && pp_refused[3] > 0,
+          $sformatf("PP_CTRL refusals %p, want each reason", pp_refused));
+
+    // The counters are read-only and pass the statistics through, saturated values included
+    stats = '0;
+    stats.pp_runs = 32'hFFFF_FFFF;
+    stats.pp_rescues = 32'h1234_5678;
+    rd_check(STAT_PP_RUNS_ADDR, 32'hFFFF_FFFF);
+    rd_check(STAT_PP_RESCUES_ADDR, 32'h1234_5678);
+    wr(STAT_PP_RUNS_ADDR, 32'h0, 1'b1);
+    wr(STAT_PP_RESCUES_ADDR, 32'h0, 1'b1);
+    rd_check(STAT_PP_RUNS_ADDR, 32'hFFFF_FFFF);
+    stats = '0;
+    rd_check(STAT_PP_RUNS_ADDR, 32'h0);
+    rd_check(STAT_PP_RESCUES_ADDR, 32'h0);
+
+    wr(PP_CTRL_ADDR, pp_word(0, int'(PP_CAP_RESET)), 1'b0);
+    $display("PP_CTRL: refused for enable %0d, busy %0d, WMAX %0d, CAP %0d times", pp_refused[0],
+             pp_refused[1], pp_refused[2], pp_refused[3]);
+  endtask
+
   // MAIN
   initial begin
     logic [31:0] data;
@@ -1538,6 +1664,7 @@ module tb_regs_ct;
     load_default_table();
 
     test_slverr();
+    test_pp_ctrl();
     test_abort();
     test_irq();
     test_err_log();
