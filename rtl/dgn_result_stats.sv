@@ -38,6 +38,8 @@ module dgn_result_stats
     logic [STEP_COUNT_W-1:0] crc_fail;
     logic [STEP_BITS_W-1:0]  bits;
     logic [STEP_ITERS_W-1:0] iters;
+    logic                    pp_runs;  // min-sum only, one a cycle
+    logic                    pp_rescues;
   } stat_step_t;
 
   function automatic logic [STAT_W-1:0] saturate_add(input logic [STAT_W-1:0] count,
@@ -60,6 +62,8 @@ module dgn_result_stats
       step.bits      = STEP_BITS_W'(result.corrected);
       step.iters     = STEP_ITERS_W'(result.iterations);
     end
+    step.pp_runs    = 1'b0;
+    step.pp_rescues = 1'b0;
     return step;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -99,7 +103,13 @@ module dgn_result_stats
     end
   end
 
-  assign ms_step = result_step(ms_counted_q, ms_stat_q);
+  // A run counts whatever its status, as a stage result does, although the completion shows
+  // PP with OK, CRC_MISMATCH and UNCORRECTABLE only.
+  always_comb begin
+    ms_step = result_step(ms_counted_q, ms_stat_q);
+    ms_step.pp_runs = ms_counted_q && ms_stat_q.pp;
+    ms_step.pp_rescues = ms_step.pp_runs && ms_stat_q.status == ST_OK;
+  end
 
   // COUNTERS
   // Both results of a cycle are summed here and added to the counters in the next cycle,
@@ -111,6 +121,8 @@ module dgn_result_stats
     step_d.crc_fail  = fp_step.crc_fail + ms_step.crc_fail;
     step_d.bits      = fp_step.bits + ms_step.bits;
     step_d.iters     = fp_step.iters + ms_step.iters;
+    step_d.pp_runs    = ms_step.pp_runs;
+    step_d.pp_rescues = ms_step.pp_rescues;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -133,16 +145,28 @@ module dgn_result_stats
       stats_q.crc_fail  <= saturate_add(stats_q.crc_fail, STAT_W'(step_q.crc_fail));
       stats_q.bits      <= saturate_add(stats_q.bits, STAT_W'(step_q.bits));
       stats_q.iters     <= saturate_add(stats_q.iters, STAT_W'(step_q.iters));
+      stats_q.pp_runs    <= saturate_add(stats_q.pp_runs, STAT_W'(step_q.pp_runs));
+      stats_q.pp_rescues <= saturate_add(stats_q.pp_rescues, STAT_W'(step_q.pp_rescues));
     end
   end
 
   assign stats_o = stats_q;
+
+  // The fast path never post-processes
+  logic unused_fp_pp;
+  assign unused_fp_pp = ^{fp_step.pp_runs, fp_step.pp_rescues};
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(StatsKnown_A, stats_o)
   `DGN_ASSERT(StepBound_A, step_q.decodes <= STEP_COUNT_W'(2))
   `DGN_ASSERT(XorNeverCounted_A,
               (ms_stat_valid_i && ms_stat_ready_i && ms_stat_xor_i) |=> !ms_counted_q)
+  `DGN_ASSERT(PpRescueIsRun_A, step_q.pp_rescues |-> step_q.pp_runs)
+  `DGN_ASSERT(PpRunIsDecode_A, step_q.pp_runs |-> step_q.decodes != '0)
+  `DGN_ASSERT(PpRescuesBelowRuns_A, stats_q.pp_rescues <= stats_q.pp_runs)
+  `DGN_COVER(PpRun_C, ms_step.pp_runs && !ms_step.pp_rescues)
+  `DGN_COVER(PpRescue_C, ms_step.pp_rescues)
+  `DGN_COVER(PpRunWithFastPath_C, ms_step.pp_runs && fp_counted)
   `DGN_COVER(XorResult_C, ms_stat_valid_i && ms_stat_ready_i && ms_stat_xor_i)
   `DGN_COVER(BothCounted_C, fp_counted && ms_counted_q)
 

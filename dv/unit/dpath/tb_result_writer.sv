@@ -486,6 +486,9 @@ module tb_result_writer;
   int ms_xor_pct;  // drawn results that are XOR responses
   int ms_xor_seen;
   bit ms_direct;  // the XOR check drives the min-sum handshake itself
+  int pp_counted;  // results counted in STAT_PP_RUNS
+  int pp_rescued;
+  int pp_not_counted;  // PP on an ABORTED result or an XOR response
 
   always @(posedge clk) begin
     dgn_job_rsp_t r;
@@ -501,6 +504,11 @@ module tb_result_writer;
       r.corrected   = ms_stat_max ? '1 : CORRECTED_COUNT_W'($urandom);
       r.synd_weight = (r.status == ST_UNCORRECTABLE) ? SYND_WEIGHT_W'($urandom) : '0;
       r.crc         = $urandom;
+    end
+    // PP comes on every status, ABORTED included, which is not counted
+    if (ms_stat_max || $urandom_range(1)) begin
+      r.pp        = 1'b1;
+      r.pp_weight = PP_WEIGHT_W'($urandom_range(PP_LIST, 1));
     end
     // The drawn results take both valid and ready. Between them the halves of the handshake
     // come alone and must not be counted.
@@ -524,6 +532,7 @@ module tb_result_writer;
     logic [31:0] add_iters;
     bit fp_counts;
     bit ms_counts;
+    bit pp_run;
     fp_counts = rst_n && rsp_valid && rsp_ready && rsp.status != ST_ABORTED &&
         !tag_estimate[rsp.tag];
     ms_counts = rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.status != ST_ABORTED &&
@@ -543,6 +552,10 @@ module tb_result_writer;
     if (rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.status == ST_ABORTED) ms_aborted++;
     if (rst_n && ms_stat_valid && ms_stat_ready && ms_stat_xor) ms_xor_seen++;
     if (ms_counts) ms_counted++;
+    pp_run = ms_counts && ms_stat_rsp.pp;
+    if (pp_run) pp_counted++;
+    if (pp_run && ms_stat_rsp.status == ST_OK) pp_rescued++;
+    if (rst_n && ms_stat_valid && ms_stat_ready && ms_stat_rsp.pp && !pp_run) pp_not_counted++;
     if (stat_clr) begin
       want_stats <= '0;
     end else begin
@@ -552,6 +565,9 @@ module tb_result_writer;
       want_stats.crc_fail <= sat(want_stats.crc_fail, add_crc_fail);
       want_stats.bits <= sat(want_stats.bits, add_bits);
       want_stats.iters <= sat(want_stats.iters, add_iters);
+      want_stats.pp_runs <= sat(want_stats.pp_runs, 32'(pp_run));
+      want_stats.pp_rescues <= sat(want_stats.pp_rescues,
+                                   32'(pp_run && ms_stat_rsp.status == ST_OK));
     end
   end
 
@@ -610,6 +626,8 @@ module tb_result_writer;
         r.iterations = ITER_COUNT_W'($urandom_range(1, 30));
         r.corrected  = CORRECTED_COUNT_W'($urandom_range(1, 500));
         r.crc        = $urandom;
+        r.pp         = 1'b1;
+        r.pp_weight  = PP_WEIGHT_W'($urandom_range(PP_LIST, 1));
         ms_stat_valid = 1'b1;
         ms_stat_ready = 1'b1;
         ms_stat_rsp   = r;
@@ -621,6 +639,8 @@ module tb_result_writer;
           want.crc_fail += 32'(r.status == ST_CRC_MISMATCH);
           want.bits += 32'(r.corrected);
           want.iters += 32'(r.iterations);
+          want.pp_runs++;
+          want.pp_rescues += 32'(r.status == ST_OK);
         end
         @(negedge clk);
         ms_stat_valid = 1'b0;
@@ -636,6 +656,11 @@ module tb_result_writer;
     end
     if (stats.decodes - start.decodes != 6) begin
       $error("XOR responses: %0d decode results counted, want 6", stats.decodes - start.decodes);
+      errors++;
+    end
+    if (stats.pp_runs - start.pp_runs != 6 || stats.pp_rescues - start.pp_rescues != 1) begin
+      $error("XOR responses: %0d post-processor runs and %0d rescues counted, want 6 and 1",
+             stats.pp_runs - start.pp_runs, stats.pp_rescues - start.pp_rescues);
       errors++;
     end
     ms_direct = 1'b0;
@@ -667,6 +692,9 @@ module tb_result_writer;
     ms_xor_pct = 0;
     ms_xor_seen = 0;
     ms_direct = 1'b0;
+    pp_counted = 0;
+    pp_rescued = 0;
+    pp_not_counted = 0;
     wr_gap = 0;
     rsp_gap = 0;
     job_gap = 0;
@@ -789,6 +817,14 @@ module tb_result_writer;
              both_counted, ms_aborted, ms_counted, ms_xor_seen);
       errors++;
     end
+    if (pp_counted == 0 || pp_rescued == 0 || pp_not_counted == 0 ||
+        stats.pp_runs == 0 || stats.pp_rescues == 0) begin
+      $error("post-processor statistics not exercised: %0d runs, %0d rescues, %0d left out",
+             pp_counted, pp_rescued, pp_not_counted);
+      errors++;
+    end
+    $display("post-processor results: %0d counted, %0d rescues, %0d left out", pp_counted,
+             pp_rescued, pp_not_counted);
     xor_check();
     stat_clr = 1'b1;
     @(negedge clk);
@@ -806,7 +842,9 @@ module tb_result_writer;
         uncorr: 32'hFFFF_FFF8,
         crc_fail: 32'hFFFF_FFF8,
         bits: 32'hFFFF_0000,
-        iters: 32'hFFFF_FF00
+        iters: 32'hFFFF_FF00,
+        pp_runs: 32'hFFFF_FFF0,
+        pp_rescues: 32'hFFFF_FFF0
     };
     want_stats = '{
         decodes: 32'hFFFF_FFF0,
@@ -814,7 +852,9 @@ module tb_result_writer;
         uncorr: 32'hFFFF_FFF8,
         crc_fail: 32'hFFFF_FFF8,
         bits: 32'hFFFF_0000,
-        iters: 32'hFFFF_FF00
+        iters: 32'hFFFF_FF00,
+        pp_runs: 32'hFFFF_FFF0,
+        pp_rescues: 32'hFFFF_FFF0
     };
     @(negedge clk);
     release u_dut.u_stats.stats_q;
@@ -832,7 +872,8 @@ module tb_result_writer;
     ms_stat_en = 1'b0;
     repeat (4) @(negedge clk);
     if (stats !== want_stats || stats.decodes != '1 || stats.bits != '1 || stats.iters != '1 ||
-        stats.corrected != '1 || stats.uncorr != '1 || stats.crc_fail != '1) begin
+        stats.corrected != '1 || stats.uncorr != '1 || stats.crc_fail != '1 ||
+        stats.pp_runs != '1 || stats.pp_rescues != '1) begin
       $error("saturation: statistics %p, want all ones", stats);
       errors++;
     end
