@@ -448,6 +448,9 @@ Completion entry
      - Written as 0
 
 STAGE is 0 for encodes, estimates, XOR jobs and jobs that complete at fetch.
+PP and PP_WEIGHT are 0 unless a min-sum stage of a decode ends the job as ``OK``,
+``CRC_MISMATCH`` or ``UNCORRECTABLE``, so an ``ABORTED`` completion never shows them, even
+when the post-processor had run.
 
 Job statuses
 ------------
@@ -1521,7 +1524,8 @@ abort came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR
 ``STAT_CRC_FAIL`` count the results with status ``OK``, ``UNCORRECTABLE`` and
 ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up their CORRECTED and
 ITERATIONS fields. ``STAT_PP_RUNS`` counts the min-sum results that ran the
-post-processor and ``STAT_PP_RESCUES`` those of them with status ``OK``. When both
+post-processor, whatever their status, and ``STAT_PP_RESCUES`` those of them with status
+``OK``. When both
 decoders hand over a result in the same cycle, both are
 counted. A ``BAD_DESC`` from the image-list check counts in ``STAT_DECODES`` only. Jobs
 that complete at fetch and XOR jobs are not counted.
