@@ -156,6 +156,12 @@ typedef struct {
 static state_t st;
 static long last_ties;
 
+/* unsatisfied checks of the latest check pass, and of the last decode's stage */
+static int pass_count, pass_row[DGN_MS_PP_LIST_MAX], pass_bit[DGN_MS_PP_LIST_MAX];
+static int list_count, list_row[DGN_MS_PP_LIST_MAX], list_bit[DGN_MS_PP_LIST_MAX];
+static int pp_input_valid;
+static int8_t pp_input[DGN_NB_MAX][DGN_Z];
+
 long dgn_ms_last_ties(void) { return last_ties; }
 
 static int sat(int v, int max) { return v > max ? max : v < -max ? -max : v; }
@@ -243,11 +249,13 @@ static int row_update(int r) {
   return any;
 }
 
-/* Exact syndrome weight from every column's posterior, no state change */
+/* Exact syndrome weight from every column's posterior, no state change. The first
+   DGN_MS_PP_LIST_MAX unsatisfied checks are kept in row then bit order. */
 static int check_pass(void) {
   static int8_t posterior[DGN_NB_MAX][DGN_Z];
   int weight = 0;
 
+  pass_count = 0;
   for (int c = 0; c < DGN_KB + st.view.mb; c++)
     if (column_active(&st.view, c)) column_posterior(c, posterior[c]);
   for (int r = 0; r < st.view.rows; r++) {
@@ -258,35 +266,36 @@ static int check_pass(void) {
       int d = (st.view.shift[r][k] - st.writer_shift[c]) & MASK;
       for (int i = 0; i < DGN_Z; i++) check[i] ^= posterior[c][(i + d) & MASK] < 0;
     }
-    for (int i = 0; i < DGN_Z; i++) weight += check[i];
+    for (int i = 0; i < DGN_Z; i++) {
+      if (check[i] && pass_count < DGN_MS_PP_LIST_MAX) {
+        pass_row[pass_count] = r;
+        pass_bit[pass_count] = i;
+        pass_count++;
+      }
+      weight += check[i];
+    }
   }
   return weight;
 }
 
-/* DECODE */
-void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, int s, int m,
-                          int p, int stage, int nimg, const uint8_t *const images[],
-                          uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
-                          dgn_ms_result_t *res) {
-  static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
-  static int8_t posterior[DGN_Z];
-  int len = dgn_image_bytes(code, s, m, p);
-  int info_bits = 8 * (s + m), parity_bits = DGN_Z * code->mb - p;
-  int converged = 0, t = 0, weight = 0;
-  int group_rows[DGN_GROUPS][ROWS_MAX / DGN_GROUPS];
+int dgn_ms_last_list(int *row, int *bit, int max) {
+  for (int n = 0; n < list_count && n < max; n++) {
+    row[n] = list_row[n];
+    bit[n] = list_bit[n];
+  }
+  return list_count;
+}
 
-  st.par = par;
-  st.offset = offset;
-  st.ties = 0;
-  dgn_rng_seed(&st.order_rng, par->order_seed);
-  for (int a = 0; a <= par->app_max; a++) st.code_of[a] = (int8_t)dgn_ms_code(par, a);
-  view_build(&st.view, code, s, m);
-  memset(res, 0, sizeof(*res));
-  res->edges = st.view.edges;
+int dgn_ms_last_pp_input(int8_t *q) {
+  if (!pp_input_valid) return 0;
+  memcpy(q, pp_input, sizeof(pp_input));
+  return 1;
+}
 
-  /* input passes */
-  dgn_ms_channel(par, len, stage, nimg, images, llr, channel);
-  for (int c = 0; c < DGN_KB + code->mb; c++) {
+/* INPUT PASSES */
+/* Q of every column from the channel values, no last writers */
+static void load_channel(const int8_t *channel, int info_bits, int parity_bits) {
+  for (int c = 0; c < DGN_KB + st.view.mb; c++) {
     st.writer[c] = -1;
     st.writer_pos[c] = 0;
     st.writer_shift[c] = 0;
@@ -294,7 +303,7 @@ void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, in
       int v;
       if (c < DGN_KB) {
         int bit = DGN_Z * c + j;
-        v = bit < info_bits ? channel[bit] : par->app_max;
+        v = bit < info_bits ? channel[bit] : st.par->app_max;
       } else {
         int bit = DGN_Z * (c - DGN_KB) + j;
         v = bit < parity_bits ? channel[info_bits + bit] : 0;
@@ -302,28 +311,148 @@ void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, in
       st.q[c][j] = (int8_t)v;
     }
   }
-  for (int r = 0; r < st.view.rows; r++) st.fresh[r] = 1;
-  for (int r = 0; r < st.view.rows; r++) group_rows[r % DGN_GROUPS][r / DGN_GROUPS] = r;
+}
 
-  /* iterations */
+/* ITERATIONS */
+/* Up to cap iterations from the present state. Returns 1 on a zero syndrome, with the
+   iterations run in *iterations and the last weight in *weight. */
+static int iterate(int cap, int group_rows[DGN_GROUPS][ROWS_MAX / DGN_GROUPS], int *iterations,
+                   int *weight, int *passes) {
+  int converged = 0, t;
+
+  *weight = 0;
   if (cap < 1) cap = 1;
   for (t = 1; t <= cap; t++) {
     int unsatisfied = 0;
     for (int g = 0; g < DGN_GROUPS; g++) {
       int n = st.view.rows / DGN_GROUPS;
-      if (par->order_seed) shuffle(group_rows[g], n);
+      if (st.par->order_seed) shuffle(group_rows[g], n);
       for (int k = 0; k < n; k++) unsatisfied |= row_update(group_rows[g][k]);
     }
     if (unsatisfied && t < cap) continue;
-    res->check_passes++;
-    weight = check_pass();
-    if (weight == 0) {
+    (*passes)++;
+    *weight = check_pass();
+    if (*weight == 0) {
       converged = 1;
       break;
     }
     if (t == cap) break;
   }
   if (t > cap) t = cap;
+  *iterations = t;
+  return converged;
+}
+
+/* POST-PROCESSOR ERASE */
+/* Natural-order posterior of every active column */
+static void natural_posteriors(int8_t (*natural)[DGN_Z]) {
+  int8_t posterior[DGN_Z];
+  for (int c = 0; c < DGN_KB + st.view.mb; c++) {
+    if (!column_active(&st.view, c)) continue;
+    column_posterior(c, posterior);
+    for (int j = 0; j < DGN_Z; j++) natural[c][j] = posterior[(j - st.writer_shift[c]) & MASK];
+  }
+}
+
+static int magnitude_of(int v) { return v < 0 ? -v : v; }
+
+/* Erased value of a bit with channel value v, which is never a shortened bit */
+static int8_t erased(const dgn_ms_pp_t *pp, int v) {
+  if (pp->erase_value == 0 || v == 0) return 0;
+  return (int8_t)(v < 0 ? -pp->erase_value : pp->erase_value);
+}
+
+/* After load_channel: the bits of every listed check lose their channel value, except the
+   shortened bits of the partial column, which stay at the saturated 0. */
+static void erase_list(const dgn_ms_pp_t *pp, const int8_t (*natural)[DGN_Z], int info_bits) {
+  for (int n = 0; n < list_count; n++) {
+    int r = list_row[n], i = list_bit[n], edges = st.view.row_edges[r];
+    int chosen[ROW_EDGES_MAX];
+
+    for (int k = 0; k < edges; k++) chosen[k] = 1;
+    if (pp->erase_least > 0 && pp->erase_least < edges) {
+      /* keep the edges-erase_least bits of largest posterior magnitude, lower position first on ties */
+      for (int k = 0; k < edges; k++) chosen[k] = 0;
+      for (int pick = 0; pick < pp->erase_least; pick++) {
+        int best = -1, best_mag = 0;
+        for (int k = 0; k < edges; k++) {
+          int c = st.view.col[r][k], j = (i + st.view.shift[r][k]) & MASK;
+          int mag = magnitude_of(natural[c][j]);
+          if (chosen[k]) continue;
+          if (best < 0 || mag < best_mag) {
+            best = k;
+            best_mag = mag;
+          }
+        }
+        chosen[best] = 1;
+      }
+    }
+
+    for (int k = 0; k < edges; k++) {
+      int c = st.view.col[r][k], j = (i + st.view.shift[r][k]) & MASK;
+      if (!chosen[k]) continue;
+      if (c < DGN_KB && DGN_Z * c + j >= info_bits) continue;
+      st.q[c][j] = erased(pp, st.q[c][j]);
+    }
+  }
+}
+
+/* DECODE */
+static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_code_t *code,
+                   int s, int m, int p, int stage, int nimg, const uint8_t *const images[],
+                   uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
+                   dgn_ms_result_t *res) {
+  static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
+  static int8_t posterior[DGN_Z];
+  static int8_t natural[DGN_NB_MAX][DGN_Z];
+  int len = dgn_image_bytes(code, s, m, p);
+  int info_bits = 8 * (s + m), parity_bits = DGN_Z * code->mb - p;
+  int converged, t = 0, weight = 0;
+  int group_rows[DGN_GROUPS][ROWS_MAX / DGN_GROUPS];
+
+  st.par = par;
+  st.offset = offset;
+  st.ties = 0;
+  pp_input_valid = 0;
+  dgn_rng_seed(&st.order_rng, par->order_seed);
+  for (int a = 0; a <= par->app_max; a++) st.code_of[a] = (int8_t)dgn_ms_code(par, a);
+  view_build(&st.view, code, s, m);
+  memset(res, 0, sizeof(*res));
+  res->edges = st.view.edges;
+
+  /* stage */
+  dgn_ms_channel(par, len, stage, nimg, images, llr, channel);
+  load_channel(channel, info_bits, parity_bits);
+  for (int r = 0; r < st.view.rows; r++) st.fresh[r] = 1;
+  for (int r = 0; r < st.view.rows; r++) group_rows[r % DGN_GROUPS][r / DGN_GROUPS] = r;
+  converged = iterate(cap, group_rows, &t, &weight, &res->check_passes);
+
+  /* suspect list */
+  list_count = converged ? 0 : weight > DGN_MS_PP_LIST_MAX ? -1 : weight;
+  for (int n = 0; n < list_count; n++) {
+    list_row[n] = pass_row[n];
+    list_bit[n] = pass_bit[n];
+  }
+
+  /* post-processor */
+  if (pp && !converged && weight > 0 && weight <= pp->wmax && weight <= DGN_MS_PP_LIST_MAX) {
+    int more = 0;
+    res->pp = 1;
+    res->pp_weight = weight;
+    if (pp->mode == DGN_MS_PP_ERASE) {
+      if (pp->erase_least > 0) natural_posteriors(natural);
+      load_channel(channel, info_bits, parity_bits);
+      erase_list(pp, (const int8_t (*)[DGN_Z])natural, info_bits);
+      memset(pp_input, 0, sizeof(pp_input));
+      for (int c = 0; c < DGN_KB + st.view.mb; c++)
+        if (column_active(&st.view, c)) memcpy(pp_input[c], st.q[c], DGN_Z);
+      pp_input_valid = 1;
+      for (int r = 0; r < st.view.rows; r++) st.fresh[r] = 1;
+    }
+    converged = iterate(pp->cap, group_rows, &more, &weight, &res->check_passes);
+    res->pp_iterations = more;
+    t = (cap < 1 ? 1 : cap) + more;
+  }
 
   /* decisions in natural column order */
   if (hard) memset(hard, 0, (size_t)len);
@@ -358,14 +487,40 @@ void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, in
   last_ties = st.ties;
 }
 
-void dgn_ms_decode(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
-                   const uint8_t *const images[], uint32_t llr, int cap, int offset,
-                   uint8_t *out, dgn_ms_result_t *res) {
+void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, int s, int m,
+                          int p, int stage, int nimg, const uint8_t *const images[],
+                          uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
+                          dgn_ms_result_t *res) {
+  decode(par, NULL, code, s, m, p, stage, nimg, images, llr, cap, offset, out, hard, res);
+}
+
+void dgn_ms_decode_pp_params(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp,
+                             const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
+                             const uint8_t *const images[], uint32_t llr, int cap, int offset,
+                             uint8_t *out, uint8_t *hard, dgn_ms_result_t *res) {
+  decode(par, pp, code, s, m, p, stage, nimg, images, llr, cap, offset, out, hard, res);
+}
+
+static const dgn_ms_params_t *spec_params(void) {
   static dgn_ms_params_t spec;
   static int ready;
   if (!ready) {
     dgn_ms_params_spec(&spec);
     ready = 1;
   }
-  dgn_ms_decode_params(&spec, code, s, m, p, stage, nimg, images, llr, cap, offset, out, NULL, res);
+  return &spec;
+}
+
+void dgn_ms_decode(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
+                   const uint8_t *const images[], uint32_t llr, int cap, int offset,
+                   uint8_t *out, dgn_ms_result_t *res) {
+  decode(spec_params(), NULL, code, s, m, p, stage, nimg, images, llr, cap, offset, out, NULL, res);
+}
+
+void dgn_ms_decode_pp(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
+                      const uint8_t *const images[], uint32_t llr, int cap, int offset,
+                      int pp_wmax, int pp_cap, uint8_t *out, dgn_ms_result_t *res) {
+  dgn_ms_pp_t pp = {pp_wmax, pp_cap, DGN_MS_PP_ERASE, 0, 0};
+  decode(spec_params(), pp_wmax > 0 ? &pp : NULL, code, s, m, p, stage, nimg, images, llr, cap,
+         offset, out, NULL, res);
 }

@@ -180,18 +180,16 @@ typedef struct {
 
 static int ref_sat(int v, int max) { return v > max ? max : v < -max ? -max : v; }
 
-static reference_t reference_decode(const dgn_ms_params_t *par, frame_t *f, int stage, int nimg,
-                                    uint32_t llr, int cap, int offset, uint8_t *hard) {
-  static int posterior[DGN_NB_MAX][DGN_Z];
-  static int message[DGN_MB_MAX][64][DGN_Z];
-  static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
-  int row_col[DGN_MB_MAX][64], row_shift[DGN_MB_MAX][64], row_n[DGN_MB_MAX];
-  int mb = f->code.mb, n_info = dgn_info_cols(f->s, f->m), max = par->app_max;
-  int info_bits = 8 * (f->s + f->m), parity_bits = DGN_Z * mb - f->p;
-  reference_t out = {0, 0, 0};
+/* Circulants of each row of the code view, columns in increasing order */
+typedef struct {
+  int n[DGN_MB_MAX], col[DGN_MB_MAX][64], shift[DGN_MB_MAX][64];
+} ref_rows_t;
 
-  /* circulants of each row, columns in increasing order */
-  memset(row_n, 0, sizeof(row_n));
+static void reference_rows(const frame_t *f, ref_rows_t *rows_out) {
+  int mb = f->code.mb, n_info = dgn_info_cols(f->s, f->m);
+  int (*row_col)[64] = rows_out->col, (*row_shift)[64] = rows_out->shift, *row_n = rows_out->n;
+
+  memset(rows_out, 0, sizeof(*rows_out));
   for (int c = 0; c < DGN_KB + mb; c++) {
     int rows[3], shifts[3], w = 0;
     if (c >= n_info && c < DGN_KB) continue;
@@ -214,12 +212,32 @@ static reference_t reference_decode(const dgn_ms_params_t *par, frame_t *f, int 
       row_shift[rows[k]][row_n[rows[k]]++] = shifts[k] & 0xFF;
     }
   }
+}
 
+/* Posterior of every bit in column order after the last reference decode */
+static int ref_posterior[DGN_NB_MAX][DGN_Z];
+
+/* start, when not NULL, replaces the channel values: bit j of column c at start[256c + j] */
+static reference_t reference_run(const dgn_ms_params_t *par, frame_t *f, int stage, int nimg,
+                                 uint32_t llr, int cap, int offset, const int8_t *start,
+                                 uint8_t *hard) {
+  int (*posterior)[DGN_Z] = ref_posterior;
+  static int message[DGN_MB_MAX][64][DGN_Z];
+  static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
+  static ref_rows_t rows;
+  int (*row_col)[64] = rows.col, (*row_shift)[64] = rows.shift, *row_n = rows.n;
+  int mb = f->code.mb, max = par->app_max;
+  int info_bits = 8 * (f->s + f->m), parity_bits = DGN_Z * mb - f->p;
+  reference_t out = {0, 0, 0};
+
+  reference_rows(f, &rows);
   dgn_ms_channel(par, f->len, stage, nimg, (const uint8_t *const *)f->reads, llr, channel);
   for (int c = 0; c < DGN_KB + mb; c++)
     for (int j = 0; j < DGN_Z; j++) {
       int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
-      if (c < DGN_KB)
+      if (start)
+        posterior[c][j] = start[DGN_Z * c + j];
+      else if (c < DGN_KB)
         posterior[c][j] = bit < info_bits ? channel[bit] : max;
       else
         posterior[c][j] = bit < parity_bits ? channel[info_bits + bit] : 0;
@@ -275,6 +293,11 @@ static reference_t reference_decode(const dgn_ms_params_t *par, frame_t *f, int 
       if (posterior[c][j] < 0) hard[index / 8] |= (uint8_t)(1u << (index % 8));
     }
   return out;
+}
+
+static reference_t reference_decode(const dgn_ms_params_t *par, frame_t *f, int stage, int nimg,
+                                    uint32_t llr, int cap, int offset, uint8_t *hard) {
+  return reference_run(par, f, stage, nimg, llr, cap, offset, NULL, hard);
 }
 
 static void test_reference(void) {
@@ -773,6 +796,267 @@ static void test_against_bp(void) {
   frame_free(&f);
 }
 
+/* POST-PROCESSOR */
+/* Steps 1 to 3 restated from the specification on the reference form, then the re-decode
+   of the reference form from the restated erased channel, against the model */
+#define PP_WMAX 16
+
+typedef struct {
+  int slot, s, m, p, stage, cap, pp_cap;
+  double noise; /* raw BER of the hard stage, sigma of the soft stage */
+  uint64_t seed;
+} pp_config_t;
+
+typedef struct {
+  int frames, listed, same_list, same_input, same_decode, converged, rescued, converged_zero;
+  int one_row, all_groups, two_rows_col, partial_kept, punctured_hit;
+} pp_tally_t;
+
+/* Channel values of the frame restated: entry 6 + b for a hard read b, entry = number of
+   reads of 1 in the soft stage */
+static void pp_start(const frame_t *f, int stage, int nimg, uint32_t llr, int8_t *start) {
+  int info_bits = 8 * (f->s + f->m), parity_bits = DGN_Z * f->code.mb - f->p;
+
+  for (int c = 0; c < DGN_KB + f->code.mb; c++)
+    for (int j = 0; j < DGN_Z; j++) {
+      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j, index, entry = 0;
+      unsigned code;
+      int8_t *q = &start[DGN_Z * c + j];
+      if (c < DGN_KB && bit >= info_bits) {
+        *q = 63;
+        continue;
+      }
+      if (c >= DGN_KB && bit >= parity_bits) {
+        *q = 0;
+        continue;
+      }
+      index = c < DGN_KB ? bit : info_bits + bit;
+      if (stage == DGN_MS_STAGE_HARD)
+        entry = 6 + ((f->reads[0][index / 8] >> (index % 8)) & 1);
+      else
+        for (int n = 0; n < nimg; n++) entry += (f->reads[n][index / 8] >> (index % 8)) & 1;
+      code = (llr >> (4 * entry)) & 0xF;
+      *q = (int8_t)(code & 8 ? -spec_llr_mag[code & 7] : spec_llr_mag[code & 7]);
+    }
+}
+
+static void pp_frame(const pp_config_t *cfg, frame_t *f, dgn_rng_t *rng, uint32_t *llr) {
+  frame_encode(f, rng);
+  if (cfg->stage == DGN_MS_STAGE_HARD) {
+    memcpy(f->reads[0], f->image, (size_t)f->len);
+    dgn_channel_hard(f->reads[0], f->len, cfg->noise, rng);
+    *llr = channel_table(0.473, 5);
+  } else {
+    dgn_vt_t vt;
+    dgn_vt_init(&vt, cfg->noise, 5);
+    frame_vt(f, &vt, rng);
+    *llr = channel_table(cfg->noise, 5);
+  }
+}
+
+static void pp_compare(const pp_config_t *cfg, frame_t *f, uint32_t llr, pp_tally_t *t) {
+  static int8_t start[DGN_NB_MAX * DGN_Z], erased[DGN_NB_MAX * DGN_Z], model_input[DGN_NB_MAX * DGN_Z];
+  static ref_rows_t rows;
+  static uint8_t ref_hard[DGN_IMAGE_BYTES_MAX];
+  dgn_ms_params_t spec;
+  dgn_ms_pp_t pp = {PP_WMAX, cfg->pp_cap, DGN_MS_PP_ERASE, 0, 0};
+  dgn_ms_result_t res, plain;
+  reference_t stage, again;
+  int list_row[DGN_MS_PP_LIST_MAX], list_bit[DGN_MS_PP_LIST_MAX], model_row[DGN_MS_PP_LIST_MAX],
+      model_bit[DGN_MS_PP_LIST_MAX];
+  int listed = 0, weight = 0, count, mb = f->code.mb, info_bits = 8 * (f->s + f->m);
+  int parity_bits = DGN_Z * mb - f->p, n_info = dgn_info_cols(f->s, f->m), same;
+  int nimg = cfg->stage == DGN_MS_STAGE_HARD ? 1 : 5;
+
+  dgn_ms_params_spec(&spec);
+  reference_rows(f, &rows);
+  pp_start(f, cfg->stage, nimg, llr, start);
+
+  /* step 1: suspect list from the reference's cap */
+  stage = reference_run(&spec, f, cfg->stage, nimg, llr, cfg->cap, 2, start, ref_hard);
+  if (stage.converged) return;
+  for (int r = 0; r < mb; r++)
+    for (int i = 0; i < DGN_Z; i++) {
+      int parity = 0;
+      for (int k = 0; k < rows.n[r]; k++)
+        parity ^= ref_posterior[rows.col[r][k]][(i + rows.shift[r][k]) % DGN_Z] < 0;
+      if (parity && listed < DGN_MS_PP_LIST_MAX) {
+        list_row[listed] = r;
+        list_bit[listed++] = i;
+      }
+      weight += parity;
+    }
+  CHECK(weight == stage.weight, "reference weight %d against %d", weight, stage.weight);
+  if (weight > PP_WMAX) return;
+
+  /* steps 2 and 3: channel again, then the erase */
+  memcpy(erased, start, sizeof(erased));
+  for (int n = 0; n < listed; n++) {
+    int r = list_row[n], i = list_bit[n], rows_hit[DGN_NB_MAX] = {0};
+    for (int k = 0; k < rows.n[r]; k++) {
+      int c = rows.col[r][k], j = (i + rows.shift[r][k]) % DGN_Z;
+      if (c < DGN_KB && DGN_Z * c + j >= info_bits) {
+        t->partial_kept++;
+        continue;
+      }
+      if (c >= DGN_KB && DGN_Z * (c - DGN_KB) + j >= parity_bits) t->punctured_hit++;
+      erased[DGN_Z * c + j] = 0;
+      rows_hit[c]++;
+    }
+  }
+  {
+    int groups = 0, one = listed > 1, two = 0;
+    for (int n = 0; n < listed; n++) {
+      groups |= 1 << (list_row[n] % DGN_GROUPS);
+      one &= list_row[n] == list_row[0];
+    }
+    for (int a = 0; a < listed && !two; a++)
+      for (int b = 0; b < listed && !two; b++) {
+        if (list_row[a] == list_row[b]) continue;
+        for (int k = 0; k < rows.n[list_row[a]] && !two; k++)
+          for (int l = 0; l < rows.n[list_row[b]]; l++)
+            two |= rows.col[list_row[a]][k] == rows.col[list_row[b]][l];
+      }
+    t->one_row += one;
+    t->all_groups += groups == 15;
+    t->two_rows_col += two;
+  }
+
+  /* model */
+  dgn_ms_decode_pp_params(&spec, &pp, &f->code, f->s, f->m, f->p, cfg->stage, nimg,
+                          (const uint8_t *const *)f->reads, llr, cfg->cap, 2, f->out, f->hard, &res);
+  t->frames++;
+  t->listed += listed;
+  count = dgn_ms_last_list(model_row, model_bit, DGN_MS_PP_LIST_MAX);
+  same = count == listed;
+  for (int n = 0; same && n < listed; n++) same = model_row[n] == list_row[n] && model_bit[n] == list_bit[n];
+  t->same_list += same;
+  CHECK(same, "suspect list: model %d entries, restated %d (MB %d, S %d, seed %llu)", count, listed,
+        mb, f->s, (unsigned long long)cfg->seed);
+  CHECK(res.pp == 1 && res.pp_weight == weight, "post-processor did not run on weight %d", weight);
+
+  same = dgn_ms_last_pp_input(model_input) == 1;
+  for (int c = 0; same && c < DGN_KB + mb; c++) {
+    if (c >= n_info && c < DGN_KB) continue;
+    same = memcmp(&model_input[DGN_Z * c], &erased[DGN_Z * c], DGN_Z) == 0;
+  }
+  t->same_input += same;
+  CHECK(same, "erased channel differs (MB %d, S %d)", mb, f->s);
+
+  /* step 4 on the reference form */
+  again = reference_run(&spec, f, cfg->stage, nimg, llr, cfg->pp_cap, 2, erased, ref_hard);
+  same = res.converged == again.converged && res.pp_iterations == again.iterations &&
+         res.iterations == cfg->cap + again.iterations &&
+         res.synd_weight == (again.converged ? 0 : again.weight) &&
+         memcmp(ref_hard, f->hard, (size_t)f->len) == 0;
+  t->same_decode += same;
+  CHECK(same, "re-decode differs from the reference form (model %d/%d/%d, reference %d/%d/%d)",
+        res.converged, res.pp_iterations, res.synd_weight, again.converged, again.iterations,
+        again.weight);
+
+  CHECK(res.iterations <= cfg->cap + cfg->pp_cap, "ITERATIONS %d above %d + %d", res.iterations,
+        cfg->cap, cfg->pp_cap);
+  if (res.converged) {
+    int zero;
+    t->converged++;
+    zero = dgn_syndrome_weight(&f->code, f->s, f->m, f->p, f->hard) == 0;
+    t->converged_zero += zero;
+    t->rescued += memcmp(f->out, f->info, (size_t)(f->s + f->m)) == 0;
+    CHECK(zero && res.synd_weight == 0, "post-processed decode converged with a nonzero syndrome");
+  }
+
+  /* the public entry point gives the same result, and PP_WMAX = 0 the stage alone */
+  {
+    dgn_ms_result_t entry;
+    dgn_ms_decode_pp(&f->code, f->s, f->m, f->p, cfg->stage, nimg, (const uint8_t *const *)f->reads,
+                     llr, cfg->cap, 2, PP_WMAX, cfg->pp_cap, f->out, &entry);
+    CHECK(same_result(&entry, &res) && entry.pp == res.pp && entry.pp_iterations == res.pp_iterations,
+          "dgn_ms_decode_pp differs from its parameter form");
+    dgn_ms_decode_pp(&f->code, f->s, f->m, f->p, cfg->stage, nimg, (const uint8_t *const *)f->reads,
+                     llr, cfg->cap, 2, weight - 1, cfg->pp_cap, f->out, &entry);
+    dgn_ms_decode(&f->code, f->s, f->m, f->p, cfg->stage, nimg, (const uint8_t *const *)f->reads,
+                  llr, cfg->cap, 2, f->out, &plain);
+    CHECK(same_result(&entry, &plain) && entry.pp == 0 && entry.pp_weight == 0 &&
+              entry.synd_weight == weight,
+          "PP_WMAX = w - 1 does not give the stage's own result");
+  }
+}
+
+/* PP_WMAX = 0 against dgn_ms_decode, results and written bytes */
+static int pp_off_same(const pp_config_t *cfg, frame_t *f, uint32_t llr) {
+  static uint8_t out_a[DGN_INFO_BYTES], out_b[DGN_INFO_BYTES];
+  dgn_ms_result_t a, b;
+  int nimg = cfg->stage == DGN_MS_STAGE_HARD ? 1 : 5;
+  memset(out_a, 0x5A, sizeof(out_a));
+  memset(out_b, 0x5A, sizeof(out_b));
+  dgn_ms_decode(&f->code, f->s, f->m, f->p, cfg->stage, nimg, (const uint8_t *const *)f->reads, llr,
+                cfg->cap, 2, out_a, &a);
+  dgn_ms_decode_pp(&f->code, f->s, f->m, f->p, cfg->stage, nimg, (const uint8_t *const *)f->reads,
+                   llr, cfg->cap, 2, 0, cfg->pp_cap, out_b, &b);
+  return same_result(&a, &b) && b.pp == 0 && b.pp_weight == 0 && b.pp_iterations == 0 &&
+         memcmp(out_a, out_b, sizeof(out_a)) == 0;
+}
+
+static void test_post_processor(void) {
+  const pp_config_t configs[] = {
+      {1, 512, 8, 0, DGN_MS_STAGE_HARD, 3, 20, 0.03, 1200},
+      {0, 512, 0, 256, DGN_MS_STAGE_SOFT, 3, 20, 0.58, 1300},
+      {2, 1536, 24, 64, DGN_MS_STAGE_HARD, 4, 2, 0.018, 1400},
+      {1, SECTOR, META, 0, DGN_MS_STAGE_HARD, 10, 20, 0.0035, 1500},
+  };
+  const int wanted[] = {8, 6, 6, 2}, tries = 300;
+  pp_tally_t t;
+  int off_same = 0, off_cases = 0, overflow = 0, converged = 0;
+
+  memset(&t, 0, sizeof(t));
+  for (int k = 0; k < (int)(sizeof(configs) / sizeof(configs[0])); k++) {
+    const pp_config_t *cfg = &configs[k];
+    frame_t f;
+    dgn_rng_t rng;
+    int found = t.frames;
+    frame_init(&f, cfg->slot, cfg->s, cfg->m, cfg->p);
+    dgn_rng_seed(&rng, cfg->seed);
+    for (int n = 0; n < tries && t.frames - found < wanted[k]; n++) {
+      dgn_ms_result_t res;
+      uint32_t llr;
+      int nimg = cfg->stage == DGN_MS_STAGE_HARD ? 1 : 5;
+      pp_frame(cfg, &f, &rng, &llr);
+      if (n < 8) {
+        off_same += pp_off_same(cfg, &f, llr);
+        off_cases++;
+      }
+      dgn_ms_decode(&f.code, f.s, f.m, f.p, cfg->stage, nimg, (const uint8_t *const *)f.reads, llr,
+                    cfg->cap, 2, f.out, &res);
+      if (res.converged && !converged) {
+        int row, bit;
+        converged = 1;
+        CHECK(dgn_ms_last_list(&row, &bit, 1) == 0, "suspect list after a converged stage");
+      }
+      if (!res.converged && res.synd_weight > PP_WMAX && !overflow) {
+        int row, bit;
+        overflow = 1;
+        CHECK(dgn_ms_last_list(&row, &bit, 1) == -1, "suspect list of weight %d not -1", res.synd_weight);
+      }
+      if (!res.converged && res.synd_weight <= PP_WMAX) pp_compare(cfg, &f, llr, &t);
+    }
+    CHECK(t.frames - found == wanted[k], "MB %d S %d: %d of %d post-processed frames found",
+          f.code.mb, f.s, t.frames - found, wanted[k]);
+    frame_free(&f);
+  }
+  printf("post-processor: %d frames, %d listed checks; list %d, erased channel %d and re-decode %d "
+         "identical to the restatement; %d converged (%d to the sent data, %d with a zero syndrome)\n",
+         t.frames, t.listed, t.same_list, t.same_input, t.same_decode, t.converged, t.rescued,
+         t.converged_zero);
+  printf("post-processor geometry: one row %d, every group %d, a column on two listed rows %d, "
+         "shortened bits kept %d, punctured bits reached %d; PP_WMAX = 0 identical on %d of %d\n",
+         t.one_row, t.all_groups, t.two_rows_col, t.partial_kept, t.punctured_hit, off_same, off_cases);
+  CHECK(off_same == off_cases, "PP_WMAX = 0 differs from dgn_ms_decode");
+  CHECK(t.all_groups > 0 && t.two_rows_col > 0 && t.partial_kept > 0 && t.punctured_hit > 0,
+        "post-processor frames miss a list geometry");
+  CHECK(t.converged > 0 && t.converged < t.frames, "re-decodes all converged or all failed");
+  CHECK(overflow && converged, "no stage above weight 16 or no converged stage to check the list on");
+}
+
 int main(void) {
   clock_t start = clock();
 
@@ -788,6 +1072,7 @@ int main(void) {
   test_cap();
   test_combining();
   test_against_bp();
+  test_post_processor();
 
   printf("\n%s: %d failure(s), %.1f s\n", failures ? "FAILED" : "PASSED", failures,
          (double)(clock() - start) / CLOCKS_PER_SEC);
