@@ -22,7 +22,7 @@ help:
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
 	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table, job engine, result writer,"
-	@echo "               code table, layer sequencer and min-sum response"
+	@echo "               code table, layer sequencer, min-sum response and XOR fetch checks"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -165,14 +165,15 @@ TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full
   ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft ct_window_wait gate_mix \
   est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
   est_throughput xor_stripe xor_mismatch xor_sizes xor_errors xor_abort xor_bad xor_reorder ms_wait \
-  xor_random xor_reset
+  xor_random xor_reset pp_rescue pp_fail pp_off pp_limits pp_errors pp_random pp_reset pp_bound \
+  pp_escalate
 
 define top_test
 TOP_TESTS += top_$(1)
 top_$(1)_FILES := dv/tb/tb_top.f
 top_$(1)_TOP := tb_top
 top_$(1)_C := dv/model/dgn_model.c dv/model/dgn_tlm.c dv/model/dgn_dpi.c dv/model/dgn_channel.c \
-  dv/model/dgn_ms_model.c
+  dv/model/dgn_ms_model.c dv/model/pp_cases.c
 top_$(1)_SEEDS := 1 2
 top_$(1)_DUT := dgn_top
 top_$(1)_ARGS := +TEST=test_$(1)
@@ -228,7 +229,7 @@ MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
 .PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target \
-  est-track est-track-full test-xor-model
+  est-track est-track-full test-xor-model pp-track pp-cases
 
 model-tests: test-model test-bp test-ms-model test-reg-header est-track test-xor-model
 
@@ -277,9 +278,17 @@ $(BUILD)/model/ms_sweep: $(MODEL_DIR)/ms_sweep.c $(MS_SRC) $(wildcard $(MODEL_DI
 	@mkdir -p $(dir $@)
 	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_sweep.c $(MS_SRC) -lm
 
-test-ms-model: $(BUILD)/model/ms_selftest $(BUILD)/model/ms_sweep
+PP_SRC := $(MODEL_DIR)/pp_track.c $(MODEL_DIR)/pp_cases.c $(MS_SRC)
+PP_CASES := dv/tests/cases/pp_frames.txt
+
+$(BUILD)/model/pp_track: $(PP_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(PP_SRC) -lm
+
+test-ms-model: $(BUILD)/model/ms_selftest $(BUILD)/model/ms_sweep $(BUILD)/model/pp_track
 	$(BUILD)/model/ms_selftest
 	$(BUILD)/model/ms_sweep check
+	$(BUILD)/model/pp_track check-cases $(PP_CASES)
 
 # Precision sweep and soft-path target of the README, outside CI, on every core
 MS_SWEEP_FRAMES ?= 200
@@ -289,6 +298,19 @@ ms-sweep: $(BUILD)/model/ms_sweep
 
 soft-target: $(BUILD)/model/ms_sweep
 	$< target 3000
+
+# Post-processor against further iterations at the points of pp_track.c (outside CI, four
+# workers), and the frames of the top-level post-processor tests. PP_TRACK_POINT, for
+# example "1 0.0035 10", takes one point as stage, raw BER or sigma, and cap.
+PP_WORKERS ?= 4
+PP_TRACK_POINT ?=
+
+pp-track: $(BUILD)/model/pp_track
+	PP_WORKERS=$(PP_WORKERS) $< track $(PP_TRACK_POINT)
+
+pp-cases: $(BUILD)/model/pp_track
+	PP_WORKERS=$(PP_WORKERS) $< cases $(PP_CASES)
+	$< check-cases $(PP_CASES)
 
 # Read-threshold estimate on a channel whose levels drifted, against the exact best threshold.
 # CI runs a few frames a point; est-track-full runs the figures of the README.
@@ -468,7 +490,8 @@ $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
 # FORMAL
 # One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
 SBY ?= sby
-FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table layer_seq ms_decoder
+FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table layer_seq ms_decoder \
+  sq_fetch
 
 # The job engine is proved at 4 tags, on a copy of the package with the tag count reduced
 FORMAL_PKG4 := $(BUILD)/formal/pkg4/dgn_pkg.sv
@@ -476,8 +499,8 @@ $(FORMAL_PKG4): rtl/dgn_pkg.sv
 	@mkdir -p $(dir $@)
 	sed -e 's/TAGS = 64;/TAGS = 4;/' -e 's/TAG_W = 6;/TAG_W = 2;/' $< > $@
 	@grep -q 'TAGS = 4;' $@ && grep -q 'TAG_W = 2;' $@ || { rm -f $@; echo "FAIL $@: tag count not reduced"; exit 1; }
-formal-job_engine formal-mutants: $(FORMAL_PKG4)
-formal-job_engine formal-mutants: export DGN_FORMAL_PKG4 = $(abspath $(FORMAL_PKG4))
+formal-job_engine formal-mutants formal-xor-mutants: $(FORMAL_PKG4)
+formal-job_engine formal-mutants formal-xor-mutants: export DGN_FORMAL_PKG4 = $(abspath $(FORMAL_PKG4))
 
 .PHONY: formal formal-mutants
 
@@ -509,6 +532,18 @@ formal: formal-layer_seq-mutants
 formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
+
+# Planted changes of the XOR checks of the fetch and of the job engine's XOR rules, each run until
+# its target fails
+XOR_MUTANTS := fx_count fx_mq fx_align fx_ends fx_overlap fx_word je_xor_use je_xor_held \
+  je_xor_stage je_xor_ok je_xor_commit je_xor_escalate
+
+formal: formal-xor-mutants
+
+.PHONY: formal-xor-mutants
+formal-xor-mutants:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs 2 --stop
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
 # that the harness must catch. It runs for about 10 minutes, so CI leaves it out.

@@ -1,0 +1,86 @@
+#ifndef PP_CASES_H
+#define PP_CASES_H
+
+#include <stdint.h>
+
+#include "dgn_model.h"
+#include "dgn_ms_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* A frame of the post-processor cases is one line of key=value fields after the case
+   name, for example
+
+     rescue_hard mb=16 s=4096 m=64 p=0 stage=1 nimg=1 ber=0.006 sigma=0 seed=0x5eed0007
+       llr=0xa2b98013 cap=30 offset=2 pp_wmax=16 pp_cap=30 w=7 pp=1 outcome=rescue
+       iterations=41
+
+   on one line. The data and the channel come from one generator seeded with seed: the
+   S + M data bytes first, then the channel draws, hard errors at ber on image 0
+   (stage 1) or nimg reads of the two-level Gaussian channel at sigma (stage 2). w, pp,
+   outcome and iterations are the expected result of the bit-exact model. outcome is one
+   of none (the post-processor did not run), rescue (it converged to the sent data),
+   wrong (it converged to other data) and fail (the re-decode failed). */
+
+#define DGN_PP_NAME_MAX 32
+
+enum { DGN_PP_NONE, DGN_PP_RESCUE, DGN_PP_WRONG, DGN_PP_FAIL };
+
+typedef struct {
+  char name[DGN_PP_NAME_MAX];
+  int mb, s, m, p, stage, nimg;
+  double ber, sigma;
+  uint64_t seed;
+  uint32_t llr;
+  int cap, offset, pp_wmax, pp_cap;
+  int w, pp, outcome, iterations; /* expected */
+} dgn_pp_case_t;
+
+/* Parses a line into pc. Returns 1 for a case, 0 for a comment or blank line and -1 for a
+   malformed line. The expected fields may be missing, and are then -1. */
+int dgn_pp_case_parse(const char *line, dgn_pp_case_t *pc);
+
+/* Writes the line of pc, without a newline, into buf of size bytes */
+void dgn_pp_case_format(const dgn_pp_case_t *pc, char *buf, int size);
+
+/* Default matrix slot of a code with mb block rows (20, 16 or 12), or -1 */
+int dgn_pp_slot(int mb);
+
+/* Data and channel images of the case. info receives S + M bytes and image k its stored
+   image of dgn_image_bytes bytes (k below nimg, image 0 alone for stage 1). The encoded
+   image goes to sent when not NULL. Returns the stored image length, or -1 when the
+   geometry is not one of the code's. */
+int dgn_pp_case_frame(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
+                      uint8_t *const images[], uint8_t *sent);
+
+/* Frame and model result of the case. out holds the S + M decoded bytes when res
+   converged and is untouched otherwise. Returns the outcome code. */
+int dgn_pp_case_run(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
+                    uint8_t *const images[], uint8_t *out, dgn_ms_result_t *res);
+
+/* FLAT FORM FOR DPI-C */
+/* Indices of the params array of dgn_pp_case_build */
+enum {
+  DGN_PP_MB, DGN_PP_S, DGN_PP_M, DGN_PP_P, DGN_PP_STAGE, DGN_PP_NIMG, DGN_PP_LLR,
+  DGN_PP_CAP, DGN_PP_OFFSET, DGN_PP_WMAX, DGN_PP_PPCAP, DGN_PP_LEN,
+  /* model result */
+  DGN_PP_CONVERGED, DGN_PP_ITERATIONS, DGN_PP_SYNDROME, DGN_PP_CORRECTED, DGN_PP_PP,
+  DGN_PP_WEIGHT, DGN_PP_PP_ITERATIONS, DGN_PP_OUTCOME,
+  DGN_PP_PARAMS
+};
+
+/* Rebuilds the case of line: info (DGN_INFO_BYTES), images (DGN_READS_MAX images, image
+   k at offset k x DGN_IMAGE_BYTES_MAX), out (the model's decoded bytes when it converged,
+   else untouched) and params (DGN_PP_PARAMS entries, LLR as its 32-bit pattern).
+   Returns 0 when the model's result matches the expected w, pp, outcome and iterations
+   of the line, 1 on a mismatch and -1 for a malformed line. */
+int dgn_pp_case_build(const char *line, uint8_t *info, uint8_t *images, uint8_t *out,
+                      int *params);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
