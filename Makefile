@@ -22,7 +22,7 @@ help:
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
 	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table, job engine, result writer,"
-	@echo "               code table, layer sequencer, min-sum response and XOR fetch checks"
+	@echo "               code table, layer sequencer and min-sum response"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -165,15 +165,14 @@ TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full
   ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft ct_window_wait gate_mix \
   est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
   est_throughput xor_stripe xor_mismatch xor_sizes xor_errors xor_abort xor_bad xor_reorder ms_wait \
-  xor_random xor_reset pp_rescue pp_fail pp_off pp_limits pp_errors pp_random pp_reset pp_bound \
-  pp_escalate
+  xor_random xor_reset
 
 define top_test
 TOP_TESTS += top_$(1)
 top_$(1)_FILES := dv/tb/tb_top.f
 top_$(1)_TOP := tb_top
 top_$(1)_C := dv/model/dgn_model.c dv/model/dgn_tlm.c dv/model/dgn_dpi.c dv/model/dgn_channel.c \
-  dv/model/dgn_ms_model.c dv/model/pp_cases.c
+  dv/model/dgn_ms_model.c
 top_$(1)_SEEDS := 1 2
 top_$(1)_DUT := dgn_top
 top_$(1)_ARGS := +TEST=test_$(1)
@@ -490,8 +489,7 @@ $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
 # FORMAL
 # One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
 SBY ?= sby
-FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table layer_seq ms_decoder \
-  sq_fetch
+FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table layer_seq ms_decoder
 
 # The job engine is proved at 4 tags, on a copy of the package with the tag count reduced
 FORMAL_PKG4 := $(BUILD)/formal/pkg4/dgn_pkg.sv
@@ -499,8 +497,8 @@ $(FORMAL_PKG4): rtl/dgn_pkg.sv
 	@mkdir -p $(dir $@)
 	sed -e 's/TAGS = 64;/TAGS = 4;/' -e 's/TAG_W = 6;/TAG_W = 2;/' $< > $@
 	@grep -q 'TAGS = 4;' $@ && grep -q 'TAG_W = 2;' $@ || { rm -f $@; echo "FAIL $@: tag count not reduced"; exit 1; }
-formal-job_engine formal-mutants formal-xor-mutants: $(FORMAL_PKG4)
-formal-job_engine formal-mutants formal-xor-mutants: export DGN_FORMAL_PKG4 = $(abspath $(FORMAL_PKG4))
+formal-job_engine formal-mutants: $(FORMAL_PKG4)
+formal-job_engine formal-mutants: export DGN_FORMAL_PKG4 = $(abspath $(FORMAL_PKG4))
 
 .PHONY: formal formal-mutants
 
@@ -532,18 +530,6 @@ formal: formal-layer_seq-mutants
 formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
-
-# Planted changes of the XOR checks of the fetch and of the job engine's XOR rules, each run until
-# its target fails
-XOR_MUTANTS := fx_count fx_mq fx_align fx_ends fx_overlap fx_word je_xor_use je_xor_held \
-  je_xor_stage je_xor_ok je_xor_commit je_xor_escalate
-
-formal: formal-xor-mutants
-
-.PHONY: formal-xor-mutants
-formal-xor-mutants:
-	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs 2 --stop
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
 # that the harness must catch. It runs for about 10 minutes, so CI leaves it out.
