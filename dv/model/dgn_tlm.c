@@ -55,6 +55,7 @@ void dgn_tlm_mem_read(uint64_t addr, uint8_t *buf, int len) {
 static dgn_code_t codes[4];
 static int slot_enabled[4];
 static int bf_cap = 20, ms_cap = 30, ms_offset = 2;
+static int pp_wmax = 0, pp_cap = DGN_MS_CAP_RESET;
 static uint32_t sched[4] = {0x6DB6E4u, 0x6DB6DCu, 0x6DB6DBu, 0x6DB924u};
 static uint64_t cq_base;
 static int cq_entries;
@@ -77,6 +78,11 @@ void dgn_tlm_set_ms_cap(int cap) { ms_cap = cap; }
 void dgn_tlm_set_ms_offset(int offset) { ms_offset = offset & 15; }
 void dgn_tlm_set_sched(int n, uint32_t value) { sched[n & 3] = value; }
 
+void dgn_tlm_set_pp(int wmax, int cap) {
+  pp_wmax = wmax;
+  pp_cap = cap;
+}
+
 void dgn_tlm_set_cq(uint64_t base, int entries) {
   cq_base = base;
   cq_entries = entries;
@@ -90,6 +96,8 @@ typedef struct {
 
 static range_t err_ranges[MAX_RANGES];
 static int err_count;
+static range_t reread_ranges[MAX_RANGES];
+static int reread_count;
 
 void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write) {
   if (err_count < MAX_RANGES) {
@@ -100,13 +108,32 @@ void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write) {
   }
 }
 
-void dgn_tlm_error_clear(void) { err_count = 0; }
+void dgn_tlm_error_range_reread(uint64_t lo, uint64_t hi) {
+  if (reread_count < MAX_RANGES) {
+    reread_ranges[reread_count].lo = lo;
+    reread_ranges[reread_count].hi = hi;
+    reread_ranges[reread_count].write = 0;
+    reread_count++;
+  }
+}
+
+void dgn_tlm_error_clear(void) {
+  err_count = 0;
+  reread_count = 0;
+}
 
 /* Bursts move whole 32-byte beats, so a range hits an error if any of its beats does */
 static int range_hits_error(uint64_t addr, int len, int write) {
   uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
   for (int i = 0; i < err_count; i++)
     if (err_ranges[i].write == write && lo < err_ranges[i].hi && err_ranges[i].lo < hi) return 1;
+  return 0;
+}
+
+static int range_hits_reread_error(uint64_t addr, int len) {
+  uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
+  for (int i = 0; i < reread_count; i++)
+    if (lo < reread_ranges[i].hi && reread_ranges[i].lo < hi) return 1;
   return 0;
 }
 
@@ -118,6 +145,7 @@ static int range_hits_error(uint64_t addr, int len, int write) {
 typedef struct {
   int stage, status, iterations, corrected;
   int uncertain; /* the specification leaves open whether it is counted */
+  int pp;        /* the post-processor ran */
 } stage_result_t;
 
 typedef struct {
@@ -139,6 +167,9 @@ typedef struct {
   int list_used, list_read;
   int src_len, dst_len;
   int iterations, corrected, synd_weight, cap;
+  int pp_flag;      /* PP of the descriptor */
+  int pp, pp_weight, pp_iterations; /* post-processor of the last stage */
+  int pp_ran;       /* the post-processor ran before an error ended the job */
   int corrected_info; /* flips on data and metadata bits alone */
   uint32_t crc;
   uint8_t *expect;  /* destination contents for OK and CRC_MISMATCH */
@@ -173,6 +204,8 @@ static void stats_count(const job_t *j, int aborted) {
     if (res->status == DGN_ST_OK) add[DGN_STAT_CORRECTED] = 1;
     if (res->status == DGN_ST_UNCORRECTABLE) add[DGN_STAT_UNCORR] = 1;
     if (res->status == DGN_ST_CRC_MISMATCH) add[DGN_STAT_CRC_FAIL] = 1;
+    if (res->pp) add[DGN_STAT_PP_RUNS] = 1;
+    if (res->pp && res->status == DGN_ST_OK) add[DGN_STAT_PP_RESCUES] = 1;
     if (res->status == DGN_ST_OK || res->status == DGN_ST_CRC_MISMATCH) {
       add[DGN_STAT_BITS] = (uint32_t)res->corrected;
       add[DGN_STAT_ITERS] = (uint32_t)res->iterations;
@@ -197,6 +230,7 @@ void dgn_tlm_reset(void) {
   page_count = 0;
   page_last = 0;
   err_count = 0;
+  reread_count = 0;
   checked = 0;
   errors = 0;
 }
@@ -275,6 +309,7 @@ static void stage_record(job_t *j, int stage, int status, int iterations, int co
   res->iterations = iterations;
   res->corrected = corrected;
   res->uncertain = uncertain;
+  res->pp = 0;
 }
 
 /* Image list of the soft stage: entries 1 to NIMG - 1, checked like IMG0. Returns 0 when
@@ -308,6 +343,7 @@ static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int 
   j->first = (dw1 >> 4) & 3;
   j->last = (dw1 >> 8) & 3;
   j->nimg = (dw1 >> 12) & 7;
+  j->pp_flag = (dw1 >> 20) & 1;
   j->list = get64(e + 24);
   j->src_len = len;
   j->dst_len = s + m;
@@ -336,6 +372,7 @@ static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int 
     } else {
       dgn_ms_result_t res;
       int reads = stage == DGN_MS_STAGE_SOFT ? j->nimg : 1;
+      int wmax = stage == j->last && j->pp_flag ? pp_wmax : 0;
       if (stage == DGN_MS_STAGE_SOFT && !j->list_read) {
         j->list_used = 1;
         if (range_hits_error(j->list, 32, 0)) {
@@ -354,13 +391,21 @@ static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int 
       for (int k = 0; k < reads && !read_error; k++)
         read_error = range_hits_error(j->image[k], len, 0);
       if (!read_error) {
-        dgn_ms_decode(code, s, m, p, stage, reads, (const uint8_t *const *)images, llr, ms_cap,
-                      ms_offset, j->expect, &res);
+        dgn_ms_decode_pp(code, s, m, p, stage, reads, (const uint8_t *const *)images, llr,
+                         ms_cap, ms_offset, wmax, pp_cap, j->expect, &res);
         j->cap = ms_cap;
         converged = res.converged;
         j->iterations = res.iterations;
         j->corrected = res.corrected;
         j->synd_weight = res.synd_weight;
+        j->pp = res.pp;
+        j->pp_weight = res.pp_weight;
+        j->pp_iterations = res.pp_iterations;
+
+        /* an error that only the post-processor's re-read meets */
+        for (int k = 0; k < reads && res.pp && !read_error; k++)
+          read_error = range_hits_reread_error(j->image[k], len);
+        if (read_error) j->pp_ran = 1;
       }
     }
 
@@ -368,6 +413,8 @@ static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int 
       j->status = DGN_ST_READ_ERROR;
       j->iterations = j->corrected = j->synd_weight = 0;
       stage_record(j, stage, DGN_ST_READ_ERROR, 0, 0, 0);
+      j->result[j->results - 1].pp = j->pp_ran;
+      j->pp = j->pp_weight = 0;
       break;
     }
     if (converged) {
@@ -380,12 +427,17 @@ static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int 
       if (range_hits_error(j->dst, j->dst_len, 1)) {
         j->status = DGN_ST_WRITE_ERROR;
         stage_record(j, stage, DGN_ST_WRITE_ERROR, 0, 0, 0);
+        j->result[j->results - 1].pp = j->pp;
+        j->pp_ran = j->pp;
+        j->pp = j->pp_weight = 0;
       } else {
         stage_record(j, stage, j->status, j->iterations, j->corrected, 0);
+        j->result[j->results - 1].pp = j->pp;
       }
       break;
     }
-    stage_record(j, stage, DGN_ST_UNCORRECTABLE, j->cap, 0, 0);
+    stage_record(j, stage, DGN_ST_UNCORRECTABLE, j->cap + j->pp_iterations, 0, 0);
+    j->result[j->results - 1].pp = j->pp;
     if (stage == j->last) {
       j->status = DGN_ST_UNCORRECTABLE;
       j->corrected = 0;
@@ -611,12 +663,21 @@ int dgn_tlm_submit(uint64_t addr, int index) {
 }
 
 int dgn_tlm_predict(uint64_t addr, int *stage, int *iterations) {
+  int pp, weight, syndrome;
+  return dgn_tlm_predict_pp(addr, stage, iterations, &pp, &weight, &syndrome);
+}
+
+int dgn_tlm_predict_pp(uint64_t addr, int *stage, int *iterations, int *pp, int *pp_weight,
+                       int *syndrome) {
   job_t j;
   job_eval(&j, addr, 0);
   free(j.expect);
   free(j.before);
   *stage = j.stage;
   *iterations = j.iterations;
+  *pp = j.pp || j.pp_ran;
+  *pp_weight = j.pp_weight;
+  *syndrome = j.synd_weight;
   return j.status;
 }
 
@@ -776,6 +837,7 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
   int cid = dw0 & 0xFFFF, status = (dw0 >> 16) & 0xF;
   int corrected = dw1 & 0xFFFF, synd = (dw1 >> 16) & 0x1FFF, iterations = (dw3 >> 16) & 0xFF;
   int sq_head = dw3 & 0xFFF;
+  int pp = (dw0 >> 22) & 1, pp_weight = (dw3 >> 24) & 0x1F;
   job_t *j = job_of_completion(cqe);
   int fails = 0;
   int allowed;
@@ -819,9 +881,19 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
   }
 
   /* reserved fields */
-  FIELD("dw0 reserved", (dw0 >> 22) & 0x1FF, 0);
+  FIELD("dw0 reserved", (dw0 >> 23) & 0xFF, 0);
   FIELD("dw1 reserved", dw1 >> 29, 0);
-  FIELD("dw3 reserved", (dw3 >> 12 & 0xF) | (dw3 >> 24) << 4, 0);
+  FIELD("dw3 reserved", (dw3 >> 12 & 0xF) | (dw3 >> 29) << 4, 0);
+
+  /* post-processor: shown only on OK, CRC_MISMATCH and UNCORRECTABLE, never on an abort */
+  if (status == j->status && (status == DGN_ST_OK || status == DGN_ST_CRC_MISMATCH ||
+                              status == DGN_ST_UNCORRECTABLE)) {
+    FIELD("pp", pp, j->pp);
+    FIELD("pp_weight", pp_weight, j->pp ? j->pp_weight : 0);
+  } else {
+    FIELD("pp", pp, 0);
+    FIELD("pp_weight", pp_weight, 0);
+  }
 
   /* SQ head: past this entry and not past the tail */
   if (sq_entries > 0) {
@@ -852,7 +924,7 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
         FIELD("crc", dw2, j->crc);
         break;
       case DGN_ST_UNCORRECTABLE:
-        FIELD("iterations", iterations, j->cap);
+        FIELD("iterations", iterations, j->cap + j->pp_iterations);
         FIELD("syndrome weight", synd, j->synd_weight);
         FIELD("corrected", corrected, 0);
         FIELD("crc", dw2, 0);

@@ -35,6 +35,7 @@ void dgn_tlm_set_bf_cap(int cap);
 void dgn_tlm_set_ms_cap(int cap);
 void dgn_tlm_set_ms_offset(int offset);
 void dgn_tlm_set_sched(int n, uint32_t value);
+void dgn_tlm_set_pp(int wmax, int cap); /* PP_CTRL */
 void dgn_tlm_set_cq(uint64_t base, int entries);
 
 /* Bytes the testbench placed in buffer memory */
@@ -43,6 +44,9 @@ void dgn_tlm_mem_read(uint64_t addr, uint8_t *buf, int len);
 
 /* Error responses the memory returns for [lo, hi) */
 void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write);
+/* Error responses on [lo, hi) for the post-processor's re-read of the images only, for a test
+   that arms the memory once the stage's first reads have passed */
+void dgn_tlm_error_range_reread(uint64_t lo, uint64_t hi);
 void dgn_tlm_error_clear(void);
 
 /* Submission entry at addr, ring index; returns the job number (0..) or -1 */
@@ -51,6 +55,11 @@ int dgn_tlm_submit(uint64_t addr, int index);
 /* Outcome of the entry at addr without submitting it: returns the status and gives the last
    stage run and its iterations */
 int dgn_tlm_predict(uint64_t addr, int *stage, int *iterations);
+
+/* The same with the post-processor of the last stage (whether it ran, and PP_WEIGHT of the
+   completion) and the final syndrome weight */
+int dgn_tlm_predict_pp(uint64_t addr, int *stage, int *iterations, int *pp, int *pp_weight,
+                       int *syndrome);
 
 /* Abort of a CID: every unfinished job with that CID may (must=0) or must (must=1) abort */
 void dgn_tlm_abort(int cid, int must);
@@ -111,6 +120,8 @@ enum {
   DGN_STAT_CRC_FAIL,
   DGN_STAT_BITS,
   DGN_STAT_ITERS,
+  DGN_STAT_PP_RUNS,
+  DGN_STAT_PP_RESCUES,
   DGN_STATS
 };
 void dgn_tlm_stats_clear(void);
