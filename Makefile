@@ -22,7 +22,7 @@ help:
 	@echo "make lint       Verilator -Wall and slang on $(DESIGN_F), check of the code tables"
 	@echo "make coverage   line and branch coverage of rtl/ and its cover points in Verilator, over every test"
 	@echo "make formal     unbounded proofs of the burst splitter, FIFO, job table, job engine, result writer,"
-	@echo "               code table, layer sequencer and min-sum response"
+	@echo "               code table, layer sequencer, min-sum response and XOR fetch checks"
 	@echo "make test       every model check, unit and top-level test in the simulator"
 	@echo "make elab       synthesis lint of $(DESIGN_TOP): no latch, loop, undriven or multiply driven net"
 	@echo "make synth      $(DESIGN_TOP) at the ASAP7 slow corner, timing and storage count"
@@ -489,7 +489,8 @@ $(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),\
 # FORMAL
 # One .sby file a unit. The prover exits non-zero when any task fails or ends undecided.
 SBY ?= sby
-FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table layer_seq ms_decoder
+FORMAL_UNITS := burst_split fifo job_table job_engine result_writer code_table layer_seq ms_decoder \
+  sq_fetch
 
 # The job engine is proved at 4 tags, on a copy of the package with the tag count reduced
 FORMAL_PKG4 := $(BUILD)/formal/pkg4/dgn_pkg.sv
@@ -497,8 +498,8 @@ $(FORMAL_PKG4): rtl/dgn_pkg.sv
 	@mkdir -p $(dir $@)
 	sed -e 's/TAGS = 64;/TAGS = 4;/' -e 's/TAG_W = 6;/TAG_W = 2;/' $< > $@
 	@grep -q 'TAGS = 4;' $@ && grep -q 'TAG_W = 2;' $@ || { rm -f $@; echo "FAIL $@: tag count not reduced"; exit 1; }
-formal-job_engine formal-mutants: $(FORMAL_PKG4)
-formal-job_engine formal-mutants: export DGN_FORMAL_PKG4 = $(abspath $(FORMAL_PKG4))
+formal-job_engine formal-mutants formal-xor-mutants: $(FORMAL_PKG4)
+formal-job_engine formal-mutants formal-xor-mutants: export DGN_FORMAL_PKG4 = $(abspath $(FORMAL_PKG4))
 
 .PHONY: formal formal-mutants
 
@@ -530,6 +531,18 @@ formal: formal-layer_seq-mutants
 formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
+
+# Planted changes of the XOR checks of the fetch and of the job engine's XOR rules, each run until
+# its target fails
+XOR_MUTANTS := fx_count fx_mq fx_align fx_ends fx_overlap fx_word je_xor_use je_xor_held \
+  je_xor_stage je_xor_ok je_xor_commit je_xor_escalate
+
+formal: formal-xor-mutants
+
+.PHONY: formal-xor-mutants
+formal-xor-mutants:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs 2 --stop
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
 # that the harness must catch. It runs for about 10 minutes, so CI leaves it out.

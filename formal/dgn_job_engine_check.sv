@@ -298,7 +298,8 @@ module dgn_job_engine_check
       (!enc_start_i || queued_q[enc_start_tag_i]) && (!ms_start_i || queued_q[ms_start_tag_i]);
   // Only a decoder stage of an open decode escalates, and never after its abort
   assign prop_escalate = !escalate_i ||
-      ((rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag] && !est_q[rsp_tag]);
+      ((rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag] && !est_q[rsp_tag] &&
+       !xor_q[rsp_tag]);
   // A tag returns to the pool once, after its completion is written
   assign prop_retire = !retire_valid_i || done_q[retire_tag_i];
   assign prop_places = &places;
@@ -389,7 +390,7 @@ module dgn_job_engine_check
   `DGN_ASSERT(EscalateOpen_A,
               escalate_i |->
               (rsp_from_fp || rsp_from_ms) && open[rsp_tag] && !aborted_q[rsp_tag] &&
-              !est_q[rsp_tag])
+              !est_q[rsp_tag] && !xor_q[rsp_tag])
   `DGN_ASSERT(OnePlace_A, &places)
   `DGN_ASSERT(QueuedHeld_A, prop_queued)
   `DGN_ASSERT(RetireDone_A, retire_valid_i |-> done_q[retire_tag_i])

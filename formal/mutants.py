@@ -159,6 +159,50 @@ MUTANTS = [
      "fp_valid_d  = fp_valid_q && !(fp_cmd_ready_i && !fp_next_image);",
      "fp_valid_d  = fp_valid_q && !fp_cmd_ready_i;", "between_f", "EstimateImagesTogether_A",
      "job_engine", 13),
+    # XOR checks of the fetch, each refusing or letting through one kind of XOR entry
+    ("fx_count", "sq_fetch", "prove", "dgn_sq_fetch.sv",
+     "s1_xor_word.nsrc > SRC_COUNT_W'(XOR_SOURCES_MAX)",
+     "s1_xor_word.nsrc > SRC_COUNT_W'(XOR_SOURCES_MAX + 1)", "count_f", "XorCount_A"),
+    ("fx_mq", "sq_fetch", "prove", "dgn_sq_fetch.sv",
+     "s1_q.mq > MQ_W'(MQ_MAX) ||", "(!s1_xor && s1_q.mq > MQ_W'(MQ_MAX)) ||", "mq_f", "XorMq_A"),
+    ("fx_align", "sq_fetch", "prove", "dgn_sq_fetch.sv",
+     "(s1_xor_word.nsrc > SRC_COUNT_W'(1) &&\n      (s1_q.imglist[4:0] != '0",
+     "(s1_xor_word.nsrc > SRC_COUNT_W'(1) &&\n      (1'b0", "align_f", "XorAlign_A"),
+    ("fx_ends", "sq_fetch", "prove", "dgn_sq_fetch.sv",
+     "s2_q.dst[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q", "s2_q.img0[AXI_ADDR_W-1:LINE_LSB], s2_src_len_q",
+     "ends_f", "XorEnds_A"),
+    ("fx_overlap", "sq_fetch", "prove", "dgn_sq_fetch.sv",
+     "s3_bad_q <= s2_fmt_bad_q || (s2_xor ? s2_ends_high : s2_overlap);",
+     "s3_bad_q <= s2_fmt_bad_q || s2_overlap || (s2_xor && s2_ends_high);", "accept_f",
+     "XorAccept_A"),
+    ("fx_word", "sq_fetch", "prove", "dgn_sq_fetch.sv",
+     "s1_d.llr = dgn_xor_word_t'{rsvd: '0, check: s1_d.check, nsrc: s1_d.nsrc};",
+     "s1_d.llr = dgn_xor_word_t'{rsvd: '0, check: 1'b0, nsrc: s1_d.nsrc};", "fields_f",
+     "EntryFields_A"),
+    # XOR jobs in the job engine. The escalation and the early commit show only after a hand-over
+    # to min-sum and its output pass, near step 7.
+    ("je_xor_use", "job_engine", "prove", "dgn_job_engine.sv",
+     "assign entry_use = !entry_xor;", "assign entry_use = 1'b1;", "xor_use_f", "XorNoUseCount_A",
+     "job_engine"),
+    ("je_xor_held", "job_engine", "prove", "dgn_job_engine.sv",
+     ".alloc_use_i      (alloc_dispatch && entry_use),", ".alloc_use_i      (alloc_dispatch),",
+     "xor_use_f", "XorNoUseCount_A", "job_engine"),
+    ("je_xor_stage", "job_engine", "prove", "dgn_job_engine.sv",
+     "rsp_stage = (ms_stage == STAGE_XOR) ? STAGE_BF : ms_stage;", "rsp_stage = ms_stage;",
+     "xor_stage_f", "XorStageZero_A", "job_engine"),
+    ("je_xor_ok", "job_engine", "prove", "dgn_job_engine.sv",
+     "rsp_stage = (ms_stage == STAGE_XOR) ? STAGE_BF : ms_stage;",
+     "rsp_stage = (ms_stage == STAGE_XOR) ? STAGE_BF : ms_stage;\n"
+     "      if (ms_stage == STAGE_XOR && ms_rsp_i.status == ST_CRC_MISMATCH) begin\n"
+     "        rsp.status = ST_OK;\n"
+     "      end", "xor_ok_f", "XorOkFromEngine_A", "job_engine"),
+    ("je_xor_commit", "job_engine", "prove", "dgn_job_table.sv",
+     "assign xor_mask         = xor_commit_i ? TAGS'(1) << xor_commit_tag_i : '0;",
+     "assign xor_mask         = '0;", "status_f", "CompletionStatus_A", "job_engine"),
+    ("je_xor_escalate", "job_engine", "prove", "dgn_job_dispatch.sv",
+     "ms_more_q <= !read_soft_q && read_desc.last == STAGE_SOFT;",
+     "ms_more_q <= !read_soft_q && (read_desc.last == STAGE_SOFT || read_xor);", "escalate_f",
+     "XorCmdFields_A", "job_engine"),
     ("rw_crc", "result_writer", "prove", "dgn_result_writer.sv",
      "(result_out.crc == track.crc) ? ST_OK : ST_CRC_MISMATCH;", "ST_OK;", "ok_f",
      "OkOnlyClean_A", "result_writer", RW_DEPTH),
@@ -227,7 +271,7 @@ def run_sim(cmd, logfile, pattern):
     return found
 
 
-def run_mutant(mutant, out, sim_cmd):
+def run_mutant(mutant, out, sim_cmd, stop=False):
     """One mutant: the bounded check, then the simulator if a command is given."""
     name, sby, task, rtl_file, old, new, label, sva = mutant[:8]
     bench = mutant[8] if len(mutant) > 8 else "formal"
@@ -258,7 +302,8 @@ def run_mutant(mutant, out, sim_cmd):
     while proc.poll() is None:
         time.sleep(2)
         log = logfile.read_text(errors="replace") if logfile.exists() else ""
-        if sby in DEEP_UNITS and re.search(rf"Assert failed in \S+: {label}$", log, re.M):
+        if (stop or sby in DEEP_UNITS) and re.search(
+                rf"Assert failed in \S+: (?:\w+\.)*{label}$", log, re.M):
             os.killpg(proc.pid, signal.SIGTERM)
             proc.wait()
             stopped = True
@@ -289,16 +334,18 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the mutated copies and runs")
     parser.add_argument("--sim-cmd", help="simulator command, with {files}, {top} and {seed} in it;"
                         " without it only the formal runs are made")
-    parser.add_argument("--only", help="run one mutant")
+    parser.add_argument("--only", nargs="+", help="run these mutants only")
     parser.add_argument("--units", nargs="+", help="run the mutants of these .sby files only")
     parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
+    parser.add_argument("--stop", action="store_true",
+                        help="end each bounded check once its target has failed")
     args = parser.parse_args()
 
     out = pathlib.Path(args.out).resolve()
-    chosen = [m for m in MUTANTS if (not args.only or m[0] == args.only)
+    chosen = [m for m in MUTANTS if (not args.only or m[0] in args.only)
               and (not args.units or m[1] in args.units)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        rows = list(pool.map(lambda m: run_mutant(m, out, args.sim_cmd), chosen))
+        rows = list(pool.map(lambda m: run_mutant(m, out, args.sim_cmd, args.stop), chosen))
     bad = 0
     for name, label, failed, formal_ok, sva, sim_ok in rows:
         ok = formal_ok and sim_ok is not False
