@@ -1,5 +1,6 @@
 #include <math.h>
 #include <stdint.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -7,6 +8,7 @@
 #include "dgn_model.h"
 #include "dgn_ms_model.h"
 #include "dgn_tlm.h"
+#include "pp_cases.h"
 #include "svdpi.h"
 
 #ifdef __cplusplus
@@ -266,6 +268,7 @@ void dgn_dpi_tlm_set_bf_cap(int cap) { dgn_tlm_set_bf_cap(cap); }
 void dgn_dpi_tlm_set_ms_cap(int cap) { dgn_tlm_set_ms_cap(cap); }
 void dgn_dpi_tlm_set_ms_offset(int offset) { dgn_tlm_set_ms_offset(offset); }
 void dgn_dpi_tlm_set_sched(int n, int value) { dgn_tlm_set_sched(n, (uint32_t)value); }
+void dgn_dpi_tlm_set_pp(int wmax, int cap) { dgn_tlm_set_pp(wmax, cap); }
 void dgn_dpi_tlm_set_cq(long long base, int entries) { dgn_tlm_set_cq((uint64_t)base, entries); }
 
 void dgn_dpi_tlm_mem_write(long long addr, const svOpenArrayHandle buf, int len) {
@@ -279,12 +282,21 @@ void dgn_dpi_tlm_error_range(long long lo, long long hi, int write) {
   dgn_tlm_error_range((uint64_t)lo, (uint64_t)hi, write);
 }
 
+void dgn_dpi_tlm_error_range_reread(long long lo, long long hi) {
+  dgn_tlm_error_range_reread((uint64_t)lo, (uint64_t)hi);
+}
+
 void dgn_dpi_tlm_error_clear(void) { dgn_tlm_error_clear(); }
 int dgn_dpi_tlm_submit(long long addr, int index) { return dgn_tlm_submit((uint64_t)addr, index); }
 void dgn_dpi_tlm_abort(int cid, int must) { dgn_tlm_abort(cid, must); }
 
 int dgn_dpi_tlm_predict(long long addr, int *stage, int *iterations) {
   return dgn_tlm_predict((uint64_t)addr, stage, iterations);
+}
+
+int dgn_dpi_tlm_predict_pp(long long addr, int *stage, int *iterations, int *pp, int *pp_weight,
+                           int *syndrome) {
+  return dgn_tlm_predict_pp((uint64_t)addr, stage, iterations, pp, pp_weight, syndrome);
 }
 
 int dgn_dpi_tlm_job_read_count(int cid) { return dgn_tlm_job_read_count(cid); }
@@ -352,6 +364,121 @@ int dgn_dpi_tlm_expected_record(int cid, const svOpenArrayHandle record) {
   return 1;
 }
 int dgn_dpi_tlm_checked(void) { return dgn_tlm_checked(); }
+
+/* POST-PROCESSOR CASES */
+/* The case last loaded: its line, data, images, the model's decoded bytes and its parameters
+   and result in the order of pp_cases.h */
+static char pp_line[1024];
+static uint8_t pp_info[DGN_INFO_BYTES];
+static uint8_t pp_images[DGN_READS_MAX * DGN_IMAGE_BYTES_MAX];
+static uint8_t pp_out[DGN_INFO_BYTES];
+static int pp_params[DGN_PP_PARAMS];
+
+/* Line of the named case in file; 1 when found */
+static int pp_case_find(const char *file, const char *name, char *line, int size) {
+  FILE *f = fopen(file, "r");
+  int found = 0;
+  size_t n = strlen(name);
+  if (!f) return 0;
+  while (!found && fgets(line, size, f)) {
+    const char *p = line;
+    while (*p == ' ' || *p == '\t') p++;
+    if (strncmp(p, name, n) == 0 && (p[n] == ' ' || p[n] == '\t')) found = 1;
+  }
+  if (found) line[strcspn(line, "\r\n")] = '\0';
+  fclose(f);
+  return found;
+}
+
+static void pp_params_out(const svOpenArrayHandle params) {
+  int n = svSize(params, 1), low = svLow(params, 1);
+  for (int k = 0; k < n && k < DGN_PP_PARAMS; k++) *(int *)svGetArrElemPtr1(params, low + k) = pp_params[k];
+}
+
+/* Loads a case: 0 when its frame gives the result its line states, 1 when it gives another,
+   -1 for a malformed line and -2 when the file has no such case */
+int dgn_dpi_pp_case(const char *file, const char *name, const svOpenArrayHandle params) {
+  int rc;
+  if (!pp_case_find(file, name, pp_line, (int)sizeof(pp_line))) return -2;
+  memset(pp_out, 0, sizeof(pp_out));
+  rc = dgn_pp_case_build(pp_line, pp_info, pp_images, pp_out, pp_params);
+  pp_params_out(params);
+  return rc;
+}
+
+/* Another frame of the named case with some fields replaced ("key=value ..."): seeds from
+   the case's own are tried until the model gives the wanted outcome (pp_cases.h codes).
+   Returns the seed found, or 0 after tries seeds or when the case is missing. */
+static int expected_field(const char *word) {
+  return strncmp(word, "w=", 2) == 0 || strncmp(word, "pp=", 3) == 0 ||
+         strncmp(word, "outcome=", 8) == 0 || strncmp(word, "iterations=", 11) == 0;
+}
+
+long long dgn_dpi_pp_case_search(const char *file, const char *name, const char *fields,
+                                 int want, int tries, const svOpenArrayHandle params) {
+  uint8_t *images[DGN_READS_MAX];
+  char line[1024], base[1024], merged[1400] = "";
+  dgn_pp_case_t pc;
+  dgn_code_t code;
+  dgn_ms_result_t res;
+  const char *p;
+
+  if (!pp_case_find(file, name, line, (int)sizeof(line))) return 0;
+  if (dgn_pp_case_parse(line, &pc) != 1) return 0;
+
+  /* the case's line less its expected fields, then the fields given, which win */
+  dgn_pp_case_format(&pc, base, (int)sizeof(base));
+  strncat(base, " ", sizeof(base) - strlen(base) - 1);
+  strncat(base, fields, sizeof(base) - strlen(base) - 1);
+  for (p = base; *p;) {
+    char word[128];
+    int n = 0;
+    while (*p == ' ') p++;
+    while (*p && *p != ' ' && n < (int)sizeof(word) - 1) word[n++] = *p++;
+    word[n] = '\0';
+    if (n == 0 || expected_field(word)) continue;
+    strncat(merged, word, sizeof(merged) - strlen(merged) - 2);
+    strcat(merged, " ");
+  }
+  if (dgn_pp_case_parse(merged, &pc) != 1) return 0;
+
+  for (int k = 0; k < DGN_READS_MAX; k++)
+    images[k] = pp_images + (size_t)k * DGN_IMAGE_BYTES_MAX;
+  for (int t = 0; t < tries; t++) {
+    uint64_t seed = pc.seed;
+    pc.seed = seed + 0x9E3779B97F4A7C15ull * (uint64_t)(t + 1);
+    memset(pp_out, 0, sizeof(pp_out));
+    if (dgn_pp_case_run(&pc, &code, pp_info, images, pp_out, &res) == want) {
+      pc.w = res.pp ? res.pp_weight : res.converged ? 0 : res.synd_weight;
+      pc.pp = res.pp;
+      pc.outcome = want;
+      pc.iterations = res.iterations;
+      dgn_pp_case_format(&pc, pp_line, (int)sizeof(pp_line));
+      memset(pp_out, 0, sizeof(pp_out));
+      if (dgn_pp_case_build(pp_line, pp_info, pp_images, pp_out, pp_params) != 0) return 0;
+      pp_params_out(params);
+      return (long long)pc.seed;
+    }
+    pc.seed = seed;
+  }
+  return 0;
+}
+
+/* Line, data, image k and decoded bytes of the case last loaded */
+const char *dgn_dpi_pp_case_line(void) { return pp_line; }
+
+void dgn_dpi_pp_case_info(const svOpenArrayHandle info) {
+  array_out(info, pp_info, pp_params[DGN_PP_S] + pp_params[DGN_PP_M]);
+}
+
+void dgn_dpi_pp_case_image(int k, const svOpenArrayHandle image) {
+  array_out(image, pp_images + (size_t)(k % DGN_READS_MAX) * DGN_IMAGE_BYTES_MAX,
+            pp_params[DGN_PP_LEN]);
+}
+
+void dgn_dpi_pp_case_out(const svOpenArrayHandle out) {
+  array_out(out, pp_out, pp_params[DGN_PP_S] + pp_params[DGN_PP_M]);
+}
 int dgn_dpi_tlm_errors(void) { return dgn_tlm_errors(); }
 
 #ifdef __cplusplus

@@ -120,6 +120,10 @@ package tb_dpi_pkg;
     input int n,
     input int value
   );
+  import "DPI-C" function void dgn_dpi_tlm_set_pp(
+    input int wmax,
+    input int cap
+  );
   import "DPI-C" function void dgn_dpi_tlm_set_cq(
     input longint base,
     input int entries
@@ -134,6 +138,10 @@ package tb_dpi_pkg;
     input longint hi,
     input int write
   );
+  import "DPI-C" function void dgn_dpi_tlm_error_range_reread(
+    input longint lo,
+    input longint hi
+  );
   import "DPI-C" function void dgn_dpi_tlm_error_clear();
   import "DPI-C" function int dgn_dpi_tlm_submit(
     input longint addr,
@@ -147,6 +155,14 @@ package tb_dpi_pkg;
     input longint addr,
     output int stage,
     output int iterations
+  );
+  import "DPI-C" function int dgn_dpi_tlm_predict_pp(
+    input longint addr,
+    output int stage,
+    output int iterations,
+    output int pp,
+    output int pp_weight,
+    output int syndrome
   );
   import "DPI-C" function void dgn_dpi_tlm_drop_unfinished();
   import "DPI-C" function int dgn_dpi_tlm_write_allowed(input longint addr);
@@ -202,6 +218,28 @@ package tb_dpi_pkg;
   );
   import "DPI-C" function int dgn_dpi_tlm_checked();
   import "DPI-C" function int dgn_dpi_tlm_errors();
+
+  // POST-PROCESSOR CASES
+  import "DPI-C" function int dgn_dpi_pp_case(
+    input string file,
+    input string name,
+    output int params[]
+  );
+  import "DPI-C" function longint dgn_dpi_pp_case_search(
+    input string file,
+    input string name,
+    input string fields,
+    input int want,
+    input int tries,
+    output int params[]
+  );
+  import "DPI-C" function string dgn_dpi_pp_case_line();
+  import "DPI-C" function void dgn_dpi_pp_case_info(output byte unsigned info[]);
+  import "DPI-C" function void dgn_dpi_pp_case_image(
+    input int k,
+    output byte unsigned image[]
+  );
+  import "DPI-C" function void dgn_dpi_pp_case_out(output byte unsigned out[]);
 
   localparam int unsigned IMAGE_MAX = 4800;
   localparam int unsigned READS_MAX = 5;

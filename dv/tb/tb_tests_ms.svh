@@ -869,6 +869,9 @@ task automatic test_throughput_soft();
     fail($sformatf("the bit-flipping sectors took %0d cycles with soft jobs beside them, %0d alone",
                    span[1], span[0]));
 
+  // a post-processing job among the soft jobs, under the same equality
+  throughput_pp_pair(fast_exact, soft_jobs, sigma);
+
   // XOR jobs beside the same sectors, reported without a bound
   xor_throughput_run(fast_exact, xor_jobs, xor_sources, 1'b0, span[0], total[0], xor_running);
   xor_throughput_run(fast_exact, xor_jobs, xor_sources, 1'b1, span[1], total[1], xor_running);

@@ -240,6 +240,51 @@ module tb_top;
     end
   end
 
+  // Min-sum read bursts that fall in the watched ranges (a job's images), matched to their last
+  // beat through the order of one ID, so a test can tell a stage's first reads from a re-read
+  logic [AXI_ADDR_W-1:0] watch_ms_addr[$];
+  longint unsigned watch_lo[$];
+  longint unsigned watch_hi[$];
+  int unsigned watch_ar = 0;
+  int unsigned watch_rlast = 0;
+  longint unsigned watch_ar_cycle[$];
+  longint unsigned watch_rlast_cycle[$];
+
+  function automatic bit watched(longint unsigned addr);
+    foreach (watch_lo[i]) if (addr >= watch_lo[i] && addr < watch_hi[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void watch_clear();
+    watch_lo.delete();
+    watch_hi.delete();
+    watch_ar = 0;
+    watch_rlast = 0;
+    watch_ar_cycle.delete();
+    watch_rlast_cycle.delete();
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watch_ms_addr.delete();
+    end else begin
+      if (arvalid && arready && arid[3:2] == 2'(RD_MS)) begin
+        watch_ms_addr.push_back(araddr);
+        if (watched(64'(araddr))) begin
+          watch_ar++;
+          watch_ar_cycle.push_back(cycle);
+        end
+      end
+      if (rvalid && rready && rlast && rid[3:2] == 2'(RD_MS) && watch_ms_addr.size() > 0) begin
+        automatic logic [AXI_ADDR_W-1:0] addr = watch_ms_addr.pop_front();
+        if (watched(64'(addr))) begin
+          watch_rlast++;
+          watch_rlast_cycle.push_back(cycle);
+        end
+      end
+    end
+  end
+
   task automatic wait_axi(input axi_event_e kind, input int client, input int unsigned count = 1,
                           input int unsigned limit = 100000);
     int unsigned target = axi_events[kind][client] + count;
@@ -395,6 +440,7 @@ module tb_top;
     int size;
     int mq;
     int pq;
+    int pp;
     logic [31:0] crc;
     longint unsigned img0;
     longint unsigned imglist;
@@ -412,6 +458,7 @@ module tb_top;
     v[41:40] = 2'(e.last);
     v[46:44] = 3'(e.nimg);
     v[49:48] = 2'(e.sched);
+    v[52] = e.pp != 0;
     v[66:64] = 3'(e.size);
     v[71:68] = 4'(e.mq);
     v[77:72] = 6'(e.pq);
@@ -547,6 +594,9 @@ module tb_top;
   longint unsigned cpl_cycle[int];
   logic [31:0] desc_crc[int];  // CRC field of the latest entry by CID
   int desc_opcode[int];
+  int desc_pp[int];  // PP and FIRST of the latest entry by CID
+  int desc_first[int];
+  logic [127:0] cpl_entry[int];  // latest completion entry by CID
   int stage_count[3];  // decodes completed at each stage, other than ABORTED
   int corrected_checked = 0;  // OK decodes whose syndrome and CRC were checked
 
@@ -573,6 +623,8 @@ module tb_top;
     void'(dgn_dpi_tlm_submit(addr, sq_tail));
     desc_crc[e.cid] = e.crc;
     desc_opcode[e.cid] = e.opcode;
+    desc_pp[e.cid] = e.pp;
+    desc_first[e.cid] = e.first;
     sq_tail = (sq_tail + 1) % sq_entries;
     submitted++;
     return e.cid;
@@ -685,6 +737,8 @@ module tb_top;
       fail($sformatf("completion of CID %0d at CQ index %0d disagrees with the model", cid,
                      cq_head));
     if (desc_opcode.exists(cid) && desc_opcode[cid] == int'(OP_ESTIMATE)) est_cover(status);
+    if (desc_opcode.exists(cid) && desc_opcode[cid] == int'(OP_DECODE)) pp_cover(status);
+    for (int b = 0; b < 16; b++) cpl_entry[cid][8*b+:8] = cqe_buf[b];
     status_count[status & 15]++;
     cpl_status[cid] = status;
     cpl_stage[cid] = int'(dw0[21:20]);
@@ -712,6 +766,42 @@ module tb_top;
     if (record.count != 0 && record.last > record.first) est_cov[EST_COV_TIE] += 1;
     if ($signed(record.offset) > 0) est_cov[EST_COV_OFFSET_POS] += 1;
     if ($signed(record.offset) < 0) est_cov[EST_COV_OFFSET_NEG] += 1;
+  endfunction
+
+  // Post-processor outcomes seen in decode completions, for the cover points at the end
+  typedef enum int {
+    PP_COV_RESCUE,
+    PP_COV_FAIL,
+    PP_COV_WRONG,
+    PP_COV_HELD,
+    PP_COV_ESCALATED,
+    PP_COV_W16,
+    PP_COV_ERROR,
+    PP_COV_ABORTED,
+    PP_COVS
+  } pp_cov_e;
+  logic [PP_COVS-1:0][31:0] pp_cov = '0;
+  int pp_expected[int];  // the model's PP for a job that a post-processor test submitted
+  int pp_runs_seen = 0;
+
+  function automatic void pp_cover(int status);
+    int cid = int'({cqe_buf[1], cqe_buf[0]});
+    bit pp = cqe_buf[2][6];
+    int stage = int'(cqe_buf[2][5:4]);
+    int weight = int'(cqe_buf[15][4:0]);
+    if (pp) pp_runs_seen++;
+    if (pp && status == int'(ST_OK)) pp_cov[PP_COV_RESCUE] += 1;
+    if (pp && status == int'(ST_UNCORRECTABLE)) pp_cov[PP_COV_FAIL] += 1;
+    if (pp && status == int'(ST_CRC_MISMATCH)) pp_cov[PP_COV_WRONG] += 1;
+    if (!pp && status == int'(ST_UNCORRECTABLE) && desc_pp.exists(cid) && desc_pp[cid] != 0 &&
+        stage > 0)
+      pp_cov[PP_COV_HELD] += 1;
+    if (pp && desc_first.exists(cid) && desc_first[cid] < stage) pp_cov[PP_COV_ESCALATED] += 1;
+    if (pp && weight == 16) pp_cov[PP_COV_W16] += 1;
+    if (pp_expected.exists(cid) && pp_expected[cid] != 0) begin
+      if (status == int'(ST_READ_ERROR) || status == int'(ST_WRITE_ERROR)) pp_cov[PP_COV_ERROR] += 1;
+      if (status == int'(ST_ABORTED)) pp_cov[PP_COV_ABORTED] += 1;
+    end
   endfunction
 
   initial begin
@@ -925,6 +1015,7 @@ module tb_top;
   `include "tb_tests_est.svh"
   `include "tb_tests_xor.svh"
   `include "tb_tests_xor_load.svh"
+  `include "tb_tests_pp.svh"
 
   // TEST SELECTION
   // Each test runs in an initial block of its own. Verilator inlines every task, and one block
@@ -963,7 +1054,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput", "test_xor_stripe", "test_xor_mismatch", "test_xor_sizes", "test_xor_errors", "test_xor_abort", "test_xor_bad", "test_xor_reorder", "test_ms_wait", "test_xor_random", "test_xor_reset"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput", "test_xor_stripe", "test_xor_mismatch", "test_xor_sizes", "test_xor_errors", "test_xor_abort", "test_xor_bad", "test_xor_reorder", "test_ms_wait", "test_xor_random", "test_xor_reset", "test_pp_rescue", "test_pp_fail", "test_pp_off", "test_pp_limits", "test_pp_errors", "test_pp_random", "test_pp_reset", "test_pp_bound", "test_pp_escalate"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -1028,6 +1119,25 @@ module tb_top;
   `TB_TEST(test_ms_wait, "test_ms_wait")
   `TB_TEST(test_xor_random, "test_xor_random")
   `TB_TEST(test_xor_reset, "test_xor_reset")
+  `TB_TEST(test_pp_rescue, "test_pp_rescue")
+  `TB_TEST(test_pp_fail, "test_pp_fail")
+  `TB_TEST(test_pp_off, "test_pp_off")
+  `TB_TEST(test_pp_limits, "test_pp_limits")
+  `TB_TEST(test_pp_errors, "test_pp_errors")
+  `TB_TEST(test_pp_random, "test_pp_random")
+  `TB_TEST(test_pp_reset, "test_pp_reset")
+  `TB_TEST(test_pp_bound, "test_pp_bound")
+  `TB_TEST(test_pp_escalate, "test_pp_escalate")
+
+  // POST-PROCESSOR COVER POINTS
+  `DGN_COVER(PpRescue_C, pp_cov[PP_COV_RESCUE] != $past(pp_cov[PP_COV_RESCUE]))
+  `DGN_COVER(PpFailAgain_C, pp_cov[PP_COV_FAIL] != $past(pp_cov[PP_COV_FAIL]))
+  `DGN_COVER(PpWrongCodeword_C, pp_cov[PP_COV_WRONG] != $past(pp_cov[PP_COV_WRONG]))
+  `DGN_COVER(PpNotTriggered_C, pp_cov[PP_COV_HELD] != $past(pp_cov[PP_COV_HELD]))
+  `DGN_COVER(PpAfterEscalation_C, pp_cov[PP_COV_ESCALATED] != $past(pp_cov[PP_COV_ESCALATED]))
+  `DGN_COVER(PpWeight16_C, pp_cov[PP_COV_W16] != $past(pp_cov[PP_COV_W16]))
+  `DGN_COVER(PpDataError_C, pp_cov[PP_COV_ERROR] != $past(pp_cov[PP_COV_ERROR]))
+  `DGN_COVER(PpAborted_C, pp_cov[PP_COV_ABORTED] != $past(pp_cov[PP_COV_ABORTED]))
 
   // XOR AND WAIT-BOUND COVER POINTS
   `DGN_COVER(MsReadOvertakes_C, xor_cov[XOR_COV_MS_OVERTAKE] != $past(xor_cov[XOR_COV_MS_OVERTAKE]))
