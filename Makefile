@@ -301,12 +301,14 @@ soft-target: $(BUILD)/model/ms_sweep
 
 # Post-processor against further iterations at the points of pp_track.c (outside CI, four
 # workers), and the frames of the top-level post-processor tests. PP_TRACK_POINT, for
-# example "1 0.0035 10", takes one point as stage, raw BER or sigma, and cap.
+# example "1 0.0035 10", takes one point as stage, raw BER or sigma, and cap, and
+# PP_FRAMES_MAX bounds the frames of a point.
 PP_WORKERS ?= 4
 PP_TRACK_POINT ?=
+PP_FRAMES_MAX ?= 40000
 
 pp-track: $(BUILD)/model/pp_track
-	PP_WORKERS=$(PP_WORKERS) $< track $(PP_TRACK_POINT)
+	PP_WORKERS=$(PP_WORKERS) PP_FRAMES_MAX=$(PP_FRAMES_MAX) $< track $(PP_TRACK_POINT)
 
 pp-cases: $(BUILD)/model/pp_track
 	PP_WORKERS=$(PP_WORKERS) $< cases $(PP_CASES)

@@ -43,8 +43,10 @@ int dgn_pp_case_parse(const char *line, dgn_pp_case_t *pc) {
       pc->sigma = strtod(value, &end);
     } else if (strcmp(word, "seed") == 0) {
       pc->seed = strtoull(value, &end, 0);
+      fields |= 1 << 10;
     } else if (strcmp(word, "llr") == 0) {
       pc->llr = (uint32_t)strtoul(value, &end, 0);
+      fields |= 1 << 11;
     } else if (strcmp(word, "outcome") == 0) {
       pc->outcome = outcome_code(value);
       if (pc->outcome < 0) return -1;
@@ -64,7 +66,7 @@ int dgn_pp_case_parse(const char *line, dgn_pp_case_t *pc) {
     }
     if (end == value || *end != '\0') return -1;
   }
-  if (fields != (1 << 10) - 1 || dgn_pp_slot(pc->mb) < 0) return -1;
+  if (fields != (1 << 12) - 1 || dgn_pp_slot(pc->mb) < 0) return -1;
   if (pc->stage != DGN_MS_STAGE_HARD && pc->stage != DGN_MS_STAGE_SOFT) return -1;
   if (pc->nimg < 1 || pc->nimg > DGN_READS_MAX) return -1;
   return 1;

@@ -13,9 +13,9 @@ extern "C" {
 /* A frame of the post-processor cases is one line of key=value fields after the case
    name, for example
 
-     rescue_hard mb=16 s=4096 m=64 p=0 stage=1 nimg=1 ber=0.006 sigma=0 seed=0x5eed0007
-       llr=0xa2b98013 cap=30 offset=2 pp_wmax=16 pp_cap=30 w=7 pp=1 outcome=rescue
-       iterations=41
+     rescue_hard mb=16 s=4096 m=64 p=0 stage=1 nimg=1 ber=0.0035 sigma=0 seed=0xc45e0002
+       llr=0xa2b98013 cap=10 offset=2 pp_wmax=16 pp_cap=30 w=16 pp=1 outcome=rescue
+       iterations=16
 
    on one line. The data and the channel come from one generator seeded with seed: the
    S + M data bytes first, then the channel draws, hard errors at ber on image 0

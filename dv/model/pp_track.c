@@ -93,6 +93,8 @@ static const point_t tracked[] = {
 #define ROUND_FRAMES 800
 #define FRAMES_MAX 40000
 
+static long frames_max = FRAMES_MAX;
+
 static int weight_class(int w) { return w > 16 ? 4 : (w - 1) / 4; }
 
 /* SHARED TALLIES */
@@ -246,8 +248,8 @@ static void track_point(const point_t *pt, long round_frames, long frames_max) {
     printf("  channel sigma %.4g, Eb/N0 %.3f dB\n", pt->sigma,
            dgn_vt_ebn0(pt->sigma, 8.0 * (SECTOR + META) / (8.0 * (SECTOR + META) + DGN_Z * MB)));
   if (sum.records < WANTED)
-    printf("  only %d failures of weight 1 to 16 within %d frames, short of %d\n", sum.records,
-           FRAMES_MAX, WANTED);
+    printf("  only %d failures of weight 1 to 16 within %ld frames, short of %d\n", sum.records,
+           frames_max, WANTED);
   printf("  %ld frames, %ld stage failures (w 1-4: %ld, 5-8: %ld, 9-12: %ld, 13-16: %ld, above 16: %ld), "
          "%ld converged to other data\n",
          sum.frames, sum.failures, sum.by_class[0], sum.by_class[1], sum.by_class[2], sum.by_class[3],
@@ -538,9 +540,11 @@ int main(int argc, char **argv) {
   const char *env = getenv("PP_WORKERS");
 
   if (env && atoi(env) > 0 && atoi(env) <= WORKERS_MAX) workers = atoi(env);
+  env = getenv("PP_FRAMES_MAX");
+  if (env && atol(env) > 0) frames_max = atol(env);
   if (strcmp(mode, "track") == 0 && argc == 2) {
     for (int k = 0; k < (int)(sizeof(tracked) / sizeof(tracked[0])); k++)
-      track_point(&tracked[k], ROUND_FRAMES, FRAMES_MAX);
+      track_point(&tracked[k], ROUND_FRAMES, frames_max);
     return 0;
   }
   if (strcmp(mode, "track") == 0 && argc == 5) {
@@ -549,7 +553,7 @@ int main(int argc, char **argv) {
       pt.ber = atof(argv[3]);
     else
       pt.sigma = atof(argv[3]);
-    track_point(&pt, ROUND_FRAMES, FRAMES_MAX);
+    track_point(&pt, ROUND_FRAMES, frames_max);
     return 0;
   }
   if (strcmp(mode, "cases") == 0 && argc == 3) return write_cases(argv[2]);
