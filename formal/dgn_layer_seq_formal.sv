@@ -81,6 +81,11 @@ module dgn_layer_seq_formal
       .abort_i         (abort_i),
       .busy_o          (busy),
       .edges_o         (edges),
+      .pass_i          (MS_OP_ITER),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .list_o          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .list_busy_i     (1'b0),
       .ct_req_valid_o  (ct_req_valid),
       .ct_req_slot_o   (ct_req_slot),
       .ct_req_col_o    (ct_req_col),

@@ -32,6 +32,9 @@ module dgn_layer_seq
     input  logic                        abort_i,
     output logic                        busy_o,
     output logic           [  EDGE_W:0] edges_o,
+    input  dgn_ms_op_e                  pass_i,       // ITER decode, CHECK list or ERASE pass
+    output logic                        list_o,
+    input  logic                        list_busy_i,
 
     // Code table
     output logic                        ct_req_valid_o,
@@ -195,9 +198,11 @@ module dgn_layer_seq
   logic row_done_iter;
   assign row_done_iter = row_done_valid_q && (row_done_q.kind == MS_OP_ITER);
 
-  // Issue of this cycle, registered into op_o
+  // Issue of this cycle, registered into op_o. An erase op keeps its column pending until
+  // its write-back, as a decode op does, but leaves no writer.
   logic issue;
   logic issue_iter;
+  logic issue_write;
   dgn_ms_op_t issue_op;
   dgn_ms_writer_t issue_writer;  // what the issued op leaves as the column's writer
 
@@ -211,13 +216,15 @@ module dgn_layer_seq
   // A write-back or commit seen this cycle frees its column or row for this cycle's issue.
   logic [NB_MAX-1:0] wb_mask;
   logic [NB_MAX-1:0] issue_col_mask;
+  logic [NB_MAX-1:0] issue_writer_mask;
   logic [MB_MAX-1:0] done_row_mask;
   logic [MB_MAX-1:0] start_row_mask;
   logic [NB_MAX-1:0] col_pending_now;
   logic [MB_MAX-1:0] row_pending_now;
 
   assign wb_mask = wb_valid_q ? col_onehot(wb_col_q) : '0;
-  assign issue_col_mask = issue_iter ? col_onehot(issue_op.col) : '0;
+  assign issue_col_mask = issue_write ? col_onehot(issue_op.col) : '0;
+  assign issue_writer_mask = issue_iter ? col_onehot(issue_op.col) : '0;
   assign done_row_mask = row_done_iter ? row_onehot(row_done_q.row) : '0;
   assign start_row_mask = (issue_iter && issue_op.row_first) ? row_onehot(issue_op.row) : '0;
   assign col_pending_now = col_pending_q & ~wb_mask;
@@ -237,14 +244,14 @@ module dgn_layer_seq
         writer_valid_q <= '0;
       end else begin
         fresh_q        <= fresh_q & ~done_row_mask;
-        writer_valid_q <= writer_valid_q | issue_col_mask;
+        writer_valid_q <= writer_valid_q | issue_writer_mask;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NB_MAX; c++) begin
-      if (issue_col_mask[c]) begin
+      if (issue_writer_mask[c]) begin
         writer_row_q[c]   <= issue_op.row;
         writer_shift_q[c] <= issue_op.shift;
         writer_pos_q[c]   <= issue_op.pos;
@@ -276,6 +283,11 @@ module dgn_layer_seq
   logic pass_stop;  // abort at a row boundary
   logic abort_seen_q;
   logic abort_req;
+  logic [RowsOutW-1:0] rows_out_q;
+  logic single_q;  // a list or erase pass, which ends the decode by itself
+  logic list_q;
+  logic list_busy_q;
+  logic row_gate;
 
   assign abort_req = abort_i || abort_seen_q;
 
@@ -366,7 +378,7 @@ module dgn_layer_seq
   logic load_busy;
   logic load_hit;
 
-  assign load_hit = issue_iter && (issue_op.col == view_col);
+  assign load_hit = issue_write && (issue_op.col == view_col);
 
   always_comb begin
     load_op          = '0;
@@ -376,7 +388,7 @@ module dgn_layer_seq
     load_op.pos      = load_pos_q;
     load_op.edge_idx = load_edge_q;
     load_op.fresh    = row_bit(fresh_q, load_row_q);
-    load_op.writer   = load_hit ? issue_writer : writer_rd;
+    load_op.writer   = (load_hit && issue_iter) ? issue_writer : writer_rd;
     load_busy        = load_hit || col_bit(col_pending_now, view_col);
   end
 
@@ -417,12 +429,15 @@ module dgn_layer_seq
     end
   end
 
-  // A new row starts only when it is not pending itself, and never once an abort is seen.
+  // A new row starts only when it is not pending itself, and never once an abort is seen. A
+  // list pass runs its rows one at a time, each after the datapath has listed the last.
+  assign row_gate = list_q && ((rows_out_q != '0) || list_busy_q);
   assign can_issue = (state_q == SEQ_PASS) && (fill_q != '0) && (row_open_q || (!row_bit(
       row_pending_now, head_row
-  ) && !abort_req));
+  ) && !abort_req && !row_gate));
   assign issue = can_issue && (|eligible);
   assign issue_iter = issue && (pass_kind_q == MS_OP_ITER);
+  assign issue_write = issue && (pass_kind_q inside {MS_OP_ITER, MS_OP_ERASE});
   assign pass_stop = (state_q == SEQ_PASS) && abort_req && !row_open_q;
 
   always_comb begin
@@ -442,8 +457,10 @@ module dgn_layer_seq
     for (int i = 0; i < WINDOW; i++) begin
       entry_upd[i] = entry_q[i];
       busy_upd[i]  = busy_q[i];
-      if (issue_iter && (entry_q[i].col == issue_op.col)) begin
-        entry_upd[i].writer = issue_writer;
+      if (issue_write && (entry_q[i].col == issue_op.col)) begin
+        if (issue_iter) begin
+          entry_upd[i].writer = issue_writer;
+        end
         busy_upd[i] = 1'b1;
       end else if (wb_valid_q && (wb_col_q == entry_q[i].col)) begin
         busy_upd[i] = 1'b0;
@@ -489,7 +506,6 @@ module dgn_layer_seq
   end
 
   // ROW TRACKING
-  logic [RowsOutW-1:0] rows_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -515,7 +531,8 @@ module dgn_layer_seq
   dgn_ms_result_t finish_result;
   logic at_cap;
 
-  assign drained = (state_q == SEQ_DRAIN) && (rows_out_q == '0) && !(|col_pending_q);
+  assign drained = (state_q == SEQ_DRAIN) && (rows_out_q == '0) && !(|col_pending_q)
+      && !(list_q && list_busy_q);
   assign at_cap  = (iter_q >= cap_q);
 
   always_comb begin
@@ -524,11 +541,15 @@ module dgn_layer_seq
     finish          = 1'b0;
     finish_result   = '0;
     if (state_q == SEQ_IDLE && decode_i) begin
-      pass_start = 1'b1;
+      pass_start      = 1'b1;
+      pass_start_kind = pass_i;
     end else if (drained) begin
       if (abort_req) begin
         finish                = 1'b1;
         finish_result.aborted = 1'b1;
+      end else if (single_q) begin
+        finish                    = 1'b1;
+        finish_result.synd_weight = check_weight_q;
       end else if (pass_kind_q == MS_OP_ITER) begin
         pass_start = 1'b1;
         if (!iter_weight_q || at_cap) begin
@@ -555,7 +576,15 @@ module dgn_layer_seq
       iter_weight_q  <= 1'b0;
       check_weight_q <= '0;
       abort_seen_q   <= 1'b0;
+      single_q       <= 1'b0;
+      list_q         <= 1'b0;
+      list_busy_q    <= 1'b0;
     end else begin
+      list_busy_q <= list_busy_i;
+      if (state_q == SEQ_IDLE && decode_i) begin
+        single_q <= pass_i != MS_OP_ITER;
+        list_q   <= pass_i == MS_OP_CHECK;
+      end
       if (pass_start) begin
         pass_kind_q    <= pass_start_kind;
         iter_weight_q  <= 1'b0;
@@ -568,7 +597,7 @@ module dgn_layer_seq
       end else if (row_done_valid_q) begin
         if (row_done_q.kind == MS_OP_ITER) begin
           iter_weight_q <= iter_weight_q || (row_done_q.synd_weight != '0);
-        end else begin
+        end else if (row_done_q.kind == MS_OP_CHECK) begin
           check_weight_q <= check_weight_q + SYND_WEIGHT_W'(row_done_q.synd_weight);
         end
       end
@@ -682,6 +711,7 @@ module dgn_layer_seq
   end
 
   assign busy_o = (build_q && !view_done) || (state_q != SEQ_IDLE);
+  assign list_o = list_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -754,6 +784,78 @@ module dgn_layer_seq
   end
 
   assign release_bound = 32'(cap_q) * 2 * (32'(edges_o) + MS_ROW_BOUND * 32'(mb_q)) + 256;
+
+  // Cycles of a stage with the post-processor, from its decode to the end of the re-decode,
+  // without the re-read between the list pass and the erase pass. The re-decode's cap is
+  // known from the restart on, and until then the least cap stands in for it.
+  int unsigned pp_cycles_q;
+  int unsigned pp_bound;
+  logic pp_timing_q;
+  logic pp_listed_q;  // the stage's list pass has started
+  logic pp_reread_q;
+  logic pp_redecode_q;
+  logic [ITER_W-1:0] stage_cap_q;
+  logic [ITER_W-1:0] pp_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pp_cycles_q   <= 0;
+      pp_timing_q   <= 1'b0;
+      pp_listed_q   <= 1'b0;
+      pp_reread_q   <= 1'b0;
+      pp_redecode_q <= 1'b0;
+      stage_cap_q   <= '0;
+      pp_cap_q      <= '0;
+    end else begin
+      if (decode_i && (pass_i == MS_OP_ITER) && !pp_listed_q) begin
+        pp_cycles_q <= 0;
+        pp_timing_q <= 1'b1;
+        stage_cap_q <= cap_q;
+        pp_cap_q    <= ITER_W'(1);
+      end else if (pp_timing_q && !pp_reread_q) begin
+        pp_cycles_q <= pp_cycles_q + 1;
+      end
+      if (decode_i && (pass_i == MS_OP_CHECK)) begin
+        pp_listed_q <= 1'b1;
+      end
+      if (decode_i && pp_listed_q) begin
+        pp_reread_q <= 1'b0;
+        pp_redecode_q <= pass_i == MS_OP_ITER;
+      end
+      if (start_i) begin
+        pp_cap_q <= cap_i;
+        // A second start without a decode between ends the stage that stopped in its re-read.
+        if (pp_listed_q && !pp_reread_q) begin
+          pp_reread_q <= 1'b1;
+        end else begin
+          pp_timing_q   <= 1'b0;
+          pp_listed_q   <= 1'b0;
+          pp_reread_q   <= 1'b0;
+          pp_redecode_q <= 1'b0;
+        end
+      end
+      if (decode_done_o && pp_listed_q && (pp_redecode_q || result_o.aborted)) begin
+        pp_timing_q   <= 1'b0;
+        pp_listed_q   <= 1'b0;
+        pp_redecode_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pp_bound = (32'(stage_cap_q) + 32'(pp_cap_q) + 1) * 2
+      * (32'(edges_o) + MS_ROW_BOUND * 32'(mb_q)) + 512;
+
+  // The erase pass and the re-decode after it start from fresh rows and no last writers.
+  logic rows_fresh;
+
+  always_comb begin
+    rows_fresh = 1'b1;
+    for (int r = 0; r < MB_MAX; r++) begin
+      if ((ROW_W'(r) < ROW_W'(mb_q)) && !fresh_q[r]) begin
+        rows_fresh = 1'b0;
+      end
+    end
+  end
 `endif
 
   `DGN_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
@@ -799,6 +901,16 @@ module dgn_layer_seq
                                                                                       op_o.row)))
   `DGN_ASSERT(NoRowOpenAtDone_A, decode_done_o |-> !check_open_q)
   `DGN_ASSERT(ReleaseBound_A, decoding_q |-> (decode_cycles_q <= release_bound))
+  `DGN_ASSERT(PostProcessBound_A,
+              (pp_timing_q && pp_listed_q && !pp_reread_q) |-> (pp_cycles_q <= pp_bound))
+
+  // Post-processor passes
+  `DGN_ASSERT(EraseFromFresh_A, (decode_i && ((pass_i == MS_OP_ERASE) || (pass_kind_q == MS_OP_ERASE)))
+                               |-> (rows_fresh && (writer_valid_q == '0)))
+  `DGN_ASSERT(PassKindLegal_A, decode_i |-> (pass_i inside {MS_OP_ITER, MS_OP_CHECK, MS_OP_ERASE}))
+  `DGN_ASSERT(ListRowsAlone_A, (issue && issue_op.row_first && list_q) |-> (rows_out_q == '0))
+  `DGN_ASSERT(EraseNoWriter_A, (issue && (pass_kind_q == MS_OP_ERASE)) |-> !issue_op.writer.valid)
+  `DGN_ASSERT(EraseKeepsFresh_A, (pass_kind_q == MS_OP_ERASE) |-> !row_done_iter)
 
   // Output credits
   `DGN_ASSERT(CreditsInRange_A, credits_q <= CreditsFull)
@@ -815,5 +927,9 @@ module dgn_layer_seq
   `DGN_COVER(CheckPass_C, pass_start && (pass_start_kind == MS_OP_CHECK))
   `DGN_COVER(OutOfCredits_C, out_active && (credits_q == '0))
   `DGN_COVER(AbortInPass_C, pass_stop)
+  `DGN_COVER(AbortInListPass_C, pass_stop && list_q)
+  `DGN_COVER(AbortInErasePass_C, pass_stop && (pass_kind_q == MS_OP_ERASE))
+  `DGN_COVER(ListRowWaits_C, can_issue && !row_open_q && row_gate && !row_bit(row_pending_now,
+                                                                                head_row))
 
 endmodule

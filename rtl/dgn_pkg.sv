@@ -466,7 +466,8 @@ package dgn_pkg;
   typedef enum logic [1:0] {
     MS_OP_ITER  = 2'd0,  // decode update, writes Q and row state
     MS_OP_CHECK = 2'd1,  // syndrome only, no writes
-    MS_OP_OUT   = 2'd2   // hard decisions of a column in its natural order
+    MS_OP_OUT   = 2'd2,  // hard decisions of a column in its natural order
+    MS_OP_ERASE = 2'd3   // post-processor: listed checks' bits of Q to 0, no rotation
   } dgn_ms_op_e;
 
   // Last row that wrote a column
