@@ -9,6 +9,7 @@ rtl/dgn_app_mem.sv
 rtl/dgn_circ_shift.sv
 rtl/dgn_ms_msg.sv
 rtl/dgn_ms_cnu.sv
+rtl/dgn_ms_pp.sv
 rtl/dgn_ms_pass.sv
 rtl/dgn_ms_datapath.sv
 rtl/dgn_ms_view.sv

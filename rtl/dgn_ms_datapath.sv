@@ -27,7 +27,13 @@ module dgn_ms_datapath
     input  logic                    app_we_i,
     input  logic [       COL_W-1:0] app_waddr_i,
     input  logic [     Z*APP_W-1:0] app_wdata_i,
-    output logic                    idle_o
+    output logic                    idle_o,
+
+    // Post-processor
+    input  logic                 list_i,
+    output logic                 list_busy_o,
+    input  logic [    COL_W-1:0] partial_col_i,
+    input  logic [MQ_TAIL_W-1:0] partial_tail_i
 );
 
   // CHECK-NODE UNIT WIRES
@@ -84,7 +90,11 @@ module dgn_ms_datapath
       .upd_row_o       (update_row),
       .upd_pos_o       (update_pos),
       .upd_edge_o      (update_edge),
-      .upd_q_o         (update_value)
+      .upd_q_o         (update_value),
+      .list_i          (list_i),
+      .list_busy_o     (list_busy_o),
+      .partial_col_i   (partial_col_i),
+      .partial_tail_i  (partial_tail_i)
   );
 
   // CHECK-NODE UNIT

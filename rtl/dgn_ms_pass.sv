@@ -48,7 +48,13 @@ module dgn_ms_pass
     output logic [ ROW_W-1:0]                upd_row_o,
     output logic [ POS_W-1:0]                upd_pos_o,
     output logic [EDGE_W-1:0]                upd_edge_o,
-    output logic [     Z-1:0][    APP_W-1:0] upd_q_o
+    output logic [     Z-1:0][    APP_W-1:0] upd_q_o,
+
+    // Post-processor
+    input  logic                 list_i,          // list pass of the sequencer
+    output logic                 list_busy_o,     // a row's checks are still being listed
+    input  logic [    COL_W-1:0] partial_col_i,   // n_info - 1
+    input  logic [MQ_TAIL_W-1:0] partial_tail_i   // its quadwords, 0 when whole
 );
 
   // Stage k holds an op k cycles after issue. Stage 1 adds the writer message, stages 2 and 3
@@ -92,8 +98,14 @@ module dgn_ms_pass
 
   logic [SHIFT_W-1:0] amount;
 
-  // Rotation from the writer's order into the op row's order
-  assign amount = op_i.shift - (op_i.writer.valid ? op_i.writer.shift : '0);
+  // Rotation from the writer's order into the op row's order. An erase op leaves Q in the
+  // column's own order.
+  always_comb begin
+    amount = op_i.shift - (op_i.writer.valid ? op_i.writer.shift : '0);
+    if (op_i.kind == MS_OP_ERASE) begin
+      amount = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,12 +168,20 @@ module dgn_ms_pass
   logic [COL_W-1:0] app_waddr;
   logic [Z-1:0][APP_W-1:0] app_wdata;
   logic [Z-1:0][APP_W-1:0] update_q;
+  logic [Z-1:0][APP_W-1:0] write_q;
+  logic [Z-1:0] erase_mask;
+
+  always_comb begin
+    for (int i = 0; i < Z; i++) begin
+      write_q[i] = erase_mask[i] ? '0 : update_q[i];
+    end
+  end
 
   assign app_re    = op_valid_i || app_re_i;
   assign app_raddr = op_valid_i ? op_i.col : app_raddr_i;
   assign app_we    = wb_valid_o || app_we_i;
   assign app_waddr = wb_valid_o ? col_q[WriteStage] : app_waddr_i;
-  assign app_wdata = wb_valid_o ? update_q : app_wdata_i;
+  assign app_wdata = wb_valid_o ? write_q : app_wdata_i;
 
   dgn_app_mem u_app_mem (
       .clk_i  (clk_i),
@@ -183,8 +203,10 @@ module dgn_ms_pass
 
   // CHECK-NODE UNIT
   logic update_valid;
+  logic erase_valid;
 
   assign update_valid = valid_q[WriteStage] && (kind_q[WriteStage] == MS_OP_ITER);
+  assign erase_valid  = valid_q[WriteStage] && (kind_q[WriteStage] == MS_OP_ERASE);
 
   assign old_sel_o    = valid_q[RotateStage];
   assign old_valid_o  = kind_q[RotateStage] == MS_OP_ITER && !fresh_q[RotateStage];
@@ -265,9 +287,10 @@ module dgn_ms_pass
 
   // WRITE-BACK AND OUTPUT
   logic iter_done;
+  logic erase_done;
   logic check_last;
 
-  assign wb_valid_o  = update_valid;
+  assign wb_valid_o  = update_valid || erase_valid;
   assign wb_col_o    = col_q[WriteStage];
   assign out_valid_o = valid_q[WriteStage] && (kind_q[WriteStage] == MS_OP_OUT);
   assign out_col_o   = col_q[WriteStage];
@@ -279,6 +302,7 @@ module dgn_ms_pass
   end
 
   assign iter_done = update_valid && last_q[WriteStage];
+  assign erase_done = erase_valid && last_q[WriteStage];
   assign check_last = valid_q[WriteStage] && (kind_q[WriteStage] == MS_OP_CHECK)
                       && last_q[WriteStage];
 
@@ -328,13 +352,17 @@ module dgn_ms_pass
   end
 
   // ROW DONE
-  assign row_done_valid_o = iter_done || weight_valid_q;
+  assign row_done_valid_o = iter_done || erase_done || weight_valid_q;
 
   always_comb begin
     if (iter_done) begin
       row_done_o.kind        = MS_OP_ITER;
       row_done_o.row         = row_q[WriteStage];
       row_done_o.synd_weight = ROW_SYND_W'(nonzero_q);
+    end else if (erase_done) begin
+      row_done_o.kind        = MS_OP_ERASE;
+      row_done_o.row         = row_q[WriteStage];
+      row_done_o.synd_weight = '0;
     end else begin
       row_done_o.kind        = MS_OP_CHECK;
       row_done_o.row         = weight_row_q;
@@ -343,6 +371,25 @@ module dgn_ms_pass
   end
 
   assign idle_o = !(|valid_q) && !part_valid_q && !weight_valid_q;
+
+  // POST-PROCESSOR
+  dgn_ms_pp u_pp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .list_i        (list_i),
+      .row_end_i     (check_last),
+      .row_i         (row_q[WriteStage]),
+      .checks_i      (synd_q),
+      .busy_o        (list_busy_o),
+      .op_valid_i    (op_valid_i),
+      .op_shift_i    (op_i.shift),
+      .erase_i       (erase_valid),
+      .erase_row_i   (row_q[WriteStage]),
+      .erase_col_i   (col_q[WriteStage]),
+      .partial_col_i (partial_col_i),
+      .partial_tail_i(partial_tail_i),
+      .erase_mask_o  (erase_mask)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -368,7 +415,7 @@ module dgn_ms_pass
     end
   end
 
-  // ITER ops in stages 1 to 4 whose write-back or commit is still ahead
+  // ITER and ERASE ops in stages 1 to 4 whose write-back or commit is still ahead
   logic col_in_flight;
   logic writer_in_flight;
   logic row_in_flight;
@@ -378,6 +425,9 @@ module dgn_ms_pass
     writer_in_flight = 1'b0;
     row_in_flight = 1'b0;
     for (int k = 1; k <= Stages; k++) begin
+      if (valid_q[k] && (kind_q[k] == MS_OP_ERASE)) begin
+        col_in_flight = col_in_flight || (col_q[k] == op_i.col);
+      end
       if (valid_q[k] && kind_q[k] == MS_OP_ITER) begin
         col_in_flight = col_in_flight || (col_q[k] == op_i.col);
         writer_in_flight = writer_in_flight || (row_q[k] == op_i.writer.row);
@@ -389,7 +439,8 @@ module dgn_ms_pass
 
   `DGN_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)
   `DGN_ASSERT_KNOWN(OpKnown_A, !op_valid_i || !$isunknown(op_i))
-  `DGN_ASSERT(OpKindLegal_A, op_valid_i |-> (op_i.kind inside {MS_OP_ITER, MS_OP_CHECK, MS_OP_OUT}))
+  `DGN_ASSERT(OpKindLegal_A, op_valid_i |-> (op_i.kind inside {MS_OP_ITER, MS_OP_CHECK, MS_OP_OUT,
+                                                               MS_OP_ERASE}))
   `DGN_ASSERT(OpRowInRange_A, op_valid_i |-> (int'(op_i.row) < MB_MAX))
   `DGN_ASSERT(OpColInRange_A, op_valid_i |-> (int'(op_i.col) < NB_MAX))
   `DGN_ASSERT(RowStartsWithFirst_A, (row_op && !row_open_q) |-> op_i.row_first)
@@ -404,7 +455,9 @@ module dgn_ms_pass
   `DGN_ASSERT_NEVER(AppWriteWhileBusy_A, app_we_i && (op_valid_i || !idle_o))
   `DGN_ASSERT(OffsetStableInFlight_A, !idle_o |-> $stable(offset_i))
   `DGN_ASSERT(ShifterInStep_A, rotated_valid == valid_q[3])
-  `DGN_ASSERT_NEVER(RowDoneCollision_A, iter_done && weight_valid_q)
+  `DGN_ASSERT_NEVER(RowDoneCollision_A, (iter_done || erase_done) && weight_valid_q)
+  `DGN_ASSERT(EraseOpPlain_A, (op_valid_i && (op_i.kind == MS_OP_ERASE)) |-> !op_i.writer.valid)
+  `DGN_ASSERT(EraseOnlyInErase_A, (|erase_mask) |-> erase_valid)
   `DGN_ASSERT(EventsOneHot_A, $onehot0({wb_valid_o, out_valid_o}))
   `DGN_ASSERT(IterWeightFlag_A, iter_done |-> (row_done_o.synd_weight <= ROW_SYND_W'(1)))
   `DGN_ASSERT_KNOWN(EventsKnown_A, {wb_valid_o, row_done_valid_o, out_valid_o, idle_o})

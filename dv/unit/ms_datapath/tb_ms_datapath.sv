@@ -54,7 +54,13 @@ module tb_ms_datapath;
       .app_we_i        (app_we),
       .app_waddr_i     (app_waddr),
       .app_wdata_i     (app_wdata),
-      .idle_o          (idle)
+      .idle_o          (idle),
+      .list_i          (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .list_busy_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .partial_col_i   ('0),
+      .partial_tail_i  ('0)
   );
 
   // The port returns only the count fields, so the full word is read at the memory.
