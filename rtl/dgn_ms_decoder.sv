@@ -83,6 +83,11 @@ module dgn_ms_decoder
   logic             [       COL_W-1:0] app_waddr;
   logic             [     Z*APP_W-1:0] app_wdata;
   logic                                datapath_idle;
+  dgn_ms_op_e                          seq_pass;
+  logic                                list;
+  logic                                list_busy;
+  logic             [       COL_W-1:0] partial_col;
+  logic             [   MQ_TAIL_W-1:0] partial_tail;
 
   // SHELL
   dgn_ms_shell #(
@@ -122,6 +127,7 @@ module dgn_ms_decoder
       .seq_cap_o        (seq_cap),
       .seq_view_done_i  (view_done),
       .seq_decode_o     (decode_pulse),
+      .seq_pass_o       (seq_pass),
       .seq_decode_done_i(decode_done),
       .seq_result_i     (seq_result),
       .seq_out_pass_o   (out_pass),
@@ -140,6 +146,8 @@ module dgn_ms_decoder
       .app_waddr_o      (app_waddr),
       .app_wdata_o      (app_wdata),
       .datapath_idle_i  (datapath_idle),
+      .partial_col_o    (partial_col),
+      .partial_tail_o   (partial_tail),
       .busy_o           (busy_o)
   );
 
@@ -170,6 +178,9 @@ module dgn_ms_decoder
       /* verilator lint_off PINCONNECTEMPTY */
       .edges_o         (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .pass_i          (seq_pass),
+      .list_o          (list),
+      .list_busy_i     (list_busy),
       .ct_req_valid_o  (ct_req_valid_o),
       .ct_req_slot_o   (ct_req_slot_o),
       .ct_req_col_o    (ct_req_col_o),
@@ -202,7 +213,11 @@ module dgn_ms_decoder
       .app_we_i        (app_we),
       .app_waddr_i     (app_waddr),
       .app_wdata_i     (app_wdata),
-      .idle_o          (datapath_idle)
+      .idle_o          (datapath_idle),
+      .list_i          (list),
+      .list_busy_o     (list_busy),
+      .partial_col_i   (partial_col),
+      .partial_tail_i  (partial_tail)
   );
 
 endmodule

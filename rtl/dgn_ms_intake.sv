@@ -15,6 +15,7 @@ module dgn_ms_intake
     input  dgn_ms_state_e state_i,
     input  logic          count_start_i,
     input  logic          committed_i,
+    input  logic          reread_i,        // the stage's input passes run again
     output logic          list_needed_o,
     output logic          list_beat_o,
     output logic          check_bad_o,
@@ -363,7 +364,7 @@ module dgn_ms_intake
         rd_req_valid_q <= 1'b0;
       end
       rd_open_q <= rd_open_q + OPEN_W'(rd_req_fire) - OPEN_W'(rd_last_fire);
-      if (accept) begin
+      if (accept || reread_i) begin
         img_req_q <= '0;
       end else if (issue_image || issue_source) begin
         img_req_q <= img_req_q + SRC_COUNT_W'(1);
@@ -417,6 +418,8 @@ module dgn_ms_intake
         img_pass_q   <= '0;
         pass_count_q <= 1'b0;
         rd_err_q     <= 1'b0;
+      end else if (reread_i) begin
+        img_pass_q <= '0;
       end else if (start_pass) begin
         img_pass_q    <= img_pass_q + SRC_COUNT_W'(1);
         pass_active_q <= 1'b1;
@@ -505,7 +508,7 @@ module dgn_ms_intake
   assign reads_idle_o = (rd_open_q == '0) && !rd_req_valid_q && !pass_active_q && !stage_valid_q;
 
   logic unused_signals;
-  assign unused_signals = ^{cmd_i.slot};
+  assign unused_signals = ^{cmd_i.slot, cmd_i.pp, cmd_i.pp_wmax, cmd_i.pp_cap};
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
@@ -570,6 +573,7 @@ module dgn_ms_intake
   `DGN_COVER(AbortInInput_C, abort_hit && (state_i == MS_INPUT))
   `DGN_COVER(AbortInDecode_C, abort_hit && (state_i == MS_DECODE))
   `DGN_COVER(AbortInOutput_C, abort_hit && (state_i == MS_OUTPUT))
+  `DGN_ASSERT(RereadIdle_A, reread_i |-> (reads_idle_o && !cmd_q.xor_job))
 
   // XOR jobs
   `DGN_COVER(FirstSourceWritten_C, app_we_o && cmd_q.xor_job && stage_first_q)

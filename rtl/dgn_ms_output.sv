@@ -35,6 +35,8 @@ module dgn_ms_output
     input logic                       rd_err_i,
     input logic                       decode_done_i,
     input dgn_ms_result_t             result_i,
+    input logic                       pp_i,         // the post-processor ran
+    input logic [PP_WEIGHT_W-1:0]     pp_weight_i,
 
     // Decisions from the datapath
     input logic         dec_valid_i,
@@ -300,8 +302,14 @@ module dgn_ms_output
   assign count_done_o = count_done_q;
 
   // RESPONSE
-  dgn_job_rsp_t rsp_q;
-  dgn_job_rsp_t rsp_d;
+  // After the post-processor, ITERATIONS adds the stage's cap to the re-decode's iterations.
+  dgn_job_rsp_t                       rsp_q;
+  dgn_job_rsp_t                       rsp_d;
+  logic         [ITER_COUNT_W-1:0]    pp_iterations;
+  logic         [ PP_WEIGHT_W-1:0]    pp_weight;
+
+  assign pp_iterations = pp_i ? ITER_COUNT_W'(job_i.cap) : '0;
+  assign pp_weight     = pp_i ? pp_weight_i : '0;
 
   always_comb begin
     rsp_d     = '0;
@@ -314,13 +322,17 @@ module dgn_ms_output
       rsp_d.status = ST_READ_ERROR;
     end else if (!result_q.converged) begin
       rsp_d.status      = ST_UNCORRECTABLE;
-      rsp_d.iterations  = result_q.iterations;
+      rsp_d.iterations  = result_q.iterations + pp_iterations;
       rsp_d.synd_weight = result_q.synd_weight;
+      rsp_d.pp          = pp_i;
+      rsp_d.pp_weight   = pp_weight;
     end else if (wr_err_q) begin
       rsp_d.status = ST_WRITE_ERROR;
     end else begin
       rsp_d.status     = (crc == job_i.crc) ? ST_OK : ST_CRC_MISMATCH;
-      rsp_d.iterations = result_q.iterations;
+      rsp_d.iterations = result_q.iterations + pp_iterations;
+      rsp_d.pp         = pp_i;
+      rsp_d.pp_weight  = pp_weight;
       rsp_d.corrected  = corrected_q;
       rsp_d.crc        = crc;
       if (!job_i.check) begin
@@ -340,7 +352,7 @@ module dgn_ms_output
   assign rsp_o = rsp_q;
 
   logic unused_signals;
-  assign unused_signals = ^{job_i.slot, job_i.img0, job_i.llr, job_i.cap, job_i.offset, col_i.err};
+  assign unused_signals = ^{job_i.slot, job_i.img0, job_i.llr, job_i.offset, col_i.err};
 
   // ASSERTIONS
   `DGN_ASSERT_KNOWN(WrReqValidKnown_A, wr_req_valid_o)

@@ -52,6 +52,7 @@ module dgn_ms_shell
     output logic           [ITER_W-1:0] seq_cap_o,
     input  logic                        seq_view_done_i,
     output logic                        seq_decode_o,
+    output dgn_ms_op_e                  seq_pass_o,
     input  logic                        seq_decode_done_i,
     input  dgn_ms_result_t              seq_result_i,
     output logic                        seq_out_pass_o,
@@ -72,6 +73,8 @@ module dgn_ms_shell
     output logic [       COL_W-1:0] app_waddr_o,
     output logic [     Z*APP_W-1:0] app_wdata_o,
     input  logic                    datapath_idle_i,
+    output logic [    COL_W-1:0]    partial_col_o,
+    output logic [MQ_TAIL_W-1:0]    partial_tail_o,
 
     output logic busy_o
 );
@@ -114,6 +117,10 @@ module dgn_ms_shell
   logic          [COL_W-1:0] app_raddr;
   logic                      dec_valid;
   logic          [    Z-1:0] dec_bits;
+  logic                      reread;
+  dgn_ms_op_e                pass_q;  // the sequencer pass of the stage's next decode
+  logic                      pp_ran_q;
+  logic          [PP_WEIGHT_W-1:0] pp_weight_q;
 
   assign cmd_ready_o = state_q == MS_IDLE;
   assign accept = cmd_valid_i && cmd_ready_o;
@@ -126,6 +133,7 @@ module dgn_ms_shell
       .state_i          (state_q),
       .count_start_i    (count_start_q),
       .committed_i      (xor_enter || committed_q),
+      .reread_i         (reread),
       .list_needed_o    (list_needed),
       .list_beat_o      (list_beat),
       .check_bad_o      (check_bad),
@@ -165,11 +173,14 @@ module dgn_ms_shell
   logic decode_sent_q;
   logic decode_good;
   logic output_enter;
+  logic pass_done;
+  logic pass_next;
 
   assign decode_pulse = (state_q == MS_DECODE) && !decode_sent_q && !aborted && seq_view_done_i
       && !seq_busy_i && datapath_idle_i;
   assign decode_good = seq_result_i.converged && !seq_result_i.aborted && !aborted;
-  assign output_enter = (state_q == MS_DECODE) && seq_decode_done_i && decode_good;
+  assign output_enter = (state_q == MS_DECODE) && seq_decode_done_i && decode_good
+      && (pass_q == MS_OP_ITER);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,6 +189,51 @@ module dgn_ms_shell
       decode_sent_q <= 1'b0;
     end else if (decode_pulse) begin
       decode_sent_q <= 1'b1;
+    end else if (pass_next || reread) begin
+      decode_sent_q <= 1'b0;
+    end
+  end
+
+  // POST-PROCESSOR
+  // A last stage that fails at its cap with a small weight lists its unsatisfied checks, reads
+  // its images again with the sequencer restarted, erases the listed checks' bits and decodes
+  // once more.
+  logic [PP_WEIGHT_W-1:0] pp_wmax_q;  // 0 when the stage does not post-process
+  logic [     ITER_W-1:0] pp_cap_q;
+  logic                   pp_start;
+  logic                   pass_stopped;
+
+  assign pass_done = (state_q == MS_DECODE) && seq_decode_done_i;
+  assign pass_stopped = aborted || seq_result_i.aborted;
+  assign pp_start = pass_done && (pass_q == MS_OP_ITER) && !pp_ran_q && !pass_stopped
+      && !seq_result_i.converged && (seq_result_i.synd_weight != '0)
+      && (seq_result_i.synd_weight <= SYND_WEIGHT_W'(pp_wmax_q));
+  assign reread = pass_done && (pass_q == MS_OP_CHECK) && !pass_stopped;
+  assign pass_next = pp_start || (pass_done && (pass_q == MS_OP_ERASE) && !pass_stopped);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pp_wmax_q   <= '0;
+      pp_cap_q    <= '0;
+      pass_q      <= MS_OP_ITER;
+      pp_ran_q    <= 1'b0;
+      pp_weight_q <= '0;
+    end else begin
+      if (accept) begin
+        pp_wmax_q   <= (cmd_i.pp && !xor_cmd) ? cmd_i.pp_wmax : '0;
+        pp_cap_q    <= cmd_i.pp_cap;
+        pass_q      <= MS_OP_ITER;
+        pp_ran_q    <= 1'b0;
+        pp_weight_q <= '0;
+      end else if (pp_start) begin
+        pass_q      <= MS_OP_CHECK;
+        pp_ran_q    <= 1'b1;
+        pp_weight_q <= PP_WEIGHT_W'(seq_result_i.synd_weight);
+      end else if (reread) begin
+        pass_q <= MS_OP_ERASE;
+      end else if (pass_next) begin
+        pass_q <= MS_OP_ITER;
+      end
     end
   end
 
@@ -254,6 +310,8 @@ module dgn_ms_shell
       .rd_err_i         (rd_err),
       .decode_done_i    (seq_decode_done_i),
       .result_i         (seq_result_i),
+      .pp_i             (pp_ran_q),
+      .pp_weight_i      (pp_weight_q),
       .dec_valid_i      (dec_valid),
       .dec_bits_i       (dec_bits),
       .col_valid_i      (col_valid),
@@ -303,8 +361,12 @@ module dgn_ms_shell
         end
       end
       MS_DECODE: begin
-        if (seq_decode_done_i) begin
-          state_d = decode_good ? MS_OUTPUT : MS_FINISH;
+        if (reread) begin
+          state_d = MS_INPUT;
+        end else if (pass_next) begin
+          state_d = MS_DECODE;
+        end else if (seq_decode_done_i) begin
+          state_d = (decode_good && (pass_q == MS_OP_ITER)) ? MS_OUTPUT : MS_FINISH;
         end else if (aborted && !decode_sent_q) begin
           state_d = MS_FINISH;
         end
@@ -359,7 +421,7 @@ module dgn_ms_shell
     if (!rst_ni) begin
       seq_start_q <= 1'b0;
     end else begin
-      seq_start_q <= accept && !xor_cmd;
+      seq_start_q <= (accept && !xor_cmd) || reread;
     end
   end
 
@@ -369,13 +431,16 @@ module dgn_ms_shell
   assign seq_slot_o     = job.slot;
   assign seq_mb_o       = job.mb;
   assign seq_geom_o     = job.geom;
-  assign seq_cap_o      = job.cap;
+  assign seq_cap_o      = pp_ran_q ? pp_cap_q : job.cap;
   assign seq_decode_o   = decode_pulse;
+  assign seq_pass_o     = pass_q;
   assign seq_out_pass_o = (out_start && !job.xor_job) || count_start_q;
   assign seq_out_free_o = out_free && !job.xor_job;
   assign seq_out_all_o  = count_start_q;
   assign seq_abort_o    = aborted && (state_q == MS_DECODE);
   assign offset_o       = job.offset;
+  assign partial_col_o  = last_info;
+  assign partial_tail_o = job.geom.mq[MQ_TAIL_W-1:0];
 
   logic unused_signals;
   assign unused_signals = ^{dec_col_i};
@@ -391,7 +456,7 @@ module dgn_ms_shell
   `DGN_ASSERT(DecodeAfterView_A, decode_pulse |-> seq_view_done_i)
   `DGN_ASSERT(
       FailedAtCap_A,
-      (seq_decode_done_i && !seq_result_i.converged && !seq_result_i.aborted) |-> (seq_result_i.iterations == ITER_COUNT_W'(job.cap)))
+      (seq_decode_done_i && !seq_result_i.converged && !seq_result_i.aborted && (pass_q == MS_OP_ITER)) |-> (seq_result_i.iterations == ITER_COUNT_W'(pp_ran_q ? pp_cap_q : job.cap)))
   `DGN_ASSERT(DecodeDoneExpected_A, seq_decode_done_i |-> ((state_q == MS_DECODE) && decode_sent_q))
 
   // One response per command
@@ -435,6 +500,30 @@ module dgn_ms_shell
   `DGN_ASSERT(XorOutputIdle_A, (out_read || out_push_q) |-> (datapath_idle_i && !dec_valid_i))
 
   `DGN_COVER(CrcMismatch_C, rsp_valid_o && (rsp_o.status == ST_CRC_MISMATCH))
+
+  // Post-processor
+  logic abort_new;
+
+  assign abort_new = abort_tag_valid_i && (abort_tag_i == job.tag) && !aborted;
+
+  `DGN_ASSERT(PpWeightLimit_A,
+              (accept && cmd_i.pp && !xor_cmd) |-> (cmd_i.pp_wmax <= PP_WEIGHT_W'(PP_LIST)))
+  `DGN_ASSERT(PpCapNotZero_A,
+              (accept && cmd_i.pp && !xor_cmd && (cmd_i.pp_wmax != '0)) |-> (cmd_i.pp_cap != '0))
+  `DGN_ASSERT(ListHoldsWeight_A, (pass_done && (pass_q == MS_OP_CHECK) && !seq_result_i.aborted)
+                                 |-> (seq_result_i.synd_weight == SYND_WEIGHT_W'(pp_weight_q)))
+  `DGN_ASSERT(PpOnlyOnce_A, pp_start |-> !pp_ran_q)
+  `DGN_ASSERT(PpNotXor_A, pp_ran_q |-> !job.xor_job)
+  `DGN_ASSERT(RspPpFields_A, (rsp_valid_o && !rsp_o.pp) |-> (rsp_o.pp_weight == '0))
+  `DGN_COVER(PpTrigger_C, pp_start)
+  `DGN_COVER(PpRescued_C, rsp_valid_o && rsp_o.pp && (rsp_o.status == ST_OK))
+  `DGN_COVER(PpFailed_C, rsp_valid_o && rsp_o.pp && (rsp_o.status == ST_UNCORRECTABLE))
+  `DGN_COVER(PpCrcMismatch_C, rsp_valid_o && rsp_o.pp && (rsp_o.status == ST_CRC_MISMATCH))
+  `DGN_COVER(PpAbortInList_C, abort_new && (state_q == MS_DECODE) && (pass_q == MS_OP_CHECK))
+  `DGN_COVER(PpAbortInReread_C, abort_new && (state_q == MS_INPUT) && pp_ran_q)
+  `DGN_COVER(PpAbortInErase_C, abort_new && (state_q == MS_DECODE) && (pass_q == MS_OP_ERASE))
+  `DGN_COVER(PpAbortInRedecode_C,
+             abort_new && (state_q == MS_DECODE) && (pass_q == MS_OP_ITER) && pp_ran_q)
   `DGN_COVER(XorAbortAfterCommit_C,
              committed_q && (state_q == MS_OUTPUT) && abort_tag_valid_i && (abort_tag_i == job.tag))
   `DGN_COVER(Uncorrectable_C, rsp_valid_o && (rsp_o.status == ST_UNCORRECTABLE))
