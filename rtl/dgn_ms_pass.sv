@@ -171,9 +171,13 @@ module dgn_ms_pass
   logic [Z-1:0][APP_W-1:0] write_q;
   logic [Z-1:0] erase_mask;
 
+  // An erased bit keeps its channel sign at magnitude PP_ERASE_MAG, and a punctured bit stays 0.
   always_comb begin
     for (int i = 0; i < Z; i++) begin
-      write_q[i] = erase_mask[i] ? '0 : update_q[i];
+      write_q[i] = update_q[i];
+      if (erase_mask[i] && (update_q[i] != '0)) begin
+        write_q[i] = update_q[i][APP_W-1] ? -APP_W'(PP_ERASE_MAG) : APP_W'(PP_ERASE_MAG);
+      end
     end
   end
 

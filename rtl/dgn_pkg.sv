@@ -84,6 +84,7 @@ package dgn_pkg;
   localparam int unsigned PP_LIST_W = $clog2(PP_LIST);
   localparam logic [PP_WEIGHT_W-1:0] PP_WMAX_RESET = '0;  // post-processor off
   localparam logic [ITER_W-1:0] PP_CAP_RESET = ITER_W'(30);
+  localparam int unsigned PP_ERASE_MAG = 3;  // magnitude of an erased bit, with its channel sign
 
   // Soft-bit tables in APP units (8 units per unit of LLR). Message code i stands for
   // 2 atanh((2i + 1) / 32), and |Q| takes code i when it reaches MS_QUANT_EDGE[i], the
