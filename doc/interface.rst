@@ -720,9 +720,11 @@ Post-processor
 --------------
 
 A min-sum decoder that fails on a trapping set stops with a few unsatisfied checks, and
-more iterations rarely help. The post-processor erases the channel values of the bits
-that take part in those checks and decodes again from the channel, so the other bits
-carry their reads and pull the erased ones back. It runs in the min-sum engine on the
+more iterations rarely help. The post-processor weakens the channel values of the bits
+that take part in those checks to a small magnitude and decodes again from the channel,
+so the other bits carry their full reads and pull the weakened ones back. We call this
+the erase, although the bits keep their sign: erasure to 0 rescued fewer failed soft
+stages in the model (README, *Post-processor*). It runs in the min-sum engine on the
 job's last stage and holds no state between jobs.
 
 Trigger. The post-processor runs when all of these hold:
@@ -746,9 +748,11 @@ Steps. The engine runs these after the cap's check pass, bit-exact with the mode
    The code view is built again and is the same, because the slot cannot change while
    the job holds its use count.
 #. Erase pass. For each listed (r, i) and each edge (c, s) of row r, bit
-   j = (i + s) mod 256 of column c is set to Q[c][j] = 0, unless it is a shortened bit
-   of the partial column n_info - 1, which keeps +63. Punctured bits are 0 already. The
-   data stays in the column's own order and no last writer is set.
+   j = (i + s) mod 256 of column c takes Q[c][j] = +3 when its channel value is positive
+   and -3 when it is negative, unless it is a shortened bit of the partial column
+   n_info - 1, which keeps +63. A punctured bit stays 0. Bits on several listed checks
+   take the same value. The data stays in the column's own order and no last writer is
+   set.
 #. Re-decode. Every row is fresh and no column has a last writer. Iterations t = 1 to
    ``PP_CTRL.CAP`` run with the update, check pass and termination of `Min-sum path`_.
 
