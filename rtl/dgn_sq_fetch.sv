@@ -445,6 +445,7 @@ module dgn_sq_fetch
                                                                       entry_img0_o, entry_dst_o})
   `DGN_ASSERT_KNOWN(RdReqValidKnown_A, rd_req_valid_o)
   `DGN_ASSERT_KNOWN(EntryValidKnown_A, entry_valid_o)
+  `DGN_ASSERT_HANDSHAKE(EntryPpStable_A, entry_valid_o, entry_ready_i, entry_pp_o)
   `DGN_ASSERT(ReqBeatsEven_A, rd_req_valid_o |-> !rd_req_o.beats[0] && rd_req_o.beats != '0)
   `DGN_ASSERT(CreditHeld_A, fetch_entries_q <= tags_free_i)
   `DGN_ASSERT(NoFetchWhenHalted_A, req_load |-> !halted_i && en_i)
