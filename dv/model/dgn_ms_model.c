@@ -520,7 +520,7 @@ void dgn_ms_decode(const dgn_code_t *code, int s, int m, int p, int stage, int n
 void dgn_ms_decode_pp(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
                       const uint8_t *const images[], uint32_t llr, int cap, int offset,
                       int pp_wmax, int pp_cap, uint8_t *out, dgn_ms_result_t *res) {
-  dgn_ms_pp_t pp = {pp_wmax, pp_cap, DGN_MS_PP_ERASE, 0, 0};
+  dgn_ms_pp_t pp = {pp_wmax, pp_cap, DGN_MS_PP_ERASE, DGN_MS_PP_ERASE_MAG, 0};
   decode(spec_params(), pp_wmax > 0 ? &pp : NULL, code, s, m, p, stage, nimg, images, llr, cap,
          offset, out, NULL, res);
 }

@@ -83,17 +83,19 @@ void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, in
 #define DGN_MS_PP_WMAX_MAX 16
 #define DGN_MS_PP_CAP_MAX 63
 #define DGN_MS_PP_LIST_MAX 16
+#define DGN_MS_PP_ERASE_MAG 3 /* magnitude an erased bit keeps, with its channel sign */
 
 /* The stage with the post-processor. A stage that fails at its cap with final weight w,
-   0 < w <= pp_wmax, re-reads the channel, erases every bit of each unsatisfied check of
-   its last check pass and decodes again for up to pp_cap iterations. iterations is then
+   0 < w <= pp_wmax, re-reads the channel, sets every bit of each unsatisfied check of its
+   last check pass to DGN_MS_PP_ERASE_MAG with its channel sign (a punctured bit stays 0, a
+   shortened bit +63) and decodes again for up to pp_cap iterations. iterations is then
    the cap plus the re-decode's iterations. pp_wmax = 0 gives dgn_ms_decode's result. */
 void dgn_ms_decode_pp(const dgn_code_t *code, int s, int m, int p, int stage, int nimg,
                       const uint8_t *const images[], uint32_t llr, int cap, int offset,
                       int pp_wmax, int pp_cap, uint8_t *out, dgn_ms_result_t *res);
 
-/* Rule variants for experiments. DGN_MS_PP_ERASE with erase_value 0 and erase_least 0 is
-   the specified rule. DGN_MS_PP_CONTINUE runs pp_cap further iterations from the failed
+/* Rule variants for experiments. DGN_MS_PP_ERASE with erase_value DGN_MS_PP_ERASE_MAG and
+   erase_least 0 is the specified rule; erase_value 0 erases to 0. DGN_MS_PP_CONTINUE runs pp_cap further iterations from the failed
    stage's state without a re-read, as a control. */
 #define DGN_MS_PP_ERASE 0
 #define DGN_MS_PP_CONTINUE 1

@@ -859,7 +859,7 @@ static void pp_compare(const pp_config_t *cfg, frame_t *f, uint32_t llr, pp_tall
   static ref_rows_t rows;
   static uint8_t ref_hard[DGN_IMAGE_BYTES_MAX];
   dgn_ms_params_t spec;
-  dgn_ms_pp_t pp = {PP_WMAX, cfg->pp_cap, DGN_MS_PP_ERASE, 0, 0};
+  dgn_ms_pp_t pp = {PP_WMAX, cfg->pp_cap, DGN_MS_PP_ERASE, DGN_MS_PP_ERASE_MAG, 0};
   dgn_ms_result_t res, plain;
   reference_t stage, again;
   int list_row[DGN_MS_PP_LIST_MAX], list_bit[DGN_MS_PP_LIST_MAX], model_row[DGN_MS_PP_LIST_MAX],
@@ -900,7 +900,8 @@ static void pp_compare(const pp_config_t *cfg, frame_t *f, uint32_t llr, pp_tall
         continue;
       }
       if (c >= DGN_KB && DGN_Z * (c - DGN_KB) + j >= parity_bits) t->punctured_hit++;
-      erased[DGN_Z * c + j] = 0;
+      if (erased[DGN_Z * c + j] != 0)
+        erased[DGN_Z * c + j] = erased[DGN_Z * c + j] < 0 ? -DGN_MS_PP_ERASE_MAG : DGN_MS_PP_ERASE_MAG;
       rows_hit[c]++;
     }
   }

@@ -37,9 +37,13 @@ typedef struct {
 } variant_t;
 
 static const variant_t variants[] = {
-    {"erase to 0 (rule)", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 0, 0}},
+    {"erase to +-3 with the channel sign (rule)", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, DGN_MS_PP_ERASE_MAG, 0}},
     {"30 further iterations (control)", {PP_WMAX, PP_CAP, DGN_MS_PP_CONTINUE, 0, 0}},
-    {"erase to +-3 with the channel sign", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 3, 0}},
+    {"erase to +-1 with the channel sign", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 1, 0}},
+    {"erase to +-2 with the channel sign", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 2, 0}},
+    {"erase to 0", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 0, 0}},
+    {"erase to +-5 with the channel sign", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 5, 0}},
+    {"erase to +-8 with the channel sign", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 8, 0}},
     {"erase the 8 least reliable bits of a check", {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, 0, 8}},
     {"erase to 0, PP_CAP 63", {PP_WMAX, 63, DGN_MS_PP_ERASE, 0, 0}},
 };
@@ -357,7 +361,7 @@ typedef struct {
 static const case_spec_t case_specs[] = {
     {"rescue_hard", 16, 4096, 64, 0, HARD, 0.0035, 10, 16, 30, rescued, 1, 2000},
     {"rescue_soft", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, rescued, 1, 2000},
-    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, failed, 1, 2000},
+    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 4, failed, 1, 2000},
     {"wrong_codeword", 12, 512, 0, 0, HARD, 0.04, 3, 16, 30, wrong, 0, 20000},
     {"w16", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w16, 1, 20000},
     {"w17", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w17, 1, 20000},
