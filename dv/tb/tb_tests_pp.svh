@@ -371,12 +371,24 @@ endtask
 task automatic test_pp_fail();
   int cid;
   int rescues = 0;
+  bit fr_found = 1'b0;
+  pp_frame_t fr;
   pp_setup();
   pp_run_case("no_rescue", cid);
+  if (!pp_case_exists("wrong_codeword")) begin
+    fr_found = pp_search("no_rescue", "", PP_WRONG, fr);
+    if (fr_found) begin
+      pp_place(fr, -1, -1, 1'b1);
+      pp_submit(fr, fr.e, fr.f[PPC_WMAX], fr.f[PPC_PPCAP]);
+      wait_all();
+      pp_expect(fr.e.cid, int'(ST_CRC_MISMATCH), 1, "wrong codeword found from no_rescue");
+    end
+  end
   if (pp_case_exists("wrong_codeword")) begin
     pp_run_case("wrong_codeword", cid);
-  end else begin
-    $display("tb: SKIPPED the wrong codeword: %s holds no wrong_codeword case", pp_cases_file);
+  end else if (!fr_found) begin
+    $display("tb: SKIPPED the wrong codeword: %s holds no wrong_codeword case, and 40 frames drawn from no_rescue held none",
+             pp_cases_file);
   end
 
   // a rescue after them, so that the statistics count one of each
@@ -385,7 +397,7 @@ task automatic test_pp_fail();
     rescues = 1;
   end
   finish_checks();
-  pp_stats_check(1 + rescues + int'(pp_case_exists("wrong_codeword")), rescues);
+  pp_stats_check(1 + rescues + int'(pp_case_exists("wrong_codeword")) + int'(fr_found), rescues);
 endtask
 
 // NOT TRIGGERED
@@ -615,8 +627,9 @@ task automatic test_pp_errors();
     pp_reread_error(fr, fr.f[PPC_NIMG] - 1, "read error in the soft stage's re-read");
   end
 
-  // aborts in each phase, on a frame whose re-decode runs to its cap
-  if (pp_load("no_rescue", fr)) begin
+  // Aborts in each phase, on a frame whose re-decode runs to a cap of 30, long enough to abort
+  // it a few iterations in
+  if (pp_search("no_rescue", "pp_cap=30", PP_FAIL, fr)) begin
     pp_place(fr, -1, -1, 1'b1);
     pp_abort_in(fr, 0, "abort during the re-read");
     pp_abort_in(fr, 1, "abort at the erase pass");
@@ -754,7 +767,7 @@ task automatic test_pp_reset();
   bit err;
   int cid;
   pp_setup();
-  if (pp_load("no_rescue", fr)) begin
+  if (pp_search("no_rescue", "pp_cap=30", PP_FAIL, fr)) begin
     int n;
     pp_place(fr, -1, -1, 1'b1);
     n = pp_bursts(fr);
