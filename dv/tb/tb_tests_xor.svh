@@ -31,6 +31,9 @@ xor_buf_t xor_want[int];  // bytes an XOR job must write, by CID
 logic [63:0] xor_dst_before[int];  // destination digest at submission
 logic [63:0] xor_tail_before[int];  // bytes after S + M in the last beat of the destination
 int xor_model_status[int];  // status the model expects without an abort
+xor_job_t xor_jobs[int];  // jobs as queued, by CID
+longint unsigned xor_srcs[int][$];  // source addresses by CID, as made
+int xor_verified = 0;  // destinations found equal to the XOR built here
 
 function automatic int xor_bytes(int size, int mq);
   return 512 * (size + 1) + 8 * mq;
@@ -66,9 +69,10 @@ function automatic void xor_tail_garbage(longint unsigned addr, int len);
   if (tail > 0) xor_put(addr + 64'(len), data, tail);
 endfunction
 
-// Random source of len bytes in a fresh buffer
-function automatic longint unsigned xor_source(int len, output xor_buf_t data);
-  longint unsigned addr = alloc(len);
+// Random source of len bytes, in a fresh buffer unless one is given
+function automatic longint unsigned xor_source(int len, output xor_buf_t data,
+                                               input longint unsigned at = 0);
+  longint unsigned addr = at != 0 ? at : alloc(len);
   for (int i = 0; i < IMAGE_MAX; i++) data[i] = i < len ? 8'($urandom) : 8'h00;
   xor_put(addr, data, len);
   xor_tail_garbage(addr, len);
@@ -92,12 +96,14 @@ function automatic void xor_list_patch(longint unsigned list, int entry, longint
   xor_put(list + 64'(8 * entry), data, 8);
 endfunction
 
-// List of sources 1 to NSRC - 1 in a region of at least room bytes. The entries after the last
-// one in its beat hold addresses that fail every check, because the block must ignore them.
-function automatic longint unsigned xor_list(longint unsigned srcs[$], int room = 0);
+// List of sources 1 to NSRC - 1 in a region of at least room bytes, or at a given address. The
+// entries after the last one in its beat hold addresses that fail every check, because the block
+// must ignore them.
+function automatic longint unsigned xor_list(longint unsigned srcs[$], int room = 0,
+                                             longint unsigned at = 0);
   int entries = srcs.size() - 1;
   int span = xor_span(8 * entries);
-  longint unsigned list = alloc(span > room ? span : room);
+  longint unsigned list = at != 0 ? at : alloc(span > room ? span : room);
   xor_buf_t data;
   for (int k = 0; k < span / 8; k++) begin
     logic [63:0] value;
@@ -108,9 +114,10 @@ function automatic longint unsigned xor_list(longint unsigned srcs[$], int room 
   return list;
 endfunction
 
-// Job over the given sources, with a destination of random bytes
+// Job over the given sources, with a destination of random bytes. The list goes to list_addr
+// when it is given. With no source the entry completes at fetch as BAD_DESC.
 function automatic xor_job_t xor_make(longint unsigned srcs[$], int size, int mq, bit check,
-                                      logic [31:0] crc);
+                                      logic [31:0] crc, longint unsigned list_addr = 0);
   xor_job_t x;
   int len = xor_bytes(size, mq);
   xor_buf_t fill;
@@ -121,17 +128,22 @@ function automatic xor_job_t xor_make(longint unsigned srcs[$], int size, int mq
   x.size = size;
   x.mq = mq;
   x.crc = crc;
-  x.img0 = srcs[0];
-  x.imglist = x.nsrc > 1 ? xor_list(srcs) : {$urandom, $urandom} | 64'h8000_0000_0000_0004;
+  x.img0 = x.nsrc > 0 ? srcs[0] : alloc(len);
+  x.imglist = x.nsrc > 1 ? xor_list(srcs, 0, list_addr) :
+              {$urandom, $urandom} | 64'h8000_0000_0000_0004;
   x.dst = alloc(len);
   for (int i = 0; i < IMAGE_MAX; i++) fill[i] = 8'($urandom);
   xor_put(x.dst, fill, xor_span(len));
+  xor_srcs[x.cid] = srcs;
   return x;
 endfunction
 
 // Job over nsrc random sources, with its expected bytes. The source addresses go to srcs.
+// Source 0 goes to src0 and the list to list_addr when they are given.
 function automatic xor_job_t xor_random(int nsrc, int size, int mq, bit check,
-                                        ref longint unsigned srcs[$]);
+                                        ref longint unsigned srcs[$],
+                                        input longint unsigned src0 = 0,
+                                        input longint unsigned list_addr = 0);
   xor_job_t x;
   xor_buf_t data;
   xor_buf_t acc;
@@ -139,10 +151,11 @@ function automatic xor_job_t xor_random(int nsrc, int size, int mq, bit check,
   for (int i = 0; i < IMAGE_MAX; i++) acc[i] = 8'h00;
   srcs.delete();
   for (int k = 0; k < nsrc; k++) begin
-    srcs.push_back(xor_source(len, data));
+    srcs.push_back(xor_source(len, data, k == 0 ? src0 : 0));
     xor_into(acc, data, len);
   end
-  x = xor_make(srcs, size, mq, check, check ? 32'(dgn_dpi_crc32(acc, len)) : 32'($urandom));
+  x = xor_make(srcs, size, mq, check, check ? 32'(dgn_dpi_crc32(acc, len)) : 32'($urandom),
+               list_addr);
   xor_want[x.cid] = acc;
   return x;
 endfunction
@@ -179,6 +192,7 @@ function automatic int xor_queue(xor_job_t x);
   desc_opcode[x.cid] = int'(OP_XOR);
   xor_dst_before[x.cid] = mem_digest(x.dst, len);
   xor_tail_before[x.cid] = mem_digest(x.dst + 64'(len), xor_span(len) - len);
+  xor_jobs[x.cid] = x;
   sq_tail = (sq_tail + 1) % sq_entries;
   submitted++;
   return x.cid;
@@ -188,6 +202,13 @@ task automatic xor_submit(xor_job_t x);
   void'(xor_queue(x));
   ring_doorbell();
 endtask
+
+// For the tests of files included ahead of the types: a job over nsrc random sources, queued
+// without the doorbell, with CHECK and the matching CRC when asked
+function automatic int xor_queue_new(int nsrc, int size, int mq, bit check);
+  longint unsigned srcs[$];
+  return xor_queue(xor_random(nsrc, size, mq, check, srcs));
+endfunction
 
 // Latest completion entry of a CID in the ring, searched back from the head
 function automatic bit xor_cpl_entry(int cid, output logic [127:0] entry);
@@ -234,6 +255,42 @@ function automatic int xor_bytes_differ(longint unsigned addr, xor_buf_t want, i
     end
   end
   return count;
+endfunction
+
+function automatic void xor_expect_status(int cid, int status, string what);
+  if (!cpl_status.exists(cid)) fail($sformatf("%s: CID %0d has no completion", what, cid));
+  else if (cpl_status[cid] != status)
+    fail($sformatf("%s: CID %0d completed as %s, expected %s", what, cid,
+                   xor_status_name(cpl_status[cid]), xor_status_name(status)));
+endfunction
+
+// Destination of a queued XOR job that wrote its result, against the XOR built here. Unlike
+// xor_check it needs no completion entry in the ring, so it serves jobs whose entry has been
+// overwritten since.
+function automatic void xor_verify(int cid);
+  int len;
+  int first;
+  int status;
+  xor_job_t x;
+  if (!xor_jobs.exists(cid) || !xor_want.exists(cid) || !cpl_status.exists(cid)) begin
+    fail($sformatf("XOR job CID %0d has no completion to verify", cid));
+    return;
+  end
+  status = cpl_status[cid];
+  if (status != int'(ST_OK) && status != int'(ST_CRC_MISMATCH)) return;
+  x = xor_jobs[cid];
+  len = xor_bytes(x.size, x.mq);
+  if (xor_bytes_differ(x.dst, xor_want[cid], len, first) != 0) begin
+    fail($sformatf("XOR job CID %0d: destination byte %0d is %h, the XOR of the sources is %h",
+                   cid, first, u_mem.read_byte(x.dst + 64'(first)), xor_want[cid][first]));
+    return;
+  end
+  xor_verified++;
+endfunction
+
+// Name the throughput tests use
+function automatic void xor_load_verify(int cid);
+  xor_verify(cid);
 endfunction
 
 // Completion and destination of an XOR job against what the test built, independent of the

@@ -1,24 +1,4 @@
 // XOR JOBS UNDER LOAD
-typedef struct {
-  sqe_t entry;
-  int nsrc;
-  bit check;
-} xor_load_job_t;
-
-typedef enum int {
-  XOR_CHECK_NONE,  // CHECK clear, CRC random
-  XOR_CHECK_MATCH,  // CHECK set with the CRC of the XOR
-  XOR_CHECK_MISMATCH  // CHECK set with another CRC
-} xor_check_e;
-
-byte unsigned xor_load_acc[IMAGE_MAX];
-byte unsigned xor_load_src[IMAGE_MAX];
-byte unsigned xor_load_list[512];
-byte unsigned xor_load_expect[int][$];  // XOR of the sources, computed here, by CID
-longint unsigned xor_load_dst[int];
-longint unsigned xor_load_sources[int][$];  // source addresses by CID
-int xor_load_verified = 0;
-
 // Buffer of len bytes that starts `below` bytes below a 4 KiB boundary
 function automatic longint unsigned alloc_across_page(int len, int below);
   longint unsigned boundary = (data_next + 64'(below) + 4095) & ~64'd4095;
@@ -27,142 +7,11 @@ function automatic longint unsigned alloc_across_page(int len, int below);
   return addr;
 endfunction
 
-// XOR job over nsrc random sources. Source 0 goes to src0 and the list to list_addr when they are
-// given. With dst_source >= 0 the destination is that source's own buffer, which the interface
-// allows because every read completes before the first write. An XOR job ignores the code slot
-// and the decode fields, so they are random.
-function automatic xor_load_job_t xor_load_make(int nsrc, int size, int mq, xor_check_e check,
-                                               longint unsigned src0 = 0,
-                                               longint unsigned list_addr = 0,
-                                               int dst_source = -1);
-  xor_load_job_t j;
-  int len = 512 * (size + 1) + 8 * mq;
-  int list_len = 8 * (nsrc > 1 ? nsrc - 1 : 0);
-  int list_span = 32 * ((list_len + 31) / 32);
-  longint unsigned addr;
-  longint unsigned sources[$];
-  logic [31:0] crc;
-
-  // sources and the XOR of them
-  for (int b = 0; b < len; b++) xor_load_acc[b] = 8'h00;
-  for (int k = 0; k < nsrc; k++) begin
-    addr = (k == 0 && src0 != 0) ? src0 : alloc(len);
-    for (int b = 0; b < len; b++) begin
-      xor_load_src[b] = 8'($urandom);
-      xor_load_acc[b] ^= xor_load_src[b];
-    end
-    mem_put(addr, xor_load_src, len);
-    sources.push_back(addr);
-  end
-
-  // The list's last beat is padded with entries that would fail every check, because the block
-  // must ignore entries beyond NSRC - 2.
-  j.entry.imglist = {$urandom, $urandom} | 64'h7;
-  if (nsrc > 1) begin
-    j.entry.imglist = list_addr != 0 ? list_addr : alloc(list_span);
-    for (int b = 0; b < list_span; b++)
-      xor_load_list[b] = b < list_len ? 8'(sources[1+b/8] >> (8 * (b % 8))) :
-                         b % 8 == 0 ? 8'($urandom) | 8'h11 : 8'($urandom);
-    for (int b = 0; b < list_span; b++) u_mem.write_byte(j.entry.imglist + 64'(b), xor_load_list[b]);
-    dgn_dpi_tlm_mem_write(j.entry.imglist, xor_load_list, list_span);
-  end
-  j.entry.img0 = nsrc > 0 ? sources[0] : alloc(len);
-
-  // destination
-  if (dst_source >= 0 && dst_source < nsrc) begin
-    j.entry.dst = sources[dst_source];
-  end else begin
-    j.entry.dst = alloc(len);
-    mem_fill_random(j.entry.dst, len);
-  end
-
-  crc = 32'(dgn_dpi_crc32(xor_load_acc, len));
-  j.entry.opcode = int'(OP_XOR);
-  j.entry.cid = new_cid();
-  j.entry.slot = $urandom_range(3);
-  j.entry.first = $urandom_range(3);
-  j.entry.last = $urandom_range(3);
-  j.entry.nimg = $urandom_range(7);
-  j.entry.sched = $urandom_range(3);
-  j.entry.size = size;
-  j.entry.mq = mq;
-  j.entry.pq = $urandom_range(32);
-  j.entry.crc = check == XOR_CHECK_NONE ? $urandom :
-                check == XOR_CHECK_MATCH ? crc : crc ^ (32'h1 << $urandom_range(31));
-  j.entry.llr = $urandom;
-  j.nsrc = nsrc;
-  j.check = check != XOR_CHECK_NONE;
-  xor_load_expect[j.entry.cid] = {};
-  for (int b = 0; b < len; b++) xor_load_expect[j.entry.cid].push_back(xor_load_acc[b]);
-  xor_load_dst[j.entry.cid] = j.entry.dst;
-  xor_load_sources[j.entry.cid] = sources;
-  return j;
-endfunction
-
-// NSRC and CHECK go into DW1 bits 31:24 of the packed entry
-function automatic void xor_load_pack(xor_load_job_t j);
-  sqe_pack(j.entry);
-  sqe_buf[7] = {j.check, 7'(j.nsrc)};
-endfunction
-
-function automatic int xor_load_queue(xor_load_job_t j);
-  longint unsigned addr = sq_base + 64 * sq_tail;
-  xor_load_pack(j);
-  mem_put_sqe(addr);
-  void'(dgn_dpi_tlm_submit(addr, sq_tail));
-  desc_crc[j.entry.cid] = j.entry.crc;
-  desc_opcode[j.entry.cid] = j.entry.opcode;
-  sq_tail = (sq_tail + 1) % sq_entries;
-  submitted++;
-  return j.entry.cid;
-endfunction
-
-task automatic xor_load_submit(xor_load_job_t j);
-  void'(xor_load_queue(j));
-  ring_doorbell();
-endtask
-
-// For the tests of other files, which come ahead of the types: an XOR job queued without the
-// doorbell, with CHECK and the matching CRC when asked. NSRC 0 gives an entry that completes at
-// fetch as BAD_DESC.
-function automatic int xor_queue_new(int nsrc, int size, int mq, bit check);
-  return xor_load_queue(xor_load_make(nsrc, size, mq, check ? XOR_CHECK_MATCH : XOR_CHECK_NONE));
-endfunction
-
-// The destination of a completed XOR job against the XOR computed here
-function automatic void xor_load_verify(int cid);
-  int status;
-  byte unsigned wanted[$];
-  if (!xor_load_expect.exists(cid) || !cpl_status.exists(cid)) begin
-    fail($sformatf("XOR job CID %0d has no completion to verify", cid));
-    return;
-  end
-  status = cpl_status[cid];
-  if (status != int'(ST_OK) && status != int'(ST_CRC_MISMATCH)) return;
-  wanted = xor_load_expect[cid];
-  foreach (wanted[b]) begin
-    byte unsigned value = u_mem.read_byte(xor_load_dst[cid] + 64'(b));
-    if (value != wanted[b]) begin
-      fail($sformatf("XOR job CID %0d: destination byte %0d is %h, the XOR of the sources is %h",
-                     cid, b, value, wanted[b]));
-      return;
-    end
-  end
-  xor_load_verified++;
-endfunction
-
-function automatic void xor_load_expect_status(int cid, int status, string what);
-  if (!cpl_status.exists(cid)) fail($sformatf("%s: CID %0d has no completion", what, cid));
-  else if (cpl_status[cid] != status)
-    fail($sformatf("%s: CID %0d completed with status %0d, expected %0d", what, cid,
-                   cpl_status[cid], status));
-endfunction
-
 // Read bursts of an XOR job as the interface counts them: one transfer per source and a list
 // beat for every four entries
 function automatic int xor_read_bursts(int cid, int len);
   int bursts = 0;
-  longint unsigned sources[$] = xor_load_sources[cid];
+  longint unsigned sources[$] = xor_srcs[cid];
   foreach (sources[k]) bursts += image_bursts(sources[k], len);
   return bursts + (sources.size() + 2) / 4;
 endfunction
@@ -268,7 +117,8 @@ task automatic test_xor_reorder();
   int sectors = 48;
   int jobs = 2;
   int mq = 0;
-  xor_load_job_t xor_jobs[$];
+  xor_job_t xor_reorder_jobs[$];
+  longint unsigned srcs[$];
   sqe_t soft_jobs[$];
   sqe_t fast[$];
   void'($value$plusargs("JOBS=%d", sectors));
@@ -282,14 +132,15 @@ task automatic test_xor_reorder();
     // straddles one as well
     longint unsigned src0 = alloc_across_page(512, 32 * (8 - 3 * n));
     longint unsigned list = n == 1 ? alloc_across_page(64, 32) : 0;
-    xor_jobs.push_back(xor_load_make(8, 0, mq, XOR_CHECK_MATCH, src0, list));
+    xor_reorder_jobs.push_back(xor_random(8, 0, mq, 1'b1, srcs, src0, list));
 
     begin
       sqe_t e = draw_job(n % 2 ? 2 : 1, 0, 0, 0, 2, 2, 3 + n, SIGMA_SOFT, 2, int'(ST_OK));
       int len = dgn_dpi_image_bytes(e.slot, 512, 0, 0);
       longint unsigned img0 = alloc_across_page(len, 32 * (4 + 5 * n));
-      for (int b = 0; b < len; b++) xor_load_src[b] = u_mem.read_byte(e.img0 + 64'(b));
-      mem_put(img0, xor_load_src, len);
+      xor_buf_t image;
+      xor_take(e.img0, len, image);
+      xor_put(img0, image, len);
       e.img0 = img0;
       soft_jobs.push_back(e);
     end
@@ -300,18 +151,18 @@ task automatic test_xor_reorder();
   foreach (fast[i]) begin
     void'(queue_entry(fast[i]));
     if (i % 4 == 1 && i / 4 < jobs) begin
-      void'(xor_load_queue(xor_jobs[i/4]));
+      void'(xor_queue(xor_reorder_jobs[i/4]));
       void'(queue_entry(soft_jobs[i/4]));
     end
   end
   ring_doorbell();
   finish_checks();
 
-  foreach (xor_jobs[n]) begin
-    xor_load_expect_status(xor_jobs[n].entry.cid, int'(ST_OK), "XOR job beside reordered reads");
-    xor_load_verify(xor_jobs[n].entry.cid);
+  foreach (xor_reorder_jobs[n]) begin
+    xor_expect_status(xor_reorder_jobs[n].cid, int'(ST_OK), "XOR job beside reordered reads");
+    xor_verify(xor_reorder_jobs[n].cid);
   end
-  foreach (soft_jobs[n]) xor_load_expect_status(soft_jobs[n].cid, int'(ST_OK), "soft decode beside reordered reads");
+  foreach (soft_jobs[n]) xor_expect_status(soft_jobs[n].cid, int'(ST_OK), "soft decode beside reordered reads");
   $display("tb: R beats overtaking an older burst of another ID, per client (ring, load, min-sum, encoder): %0d %0d %0d %0d",
            u_mem.overtaking_beats[0], u_mem.overtaking_beats[1], u_mem.overtaking_beats[2],
            u_mem.overtaking_beats[3]);
@@ -358,7 +209,7 @@ endfunction
 // Bit-flipping sectors back to back with a soft decode and an XOR job queued behind the first
 // sectors. Without the min-sum jobs their entries are replaced by ones that complete at fetch.
 // The time is taken from the doorbell to each completion.
-task automatic wait_run(ref sqe_t fast[$], input sqe_t soft_job, input xor_load_job_t x, input bit with_ms,
+task automatic wait_run(ref sqe_t fast[$], input sqe_t soft_job, input xor_job_t x, input bit with_ms,
                         input int ahead, output longint unsigned span,
                         output longint unsigned soft_cycles, output longint unsigned xor_cycles,
                         output longint unsigned fast_end);
@@ -366,21 +217,22 @@ task automatic wait_run(ref sqe_t fast[$], input sqe_t soft_job, input xor_load_
   longint unsigned first_load;
   int unsigned loads;
   sqe_t s = soft_job;
-  xor_load_job_t j = x;
+  xor_job_t j = x;
+  longint unsigned none[$];
   engine_drain();
   wait_all();
   engine_enable();
   if (!with_ms) begin
     s.slot = 3;
     s.cid = new_cid();
-    j = xor_load_make(0, 0, 0, XOR_CHECK_NONE);
+    j = xor_random(0, 0, 0, 1'b0, none);
   end
   foreach (fast[i]) begin
     fast[i].cid = new_cid();
     void'(queue_entry(fast[i]));
     if (i == ahead - 1) begin
       void'(queue_entry(s));
-      void'(xor_load_queue(j));
+      void'(xor_queue(j));
     end
   end
   ms_grant_clear();
@@ -400,7 +252,7 @@ task automatic wait_run(ref sqe_t fast[$], input sqe_t soft_job, input xor_load_
   span = fast_end - first_load;
   fast_end -= start;
   soft_cycles = cpl_cycle.exists(s.cid) ? cpl_cycle[s.cid] - start : 0;
-  xor_cycles = cpl_cycle.exists(j.entry.cid) ? cpl_cycle[j.entry.cid] - start : 0;
+  xor_cycles = cpl_cycle.exists(j.cid) ? cpl_cycle[j.cid] - start : 0;
 endtask
 
 // Gaps between consecutive grants of the bursts of one job on one channel, with the bursts
@@ -445,7 +297,7 @@ task automatic test_ms_wait();
   int xor_size = 1;
   sqe_t fast[$];
   sqe_t soft_job;
-  xor_load_job_t x;
+  xor_job_t x;
   longint unsigned span[2];
   longint unsigned soft_cycles[2];
   longint unsigned xor_cycles[2];
@@ -480,7 +332,7 @@ task automatic test_ms_wait();
   standard_setup();
   for (int n = 0; n < sectors && n < sq_entries - 3; n++) fast.push_back(make_decode(1, 7, 8, 0, BER_1E3));
   soft_job = draw_job(2, 0, 0, 0, 2, 2, 3, SIGMA_SOFT, 2, int'(ST_OK));
-  x = xor_load_make(xor_sources, xor_size, 0, XOR_CHECK_MATCH);
+  x = xor_random(xor_sources, xor_size, 0, 1'b1, sources);
   xor_len = 512 * (xor_size + 1);
 
   // Bursts of each job as the interface gives them. The soft stage reads the list and its
@@ -489,8 +341,8 @@ task automatic test_ms_wait();
   soft_reads = 1 + 2 * image_bursts(soft_job.img0, image_len);
   for (int k = 1; k < soft_job.nimg; k++) soft_reads += image_bursts(list_entry(soft_job.imglist, k), image_len);
   soft_writes = image_bursts(soft_job.dst, 512);
-  xor_reads = xor_read_bursts(x.entry.cid, xor_len);
-  xor_writes = image_bursts(x.entry.dst, xor_len);
+  xor_reads = xor_read_bursts(x.cid, xor_len);
+  xor_writes = image_bursts(x.dst, xor_len);
 
   // The entries are fetched by the ring client, two bursts at most for the first ten entries,
   // allowed like min-sum reads. The soft stage then adds its release bound, which holds its
@@ -544,16 +396,16 @@ task automatic test_ms_wait();
   hi = {soft_job.dst + 64'd512};
   $display("tb: soft decode writes: %s", grant_times(ms_aw_cycle, ms_aw_addr, lo, hi, last_grant));
   if (last_grant > soft_last) soft_last = last_grant;
-  lo = {x.entry.imglist};
-  hi = {x.entry.imglist + 64'(8 * (xor_sources - 1))};
-  sources = xor_load_sources[x.entry.cid];
+  lo = {x.imglist};
+  hi = {x.imglist + 64'(8 * (xor_sources - 1))};
+  sources = xor_srcs[x.cid];
   foreach (sources[k]) begin
     lo.push_back(sources[k]);
     hi.push_back(sources[k] + 64'(xor_len));
   end
   $display("tb: XOR job reads: %s", grant_times(ms_ar_cycle, ms_ar_addr, lo, hi, last_grant));
-  lo = {x.entry.dst};
-  hi = {x.entry.dst + 64'(xor_len)};
+  lo = {x.dst};
+  hi = {x.dst + 64'(xor_len)};
   $display("tb: XOR job writes: %s", grant_times(ms_aw_cycle, ms_aw_addr, lo, hi, xor_last));
   if (soft_last > soft_engine)
     fail($sformatf("the soft decode's last burst was granted %0d cycles after the doorbell, engine bound %0d",
@@ -565,9 +417,9 @@ task automatic test_ms_wait();
   hi.delete();
   $display("tb: completion writes granted %0d, longest span without one %0d cycles",
            cpl_aw_cycle.size(), fast_quiet(cpl_aw_cycle, wait_start, wait_start + fast_end[1]));
-  xor_load_expect_status(soft_job.cid, int'(ST_OK), "soft decode under a saturated fast path");
-  xor_load_expect_status(x.entry.cid, int'(ST_OK), "XOR job under a saturated fast path");
-  xor_load_verify(x.entry.cid);
+  xor_expect_status(soft_job.cid, int'(ST_OK), "soft decode under a saturated fast path");
+  xor_expect_status(x.cid, int'(ST_OK), "XOR job under a saturated fast path");
+  xor_verify(x.cid);
   if (soft_cycles[1] == 0 || soft_cycles[1] > soft_bound)
     fail($sformatf("the soft decode took %0d cycles, bound %0d", soft_cycles[1], soft_bound));
   if (xor_cycles[1] == 0 || xor_cycles[1] > xor_bound)
@@ -580,13 +432,13 @@ task automatic test_ms_wait();
                    soft_cycles[1], xor_cycles[1], fast_end[1]));
 
   // grants of one job's consecutive bursts, each within its allowance
-  sources = xor_load_sources[x.entry.cid];
+  sources = xor_srcs[x.cid];
   foreach (sources[k]) begin
     lo.push_back(sources[k]);
     hi.push_back(sources[k] + 64'(xor_len));
   end
-  lo.push_back(x.entry.imglist);
-  hi.push_back(x.entry.imglist + 64'(8 * (xor_sources - 1)));
+  lo.push_back(x.imglist);
+  hi.push_back(x.imglist + 64'(8 * (xor_sources - 1)));
   grant_gaps(ms_ar_cycle, ms_ar_addr, load_ar_cycle, lo, hi,
              read_burst_allowance() + 64'(u_mem.read_latency + 16 * slow_r + 64),
              "XOR source reads", XOR_COV_WAIT_READ, max_gap, bursts, waited);
@@ -601,8 +453,8 @@ task automatic test_ms_wait();
              bursts, waited);
   $display("tb: soft decode write bursts %0d, longest gap %0d, %0d after a wait of MS_WAIT with fast-path writes busy",
            bursts, max_gap, waited);
-  lo = {x.entry.dst};
-  hi = {x.entry.dst + 64'(xor_len)};
+  lo = {x.dst};
+  hi = {x.dst + 64'(xor_len)};
   grant_gaps(ms_aw_cycle, ms_aw_addr, fast_aw_cycle, lo, hi,
              write_burst_allowance() + 64, "XOR writes", XOR_COV_WAIT_WRITE, max_gap, bursts,
              waited);
@@ -623,15 +475,15 @@ function automatic int xor_random_sources();
 endfunction
 
 // An error response on one source beat, on a list beat or on the destination
-function automatic void xor_random_error(xor_load_job_t j);
-  int len = 512 * (j.entry.size + 1) + 8 * j.entry.mq;
+function automatic void xor_random_error(xor_job_t j);
+  int len = xor_bytes(j.size, j.mq);
   int target = $urandom_range(2);
   logic [1:0] resp = $urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
-  longint unsigned sources[$] = xor_load_sources[j.entry.cid];
+  longint unsigned sources[$] = xor_srcs[j.cid];
   if (target == 1 && j.nsrc > 1) begin
-    data_error(j.entry.imglist + 64'(32 * $urandom_range((8 * (j.nsrc - 1) - 1) / 32)), 1'b0, resp);
+    data_error(j.imglist + 64'(32 * $urandom_range((8 * (j.nsrc - 1) - 1) / 32)), 1'b0, resp);
   end else if (target == 2) begin
-    data_error(j.entry.dst + 64'(32 * $urandom_range((len - 1) / 32)), 1'b1, resp);
+    data_error(j.dst + 64'(32 * $urandom_range((len - 1) / 32)), 1'b1, resp);
   end else begin
     data_error(sources[$urandom_range(j.nsrc - 1)] + 64'(32 * $urandom_range((len - 1) / 32)),
                1'b0, resp);
@@ -641,6 +493,7 @@ endfunction
 task automatic test_xor_random();
   int jobs = 80;
   int xor_cids[$];
+  int verified_before;
   void'($value$plusargs("JOBS=%d", jobs));
   watchdog = 30000000;
   standard_setup();
@@ -657,13 +510,18 @@ task automatic test_xor_random();
     sqe_t e;
     while (submitted - completed > 40) @(posedge clk_i);
     if (kind < 4) begin
+      // CHECK clear, set with the CRC of the XOR, or set with another CRC; the destination
+      // is sometimes a source, which the interface allows because every read comes first
       int nsrc = xor_random_sources();
-      xor_check_e check = xor_check_e'($urandom_range(2));
-      xor_load_job_t j = xor_load_make(nsrc, size, mq, check, 0, 0,
-                                       $urandom_range(7) == 0 ? $urandom_range(nsrc - 1) : -1);
+      int check = $urandom_range(2);
+      longint unsigned srcs[$];
+      xor_job_t j;
+      j = xor_random(nsrc, size, mq, check != 0, srcs);
+      if (check == 2) j.crc ^= 32'h1 << $urandom_range(31);
+      if ($urandom_range(7) == 0) j.dst = srcs[$urandom_range(nsrc - 1)];
       if ($urandom_range(11) == 0) xor_random_error(j);
-      xor_load_submit(j);
-      cid = j.entry.cid;
+      xor_submit(j);
+      cid = j.cid;
       xor_cids.push_back(cid);
     end else begin
       if (kind == 4) begin
@@ -696,12 +554,13 @@ task automatic test_xor_random();
     u_mem.reorder = $urandom_range(3) == 0;
   end
   finish_checks();
-  foreach (xor_cids[i]) xor_load_verify(xor_cids[i]);
+  verified_before = xor_verified;
+  foreach (xor_cids[i]) xor_verify(xor_cids[i]);
   $display("tb: %0d XOR jobs, %0d destinations checked against the XOR computed here",
-           xor_cids.size(), xor_load_verified);
-  if (xor_load_verified < xor_cids.size() / 3)
-    fail($sformatf("only %0d of %0d XOR jobs wrote their destination", xor_load_verified,
-                   xor_cids.size()));
+           xor_cids.size(), xor_verified - verified_before);
+  if (xor_verified - verified_before < xor_cids.size() / 3)
+    fail($sformatf("only %0d of %0d XOR jobs wrote their destination",
+                   xor_verified - verified_before, xor_cids.size()));
   u_mem.reorder = 1'b0;
   ms_config(MS_ITER_CAP_RESET, MS_OFFSET_RESET);
 endtask
@@ -743,41 +602,42 @@ task automatic xor_reset_release(logic [15:0] addr, logic [31:0] value, bit writ
 endtask
 
 task automatic test_xor_reset();
-  xor_load_job_t j;
+  xor_job_t j;
+  longint unsigned srcs[$];
   sqe_t e;
   standard_setup();
   memory_profile(60, 80, 80);
 
   // during the source reads, beside fast-path sectors
-  j = xor_load_make(24, 7, 8, XOR_CHECK_MATCH);
+  j = xor_random(24, 7, 8, 1'b1, srcs);
   for (int n = 0; n < 4; n++) submit(make_decode(1, 7, 8, 0, BER_1E3));
-  xor_load_submit(j);
+  xor_submit(j);
   wait_axi(EV_AR, RD_MS, 6 + $urandom_range(20), 400000);
   if (axi_events[EV_AW][WR_MS] != 0) fail("the XOR job wrote before its last source was read");
-  xor_reset_now(j.entry.cid, XOR_COV_RESET_READS, 4);
+  xor_reset_now(j.cid, XOR_COV_RESET_READS, 4);
   xor_reset_release(REG_VERSION, VERSION_VALUE, 1'b0);
   reset_values_check("reset during an XOR job's source reads");
   slots_default_setup();
   rings_setup(256, 256);
   engine_enable();
-  j = xor_load_make(5, 7, 8, XOR_CHECK_MATCH);
-  xor_load_submit(j);
+  j = xor_random(5, 7, 8, 1'b1, srcs);
+  xor_submit(j);
   e = make_decode(0, 7, 8, 0, BER_1E3);
   submit(e);
   wait_all();
-  xor_load_expect_status(j.entry.cid, int'(ST_OK), "XOR job after a reset during source reads");
-  xor_load_verify(j.entry.cid);
+  xor_expect_status(j.cid, int'(ST_OK), "XOR job after a reset during source reads");
+  xor_verify(j.cid);
 
   // during the output pass, after its first write burst
   begin
     int unsigned writes = axi_events[EV_AW][WR_MS];
-    j = xor_load_make(3, 7, 8, XOR_CHECK_NONE);
-    xor_load_submit(j);
+    j = xor_random(3, 7, 8, 1'b0, srcs);
+    xor_submit(j);
     wait_axi(EV_AW, WR_MS, 1, 400000);
     repeat ($urandom_range(20)) @(posedge clk_i);
     if (axi_events[EV_AW][WR_MS] - writes >= 9) fail("the XOR job's output pass ended before the reset");
   end
-  xor_reset_now(j.entry.cid, XOR_COV_RESET_OUTPUT, 3);
+  xor_reset_now(j.cid, XOR_COV_RESET_OUTPUT, 3);
   xor_reset_release(REG_MS_OFFSET, 32'd6, 1'b1);
   reg_expect(REG_MS_OFFSET, '1, 32'd6, "MS_OFFSET written in the first cycle after the reset");
   reg_write(REG_MS_OFFSET, 32'(MS_OFFSET_RESET));
@@ -785,12 +645,12 @@ task automatic test_xor_reset();
   slots_default_setup();
   rings_setup(256, 256);
   engine_enable();
-  j = xor_load_make(9, 3, 4, XOR_CHECK_MATCH);
-  xor_load_submit(j);
+  j = xor_random(9, 3, 4, 1'b1, srcs);
+  xor_submit(j);
   e = make_stages(1, 7, 8, 0, 0, 2, 3, SIGMA_HARD);
   submit(e);
   submit(make_decode(2, 7, 8, 0, BER_1E3));
   finish_checks();
-  xor_load_expect_status(j.entry.cid, int'(ST_OK), "XOR job after a reset during the output pass");
-  xor_load_verify(j.entry.cid);
+  xor_expect_status(j.cid, int'(ST_OK), "XOR job after a reset during the output pass");
+  xor_verify(j.cid);
 endtask
