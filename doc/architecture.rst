@@ -888,3 +888,58 @@ A stage that fails at the cap reaches its response within cap x 2 x (E + 16 x MB
 cycles of the end of its input passes. ``ReleaseBound_A`` in ``dgn_layer_seq`` checks it
 on every stage, and the engine's testbench measures it at every rate. At cap 20 the full
 size takes 11,883 to 12,207 cycles against bounds of 29,736 to 35,496.
+
+Post-processor
+--------------
+
+The post-processor of *Dungun-LDPC interface specification*, section *Post-processor*,
+reuses the sequencer, the pass pipeline and the input passes. Only the suspect list and the
+erase mask are new, in ``dgn_ms_pp`` inside the pass pipeline (unit ``ms_pass``), next to
+the syndrome register that the list reads and the write port that the mask clears.
+
+The shell holds the phase in ``pass_q``, the kind of pass that its next decode command
+asks of the sequencer (``seq_pass_o``):
+
+#. Trigger. A decode that fails at the cap with 0 < w <= WMAX, where WMAX is 0 unless the
+   command's PP flag is set, sets ``pp_ran_q`` and keeps w for the response.
+#. List pass. The sequencer runs one ``MS_OP_CHECK`` pass and ends the decode after it. Its
+   weight is w again, because nothing was written since the cap's check pass.
+#. Re-read. The shell returns to its input state and restarts the sequencer as at the
+   start of the stage, with the re-decode's cap. The restart rebuilds the view, marks
+   every row fresh and clears the last writers, and the intake requests the images again.
+#. Erase pass. One sequencer pass of ``MS_OP_ERASE`` ops in the usual order.
+#. Re-decode. A normal decode with the re-decode's cap, then the output and count passes
+   or the failure as in any stage.
+
+List capture. In the list pass the sequencer starts a row only when no row is out and the
+list is idle (``list_o``, ``list_busy_i``), so the row's 256 checks stay in the syndrome
+register while they are taken. On the row's last op in the write stage, ``dgn_ms_pp`` takes
+one check a cycle, the lowest set bit above the last one taken, found by a 16 x 16 priority
+search, into 16 entries of {row, check bit}. The list pass costs about one cycle per
+unsatisfied check and ten per row more than a check pass. More than 16 entries cannot
+occur, because w <= WMAX <= 16 and the list pass finds exactly w (``ListOverflow_A``,
+``ListComplete_A``, ``ListHoldsWeight_A``).
+
+Erase. An erase op reads Q of its column at rotation 0 with no writer and old message 0,
+so the pipeline brings Q to the write stage unchanged, and the column is pending from
+issue to write-back as for a decode op. No last writer is set and no fresh mark cleared.
+The op's shift rides along the pipeline, and in the write stage each entry of the op's row
+decodes lane (bit + shift) mod 256. The 16 decodes are ORed into the mask, the lanes kept at
++63 in the partial column n_info - 1 are masked off, and the masked lanes of the write
+word are 0. The mask is built from registers of the write stage and meets the memory's
+write data, which arrives from the shell at 1,900 ps, so it is not registered. Each erase
+row reports its end, so the sequencer's row count closes the pass.
+
+Costs. The stage's response comes within (cap + CAP + 1) x 2 x (E + 16 x MB) + 512 cycles
+of the end of its input passes, not counting the re-read's input passes.
+``PostProcessBound_A`` in ``dgn_layer_seq`` checks it up to the end of the re-decode, and
+the unit test measures a re-decode at CAP 63 that fails again at 40,634 cycles against a
+bound of 118,566 on the rate-0.867 code (``make test-ms_decoder``). The output and count
+passes of a rescued stage are paced by memory, as in every converged stage.
+
+Storage and area. ``make synth`` counts 293 flop bits more in ``dgn_ms_decoder``: the list
+(16 x 13 bits) with its count and extraction state (21), the shift along the pipeline
+(4 x 8), the shell's phase, WMAX, CAP and w (19), the sequencer's pass flags (3) and the
+response's two new fields. The engine's cell area grew by about 910 um2, 820 of it logic,
+most of that the 16 lane decodes of the mask. The list search ends 185 ps before the clock
+edge by the synthesis estimate.
