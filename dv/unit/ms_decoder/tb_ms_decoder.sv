@@ -56,6 +56,27 @@ module tb_ms_decoder;
     input int b
   );
   import "DPI-C" function int tb_xor_crc(input int id);
+  import "DPI-C" function void tb_ms_set_pp(
+    input int wmax,
+    input int cap
+  );
+  import "DPI-C" function void tb_ms_variant(input int v);
+  import "DPI-C" function int tb_ms_pp_find(
+    input int id,
+    input int slot,
+    input int s,
+    input int m,
+    input int p,
+    input int stage,
+    input int nimg,
+    input int kind,
+    input int noise,
+    input int cap,
+    input int offset,
+    input int seed,
+    input int want,
+    input int tries
+  );
 
   localparam int MaxJobs = 512;  // stages the C side holds
   localparam int IdleLimit = 10_000;  // cycles with no stage in flight
@@ -83,6 +104,18 @@ module tb_ms_decoder;
   localparam int ExpCheckPasses = 5;
   localparam int ExpCrcOut = 6;
   localparam int ExpCrcInfo = 7;
+  localparam int ExpPp = 8;
+  localparam int ExpPpWeight = 9;
+  localparam int ExpPpIterations = 10;
+
+  // Frames searched for by the post-processor cases
+  localparam int WantRescued = 0;
+  localparam int WantFailedAgain = 1;
+  localparam int WantAboveWmax = 2;
+  localparam int WantShortened = 3;
+  localparam int WantRan = 4;
+  localparam int WantFullList = 5;
+  localparam int PpTries = 1500;
 
   typedef enum int {
     FaultNone,
@@ -99,7 +132,8 @@ module tb_ms_decoder;
     FaultAbortRandom,  // arg: cycles after the command
     FaultReset,  // arg: cycles after the last image beat
     FaultResetOutput,  // at the first write request
-    FaultResetRandom  // arg: cycles after the command
+    FaultResetRandom,  // arg: cycles after the command
+    FaultAbortPp  // arg: post-processor phase, 0 list pass, 1 re-read, 2 erase, 3 re-decode
   } fault_e;
 
   typedef enum int {
@@ -144,6 +178,9 @@ module tb_ms_decoder;
     longint unsigned src[XOR_SOURCES_MAX];
     longint unsigned list;
     longint unsigned dst;
+    bit pp;  // the command's post-processor fields
+    int pp_wmax;
+    int pp_cap;
   } job_t;
 
   typedef struct {
@@ -170,6 +207,8 @@ module tb_ms_decoder;
     int ar_bursts;  // min-sum AR handshakes while the job held the engine
     int r_min;  // AR handshake to first R beat, shortest and longest among them
     int r_max;
+    int reread_start;  // post-processor: the re-read's input passes
+    int reread_cycles;
   } track_t;
 
   typedef struct {
@@ -499,6 +538,13 @@ module tb_ms_decoder;
   int      reset_epoch;
   int      wr_rsp_owner  [$];
   int      next_offset = -1;  // offset of the next planned stage, random when negative
+  bit      next_pp = 1'b0;  // post-processor fields of the next planned stage
+  int      next_pp_wmax = 0;
+  int      next_pp_cap = 30;
+  bit      next_bad_crc = 1'b0;
+  int      pp_bound_checks;
+  int      pp_timed_planned;
+  string   pp_rows       [$];
   int      abort_id = -1;  // job to abort
   int      abort_due;
   int      reset_due = -1;
@@ -597,6 +643,13 @@ module tb_ms_decoder;
     job.no_gap = (bus == BusFast);
     job.timed = 1'b0;
     job.bad_image = -1;
+    job.pp = next_pp;
+    job.pp_wmax = next_pp_wmax;
+    job.pp_cap = next_pp_cap;
+    next_pp = 1'b0;
+    next_pp_wmax = rand_range(0, 16);
+    next_pp_cap = rand_range(1, 63);
+    tb_ms_set_pp(job.pp ? job.pp_wmax : 0, job.pp_cap);
     if (source >= 0) begin
       job.len = tb_ms_copy_job(job.id, source, stage, cap, job.offset);
     end else begin
@@ -607,7 +660,8 @@ module tb_ms_decoder;
     job.llr = 32'(tb_ms_llr(job.id));
     // Most jobs carry the CRC of the data, a few a wrong one
     job.crc = 32'(tb_ms_expect(job.id, ExpCrcInfo));
-    if (rand_range(0, 9) == 0) job.crc = ~job.crc;
+    if (rand_range(0, 9) == 0 || next_bad_crc) job.crc = ~job.crc;
+    next_bad_crc = 1'b0;
 
     base = job_base(job.addr_id);
     for (int k = 0; k < IMAGES_MAX; k++) job.img[k] = base + ImageStride * 64'(k);
@@ -846,6 +900,85 @@ module tb_ms_decoder;
                     bus_e'((rand_range(0, 9) == 0) ? 3 : rand_range(0, 2)),
                     (rand_range(0, 9) == 0) ? 1 : 0));
     end
+  endtask
+
+  // POST-PROCESSOR
+  // A stage cap of 2 or 3 at a raw error rate near the edge leaves small final weights, and
+  // the C side searches frames of the job for the outcome a case needs.
+  localparam int BerPp = 6000;
+  localparam int BerPpHighRate = 4500;  // rate 0.915
+  localparam int BerPpShort = 30000;
+  localparam int BerPpPunctured = 5000;
+  localparam int BerPpTimed = 7000;  // a re-decode that fails again is rare at the largest cap
+  localparam int SigmaPp = 480000;
+
+  function automatic int ber_pp(input int slot);
+    return (slot == 0) ? BerPpHighRate : BerPp;
+  endfunction
+
+  function automatic int add_pp_job(input string name, input int slot, input int s, input int m,
+                                    input int p, input int stage, input int nimg, input int kind,
+                                    input int noise, input int cap, input int wmax,
+                                    input int pp_cap, input int want,
+                                    input fault_e fault = FaultNone, input int arg = 0,
+                                    input bit pp_flag = 1'b1, input bus_e bus = BusRandom,
+                                    input int tries = PpTries);
+    int v;
+    tb_ms_set_pp(wmax, pp_cap);
+    // A job whose frames all miss gives its id up to the next one, up to three times.
+    v = -1;
+    for (int attempt = 0; attempt < 4 && v < 0; attempt++) begin
+      if (attempt > 0) next_id++;
+      v = tb_ms_pp_find(next_id, slot, s, m, p, stage, nimg, kind, noise, cap,
+                        int'(MS_OFFSET_RESET), seed, want, tries);
+    end
+    check(v > 0, $sformatf("%s: no frame of job %0d with outcome %0d in %0d tries", name, next_id,
+                           want, tries));
+    tb_ms_variant((v > 0) ? v : 0);
+    next_pp = pp_flag;
+    next_pp_wmax = wmax;
+    next_pp_cap = pp_cap;
+    add_pp_job = add_job(name, slot, s, m, p, stage, nimg, kind, noise, cap, fault, arg, bus);
+    tb_ms_variant(0);
+  endfunction
+
+  task automatic plan_pp();
+    int id;
+    for (int slot = 0; slot < 3; slot++) begin
+      void'(add_pp_job("pp rescued", slot, 4096, 64, 0, 1, 1, KindHard, ber_pp(slot), 3, 16, 30,
+                       WantRescued));
+      void'(add_pp_job("pp fails again", slot, 4096, 64, 0, 1, 1, KindHard, ber_pp(slot), 3, 16,
+                       rand_range(1, 4), WantFailedAgain));
+    end
+    void'(add_pp_job("pp above WMAX", 1, 4096, 64, 0, 1, 1, KindHard, BerPp, 3, 7, 30,
+                     WantAboveWmax));
+    void'(add_pp_job("pp flag clear", 0, 4096, 64, 0, 1, 1, KindHard, BerPpHighRate, 3, 16, 30,
+                     WantRescued, FaultNone, 0, 1'b0));
+    void'(add_pp_job("pp shortened", 2, 512, 8, 0, 1, 1, KindHard, BerPpShort, 2, 16, 30,
+                     WantShortened));
+    void'(add_pp_job("pp punctured", 1, 4096, 64, 256, 1, 1, KindHard, BerPpPunctured, 3, 16, 30,
+                     WantRan));
+    void'(add_pp_job("pp soft", 2, 2048, 32, 64, 2, 3, KindVt, SigmaPp, 3, 16, 30, WantRan));
+    next_bad_crc = 1'b1;
+    void'(add_pp_job("pp crc mismatch", 1, 4096, 64, 0, 1, 1, KindHard, BerPp, 3, 16, 30,
+                     WantRescued));
+    void'(add_pp_job("pp full list", 1, 4096, 64, 0, 1, 1, KindHard, BerPp, 3, 16, 30,
+                     WantFullList));
+    void'(add_pp_job("pp back to back", 2, 4096, 64, 0, 1, 1, KindHard, BerPp, 3, 16, 30,
+                     WantRan, FaultNone, 0, 1'b1, BusFast));
+    void'(add_pp_job("pp read error", 2, 4096, 64, 0, 1, 1, KindHard, BerPp, 3, 16, 30, WantRan,
+                     FaultReadErrorCount));
+    for (int phase = 0; phase < 4; phase++) begin
+      void'(add_pp_job($sformatf("pp abort %0d", phase), 1 + phase % 2, 4096, 64, 0, 1, 1,
+                       KindHard, BerPp, 3, 16, 30, WantRan, FaultAbortPp, phase, 1'b1,
+                       (phase == 1) ? BusSlow : BusRandom));
+    end
+    // The release bound at the largest re-decode cap on the rate-0.867 code
+    id = add_pp_job("pp timed", 2, 4096, 64, 0, 1, 1, KindHard, BerPpTimed, 3, 16, 63,
+                    WantFailedAgain, FaultNone, 0, 1'b1, BusFast, 10 * PpTries);
+    jobs[id].timed = 1'b1;
+    plan[plan.size()-1].timed = 1'b1;
+    pp_timed_planned++;
   endtask
 
   // XOR JOBS
@@ -1145,6 +1278,9 @@ module tb_ms_decoder;
     value.offset = MS_OFFSET_W'(job.offset);
     value.nsrc = '0;
     value.check = 1'b0;
+    value.pp = job.pp;
+    value.pp_wmax = PP_WEIGHT_W'(job.pp_wmax);
+    value.pp_cap = ITER_W'(job.pp_cap);
     // An XOR job's slot, code, LLR table, cap, offset, NIMG and PQ mean nothing.
     if (job.is_xor) begin
       value.slot = SLOT_W'(job.id);
@@ -1158,6 +1294,8 @@ module tb_ms_decoder;
       value.llr = 32'(job.id) * 32'h9E37_79B9;
       value.cap = ITER_W'(job.id);
       value.offset = MS_OFFSET_W'(job.id);
+      value.pp = 1'b1;
+      value.pp_wmax = PP_WEIGHT_W'(PP_LIST);
     end
     return value;
   endfunction
@@ -1175,6 +1313,7 @@ module tb_ms_decoder;
     entry.abort_cycle = -1;
     entry.commit_cycle = -1;
     entry.r_min = -1;
+    entry.reread_start = -1;
     entry.input_beats = job.beats * ((job.stage == 2) ? job.nimg : 1)
         + ((job.stage == 2 && job.nimg > 1) ? 1 : 0);
     if (job.is_xor) begin
@@ -1504,6 +1643,11 @@ module tb_ms_decoder;
     return job.cap * 2 * (tb_ms_expect(job.id, ExpEdges) + MS_ROW_BOUND * mb_of(job.slot)) + 256;
   endfunction
 
+  function automatic int pp_release_bound(input job_t job);
+    return (job.cap + job.pp_cap + 1) * 2 * (tb_ms_expect(job.id, ExpEdges)
+        + MS_ROW_BOUND * mb_of(job.slot)) + 512;
+  endfunction
+
   function automatic int build_allowance(input job_t job);
     return 2 * ((job.s + job.m + 31) / 32 + mb_of(job.slot)) + 16;
   endfunction
@@ -1692,7 +1836,8 @@ module tb_ms_decoder;
     converged = tb_ms_expect(job.id, ExpConverged);
     if (job.fault == FaultBadList) normal = ST_BAD_DESC;
     else if (job.fault == FaultReadError) normal = ST_READ_ERROR;
-    else if (job.fault == FaultReadErrorCount && converged != 0) normal = ST_READ_ERROR;
+    else if (job.fault == FaultReadErrorCount && (converged != 0 || tb_ms_expect(job.id, ExpPp) != 0))
+      normal = ST_READ_ERROR;
     else if (job.fault == FaultWriteError && converged != 0) normal = ST_WRITE_ERROR;
     else if (converged == 0) normal = ST_UNCORRECTABLE;
     else if (32'(tb_ms_expect(job.id, ExpCrcOut)) == job.crc) normal = ST_OK;
@@ -1726,16 +1871,36 @@ module tb_ms_decoder;
                       32'(tb_ms_expect(job.id, ExpCrcOut))));
       check_destination(job);
     end else if (expected == ST_UNCORRECTABLE) begin
-      check(int'(got.iterations) == job.cap && got.corrected == 0
+      check(int'(got.iterations) == job.cap + tb_ms_expect(job.id, ExpPpIterations)
+            && int'(got.iterations) == tb_ms_expect(job.id, ExpIterations) && got.corrected == 0
             && int'(got.synd_weight) == tb_ms_expect(job.id, ExpWeight) && got.crc == 0,
             $sformatf("job %0d (%s): iterations %0d corrected %0d syndrome %0d crc %h, model %0d 0 %0d 0",
                       job.id, job.name, got.iterations, got.corrected, got.synd_weight, got.crc,
-                      job.cap, tb_ms_expect(job.id, ExpWeight)));
+                      tb_ms_expect(job.id, ExpIterations), tb_ms_expect(job.id, ExpWeight)));
     end else begin
       check(got.iterations == 0 && got.corrected == 0 && got.synd_weight == 0 && got.crc == 0,
             $sformatf("job %0d (%s): %s with iterations %0d corrected %0d syndrome %0d crc %h",
                       job.id, job.name, got.status.name(), got.iterations, got.corrected,
                       got.synd_weight, got.crc));
+    end
+
+    // Post-processor fields, only with the decode's counts
+    if (expected == ST_OK || expected == ST_CRC_MISMATCH || expected == ST_UNCORRECTABLE) begin
+      check(int'(got.pp) == tb_ms_expect(job.id, ExpPp)
+            && int'(got.pp_weight) == tb_ms_expect(job.id, ExpPpWeight),
+            $sformatf("job %0d (%s): PP %0d weight %0d, model %0d %0d", job.id, job.name, got.pp,
+                      got.pp_weight, tb_ms_expect(job.id, ExpPp),
+                      tb_ms_expect(job.id, ExpPpWeight)));
+    end else begin
+      check(got.pp == 1'b0 && got.pp_weight == '0,
+            $sformatf("job %0d (%s): %s with PP %0d weight %0d", job.id, job.name,
+                      got.status.name(), got.pp, got.pp_weight));
+    end
+    if (job.pp) begin
+      $display("%8d job %0d %s: post-processor %0d from weight %0d, %0d more iterations (model), WMAX %0d CAP %0d",
+               cycles, job.id, job.name, tb_ms_expect(job.id, ExpPp),
+               tb_ms_expect(job.id, ExpPpWeight), tb_ms_expect(job.id, ExpPpIterations),
+               job.pp_wmax, job.pp_cap);
     end
 
     // Writes only for a decoded stage, and every burst drained before the response
@@ -1753,7 +1918,24 @@ module tb_ms_decoder;
                     state.wr_beats_req, state.wr_rsps, state.wr_xfers));
 
 
-    if (job.timed && expected == ST_UNCORRECTABLE && state.input_done_cycle >= 0) begin
+    // Release of a post-processed stage, without the re-read's input passes
+    if (job.timed && job.pp && expected == ST_UNCORRECTABLE && state.input_done_cycle >= 0) begin
+      int measured;
+      int bound;
+      int allowance;
+      measured = state.rsp_cycle - state.input_done_cycle - state.reread_cycles;
+      bound = pp_release_bound(job);
+      allowance = build_allowance(job);
+      pp_rows.push_back($sformatf("%4d %5d %3d %4d %4d %5d %8d %8d %8d", mb_of(job.slot),
+                                  job.s + job.m, job.cap, job.pp_cap,
+                                  tb_ms_expect(job.id, ExpEdges),
+                                  tb_ms_expect(job.id, ExpPpIterations), state.reread_cycles,
+                                  measured, bound));
+      check(state.reread_start >= 0 && measured <= bound + allowance,
+            $sformatf("job %0d: post-processed release took %0d cycles, bound %0d + %0d", job.id,
+                      measured, bound, allowance));
+      pp_bound_checks++;
+    end else if (job.timed && expected == ST_UNCORRECTABLE && state.input_done_cycle >= 0) begin
       int measured;
       int bound;
       int allowance;
@@ -1888,11 +2070,62 @@ module tb_ms_decoder;
     end
   end
 
+  // POST-PROCESSOR PHASES
+  // The re-read runs from the shell's restart to its return to the decode, and an abort of
+  // a post-processor case lands a few cycles into its phase.
+  typedef enum int {
+    PhaseNone,
+    PhaseList,
+    PhaseReread,
+    PhaseErase,
+    PhaseRedecode
+  } pp_phase_e;
+
+  pp_phase_e pp_phase;
+  pp_phase_e pp_phase_q = PhaseNone;
+
+  always_comb begin
+    pp_phase = PhaseNone;
+    if (u_dut.u_shell.pp_ran_q) begin
+      if (u_dut.u_shell.state_q == MS_INPUT) pp_phase = PhaseReread;
+      else if (u_dut.u_shell.state_q == MS_DECODE) begin
+        case (u_dut.u_shell.pass_q)
+          MS_OP_CHECK: pp_phase = PhaseList;
+          MS_OP_ERASE: pp_phase = PhaseErase;
+          default: pp_phase = PhaseRedecode;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pp_phase_q <= PhaseNone;
+    end else begin
+      pp_phase_q <= pp_phase;
+      if (sent.size() != 0 && pp_phase != pp_phase_q) begin
+        int id;
+        id = sent[0].id;
+        if (pp_phase == PhaseReread) track[id].reread_start = cycles;
+        if (pp_phase_q == PhaseReread) track[id].reread_cycles += cycles - track[id].reread_start;
+        if (jobs[id].fault == FaultAbortPp && int'(pp_phase) == jobs[id].arg + 1) begin
+          abort_id  = id;
+          abort_due = cycles + ((pp_phase == PhaseRedecode) ? rand_range(10, 300)
+                                                            : rand_range(0, 8));
+        end
+      end
+    end
+  end
+
   // MAIN
   always @(posedge clk) cycles <= cycles + 1;
 
   function automatic int job_budget(input job_t job);
     if (job.is_xor) return 1000 * (job.nsrc * (job.beats / 16 + 2) + 16) + 20_000;
+    if (job.pp) begin
+      return 4 * (pp_release_bound(job) + build_allowance(job)) + 800 * job.beats * (job.nimg + 1)
+          + 20_000;
+    end
     return 4 * (release_bound(job) + build_allowance(job)) + 400 * job.beats * (job.nimg + 1)
         + 20_000;
   endfunction
@@ -1959,6 +2192,7 @@ module tb_ms_decoder;
       if (test_name == "release" || test_name == "all") plan_timed(timed_cap);
       if (test_name == "edges" || test_name == "all") plan_edges();
       if (test_name == "reset" || test_name == "all") plan_reset();
+      if (test_name == "pp" || test_name == "all") plan_pp();
       plan_random(random_jobs);
       if (test_name == "xor" || test_name == "all") begin
         plan_xor_timed(20);
@@ -2029,6 +2263,14 @@ module tb_ms_decoder;
     check(xor_timed_checks == xor_timed_planned,
           $sformatf("%0d of %0d timed XOR jobs held to the engine time bound", xor_timed_checks,
                     xor_timed_planned));
+    check(pp_bound_checks == pp_timed_planned,
+          $sformatf("%0d of %0d timed post-processed stages failed again and were held to the bound",
+                    pp_bound_checks, pp_timed_planned));
+    if (pp_rows.size() != 0) begin
+      $display("post-processed stages, cycles from the last image beat to the response without the re-read");
+      $display("  MB   S+M cap ppcap    E ppits   reread   cycles    bound");
+      foreach (pp_rows[i]) $display("%s", pp_rows[i]);
+    end
     if (xor_rows.size() != 0) begin
       $display("XOR engine time from command to response, bound (K + 2)(R + 24) + 2B + 64");
       $display("  NSRC   S+M    B    K    R  Rmax   cycles    bound  of bound");

@@ -29,6 +29,27 @@ typedef struct {
 
 static tb_job_t jobs[TB_JOBS];
 
+/* Post-processor settings of the next jobs built (WMAX 0: off), and the frame variant mixed
+   into the seed of a job so that a search can try other frames for the same job */
+static int pp_wmax, pp_cap = 30, variant;
+
+void tb_ms_set_pp(int wmax, int cap) {
+  pp_wmax = wmax;
+  pp_cap = cap;
+}
+
+void tb_ms_variant(int v) { variant = v; }
+
+static void run_model(tb_job_t *job, const dgn_code_t *code, int stage, int cap, int offset) {
+  const uint8_t *images[TB_IMAGES];
+  for (int k = 0; k < TB_IMAGES; k++) images[k] = job->image[k];
+  memset(job->out, 0, sizeof(job->out));
+  memset(&job->res, 0, sizeof(job->res));
+  dgn_ms_decode_pp(code, job->s, job->m, job->p, stage, job->nimg, images, job->llr, cap, offset,
+                   pp_wmax, pp_cap, job->out, &job->res);
+  job->crc_out = job->res.converged ? dgn_crc32(job->out, job->s + job->m) : 0;
+}
+
 static const int llr_mag[DGN_MS_LLR_ENTRIES] = {1, 3, 5, 8, 10, 13, 18, 27};
 
 /* Channel values at one APP unit per unit of LLR, the gain of the model's own tables */
@@ -62,7 +83,6 @@ int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, in
                   int llr_mode, int cap, int offset, int seed) {
   static uint8_t info[DGN_INFO_BYTES];
   static uint8_t clean[DGN_IMAGE_BYTES_MAX];
-  const uint8_t *images[TB_IMAGES];
   uint8_t *reads[TB_IMAGES];
   dgn_code_t code;
   dgn_rng_t rng;
@@ -70,7 +90,8 @@ int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, in
   double level = (double)noise * 1e-6;
 
   dgn_code_default(slot, &code);
-  dgn_rng_seed(&rng, (uint64_t)(uint32_t)seed * 0x100000001ull + (uint64_t)(uint32_t)id);
+  dgn_rng_seed(&rng, (uint64_t)(uint32_t)seed * 0x100000001ull + (uint64_t)(uint32_t)id +
+                         ((uint64_t)(uint32_t)variant << 40));
   job->slot = slot;
   job->nimg = nimg;
   job->s = s;
@@ -87,7 +108,6 @@ int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, in
     for (int b = 0; b < (int)sizeof(job->image[k]); b++)
       job->image[k][b] = (uint8_t)dgn_rng_next(&rng);
     memcpy(job->image[k], clean, (size_t)job->len);
-    images[k] = job->image[k];
     reads[k] = job->image[k];
   }
 
@@ -106,29 +126,65 @@ int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, in
   }
   if (llr_mode == 1) job->llr = (uint32_t)dgn_rng_next(&rng);
 
-  memset(job->out, 0, sizeof(job->out));
-  memset(&job->res, 0, sizeof(job->res));
-  dgn_ms_decode(&code, s, m, p, stage, nimg, images, job->llr, cap, offset, job->out, &job->res);
-  job->crc_out = job->res.converged ? dgn_crc32(job->out, s + m) : 0;
+  run_model(job, &code, stage, cap, offset);
   return job->len;
 }
 
 /* Job id on the images and LLR table of job source, decoded as another stage */
 int tb_ms_copy_job(int id, int source, int stage, int cap, int offset) {
-  const uint8_t *images[TB_IMAGES];
   dgn_code_t code;
   tb_job_t *job = &jobs[id % TB_JOBS];
   int slot = jobs[source % TB_JOBS].slot;
 
   if (job != &jobs[source % TB_JOBS]) *job = jobs[source % TB_JOBS];
   dgn_code_default(slot, &code);
-  for (int k = 0; k < TB_IMAGES; k++) images[k] = job->image[k];
-  memset(job->out, 0, sizeof(job->out));
-  memset(&job->res, 0, sizeof(job->res));
-  dgn_ms_decode(&code, job->s, job->m, job->p, stage, job->nimg, images, job->llr, cap, offset,
-                job->out, &job->res);
-  job->crc_out = job->res.converged ? dgn_crc32(job->out, job->s + job->m) : 0;
+  run_model(job, &code, stage, cap, offset);
   return job->len;
+}
+
+/* A listed check of the last decode reaches a shortened bit of the partial column */
+static int erases_shortened(int slot, int s, int m) {
+  int row[DGN_MS_PP_LIST_MAX], bit[DGN_MS_PP_LIST_MAX];
+  int count = dgn_ms_last_list(row, bit, DGN_MS_PP_LIST_MAX);
+  int info_bits = 8 * (s + m), c = dgn_info_cols(s, m) - 1;
+  dgn_code_t code;
+
+  if (info_bits % DGN_Z == 0) return 0;
+  dgn_code_default(slot, &code);
+  for (int n = 0; n < count; n++)
+    for (int g = 0; g < DGN_GROUPS; g++)
+      if (4 * code.row_idx[c][g] + g == row[n] &&
+          ((bit[n] + code.shift[c][g]) & (DGN_Z - 1)) >= info_bits % DGN_Z)
+        return 1;
+  return 0;
+}
+
+/* Searches frame variants of job id for one whose post-processed decode has the property
+   want: 0 rescued, 1 failed again, 2 failed with weight WMAX + 1 (not triggered), 3 erased a
+   shortened bit of the partial column, 4 ran, 5 ran from a weight of 16. Returns the
+   variant, or -1 after tries frames; the job then holds the last frame tried. */
+int tb_ms_pp_find(int id, int slot, int s, int m, int p, int stage, int nimg, int kind, int noise,
+                  int cap, int offset, int seed, int want, int tries) {
+  for (int v = 1; v <= tries; v++) {
+    const dgn_ms_result_t *res = &jobs[id % TB_JOBS].res;
+    int ok;
+    variant = v;
+    tb_ms_new_job(id, slot, s, m, p, stage, nimg, kind, noise, 0, cap, offset, seed);
+    switch (want) {
+      case 0: ok = res->pp && res->converged; break;
+      case 1: ok = res->pp && !res->converged; break;
+      case 2: ok = !res->converged && res->synd_weight == pp_wmax + 1; break;
+      case 3: ok = res->pp && erases_shortened(slot, s, m); break;
+      case 4: ok = res->pp; break;
+      default: ok = res->pp && res->pp_weight == DGN_MS_PP_LIST_MAX; break;
+    }
+    if (ok) {
+      variant = 0;
+      return v;
+    }
+  }
+  variant = 0;
+  return -1;
 }
 
 /* Little-endian word w of image k, including the bytes past its end */
@@ -143,7 +199,8 @@ int tb_ms_out_byte(int id, int b) { return jobs[id % TB_JOBS].out[b]; }
 int tb_ms_llr(int id) { return (int)jobs[id % TB_JOBS].llr; }
 
 /* what: 0 converged, 1 iterations, 2 corrected, 3 syndrome weight, 4 edges, 5 check
-   passes, 6 CRC of the decoded bytes, 7 CRC of the encoded information */
+   passes, 6 CRC of the decoded bytes, 7 CRC of the encoded information, 8 the post-processor
+   ran, 9 its starting weight, 10 its iterations */
 int tb_ms_expect(int id, int what) {
   const tb_job_t *job = &jobs[id % TB_JOBS];
   switch (what) {
@@ -154,6 +211,9 @@ int tb_ms_expect(int id, int what) {
     case 4: return job->res.edges;
     case 5: return job->res.check_passes;
     case 6: return (int)job->crc_out;
+    case 8: return job->res.pp;
+    case 9: return job->res.pp_weight;
+    case 10: return job->res.pp_iterations;
     default: return (int)job->crc_info;
   }
 }
