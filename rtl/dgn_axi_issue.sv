@@ -9,6 +9,7 @@ module dgn_axi_issue
     parameter int unsigned PRIORITY[CLIENTS],  // clients, highest first
     parameter int unsigned INFO_DEPTH[CLIENTS] = '{default: AXI_MAX_OUTSTANDING},
     parameter int unsigned WAIT_CLIENT = CLIENTS - 1,  // lowest client, its wait is bounded
+    parameter logic [CLIENTS-1:0] WAIT_CLIENTS = CLIENTS'(1) << WAIT_CLIENT,  // waits bounded
     localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8),
     localparam int unsigned INFO_W = AXI_ADDR_W - BEAT_BYTES_W + 1,
     localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST),
@@ -51,7 +52,6 @@ module dgn_axi_issue
 );
 
   localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
-  localparam logic [CLIENTS-1:0] WAIT_MASK = CLIENTS'(1) << WAIT_CLIENT;
 
   // Burst splitters
   logic [   CLIENTS-1:0]                 split_valid;
@@ -83,10 +83,11 @@ module dgn_axi_issue
   logic [   COUNT_W-1:0]                 count_q;
 
   // Wait bound
-  logic                                  wait_ready;
-  logic                                  wait_full;
-  logic [ MS_WAIT_W-1:0]                 wait_d;
-  logic [ MS_WAIT_W-1:0]                 wait_q;
+  logic [   CLIENTS-1:0]                 wait_ready;
+  logic [   CLIENTS-1:0]                 wait_full;
+  logic [   CLIENTS-1:0]                 wait_first;  // full count that takes the next grant
+  logic [   CLIENTS-1:0][ MS_WAIT_W-1:0] wait_d;
+  logic [   CLIENTS-1:0][ MS_WAIT_W-1:0] wait_q;
 
   // PER-CLIENT SPLIT AND RECORDS
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
@@ -138,12 +139,21 @@ module dgn_axi_issue
   assign eligible = split_valid & info_ready & burst_ready_i & ~hold_i;
   assign a_free = !a_valid_q || a_ready_i;
 
-  // A burst of the lowest client that has waited MS_WAIT cycles takes the next grant alone,
-  // past the priorities and its hold-back.
+  // A burst of a bounded client that has waited MS_WAIT cycles takes the next grant alone,
+  // past the priorities and its hold-back. Of two such bursts the higher client goes first.
+  always_comb begin
+    wait_first = '0;
+    for (int unsigned i = 0; i < CLIENTS; i++) begin
+      if (wait_full[PRIORITY[i]] && (wait_first == '0)) begin
+        wait_first[PRIORITY[i]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     winner = '0;
-    if (wait_full && wait_ready) begin
-      winner = WAIT_MASK;
+    if (wait_first != '0) begin
+      winner = wait_first;
     end else begin
       for (int unsigned i = 0; i < CLIENTS; i++) begin
         if (eligible[PRIORITY[i]] && (winner == '0)) begin
@@ -157,21 +167,22 @@ module dgn_axi_issue
   assign grant = issue_ok ? winner : '0;
   assign grant_any = |grant;
   assign grant_o = grant;
-  assign wait_grant_o = grant[WAIT_CLIENT] && wait_full;
+  assign wait_grant_o = (grant & wait_full) != '0;
 
   // WAIT BOUND
-  // Counts the cycles in which the lowest client has a burst it could issue but for the other
+  // Counts the cycles in which a bounded client has a burst it could issue but for the other
   // clients and its hold-back, and restarts on its grant or once it has none.
-  assign wait_ready = split_valid[WAIT_CLIENT] && info_ready[WAIT_CLIENT]
-                      && burst_ready_i[WAIT_CLIENT];
-  assign wait_full = (wait_q == MS_WAIT_W'(MS_WAIT));
+  assign wait_ready = WAIT_CLIENTS & split_valid & info_ready & burst_ready_i;
 
   always_comb begin
-    wait_d = wait_q;
-    if (!wait_ready || grant[WAIT_CLIENT]) begin
-      wait_d = '0;
-    end else if (!wait_full) begin
-      wait_d = wait_q + MS_WAIT_W'(1);
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      wait_full[c] = (wait_q[c] == MS_WAIT_W'(MS_WAIT));
+      wait_d[c] = wait_q[c];
+      if (!wait_ready[c] || grant[c]) begin
+        wait_d[c] = '0;
+      end else if (!wait_full[c]) begin
+        wait_d[c] = wait_q[c] + MS_WAIT_W'(1);
+      end
     end
   end
 
@@ -258,33 +269,42 @@ module dgn_axi_issue
   `DGN_COVER(AllOutstanding_C, count_q == COUNT_W'(AXI_MAX_OUTSTANDING))
 
   // A waiting burst stays ready until it is granted, so a full count always has one to send.
-  `DGN_ASSERT(WaitReadyHeld_A, wait_full |-> wait_ready)
-  `DGN_ASSERT(WaitGrantAlone_A, wait_full |-> ((grant & ~WAIT_MASK) == '0))
-  `DGN_ASSERT(WaitGrantNext_A, (wait_full && issue_ok) |-> grant[WAIT_CLIENT])
+  `DGN_ASSERT(WaitReadyHeld_A, (wait_full & ~wait_ready) == '0)
+  `DGN_ASSERT(WaitOnlyBounded_A, (wait_full & ~WAIT_CLIENTS) == '0)
+  `DGN_ASSERT(WaitGrantAlone_A, (wait_full != '0) |-> ((grant & ~wait_first) == '0))
+  `DGN_ASSERT(WaitGrantNext_A, ((wait_full != '0) && issue_ok) |-> (grant == wait_first))
   `DGN_COVER(WaitGrant_C, wait_grant_o)
 
 `ifndef SYNTHESIS
   // A ready burst is granted within MS_WAIT + N cycles, where N counts the cycles in which the
   // channel could not take a burst: the address register held by a low ready, all bursts
-  // outstanding, or issue disabled (the W order queue full). With none of these, N = 0 and the
-  // grant comes in the cycle the count reaches MS_WAIT, with the address valid a cycle later.
-  int unsigned ready_age_q;
-  int unsigned ready_blocked_q;
+  // outstanding, issue disabled (the W order queue full), or a higher bounded client going
+  // first after its own wait. With none of these, N = 0 and the grant comes in the cycle the
+  // count reaches MS_WAIT, with the address valid a cycle later.
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_wait_check
+    if (WAIT_CLIENTS[c]) begin : g_bounded
+      int unsigned ready_age_q;
+      int unsigned ready_blocked_q;
+      logic        blocked;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_age_q     <= 0;
-      ready_blocked_q <= 0;
-    end else if (!wait_ready || grant[WAIT_CLIENT]) begin
-      ready_age_q     <= 0;
-      ready_blocked_q <= 0;
-    end else begin
-      ready_age_q     <= ready_age_q + 1;
-      ready_blocked_q <= ready_blocked_q + int'(!issue_ok);
+      assign blocked = !issue_ok || (wait_full[c] && !wait_first[c]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ready_age_q     <= 0;
+          ready_blocked_q <= 0;
+        end else if (!wait_ready[c] || grant[c]) begin
+          ready_age_q     <= 0;
+          ready_blocked_q <= 0;
+        end else begin
+          ready_age_q     <= ready_age_q + 1;
+          ready_blocked_q <= ready_blocked_q + int'(blocked);
+        end
+      end
+
+      `DGN_ASSERT(WaitBound_A, wait_ready[c] |-> (ready_age_q <= MS_WAIT + ready_blocked_q))
     end
   end
-
-  `DGN_ASSERT(WaitBound_A, wait_ready |-> (ready_age_q <= MS_WAIT + ready_blocked_q))
 `endif
 
 endmodule

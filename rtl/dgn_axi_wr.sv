@@ -64,6 +64,8 @@ module dgn_axi_wr
   localparam int unsigned B_SLICE_DEPTH = 2;
   localparam int unsigned SLICE_COUNT_W = $clog2(B_SLICE_DEPTH + 1);
   localparam int unsigned PRIORITY[WR_CLIENTS] = '{WR_FAST, WR_CPL, WR_ENC, WR_MS};
+  localparam logic [WR_CLIENTS-1:0] WAIT_CLIENTS = (WR_CLIENTS'(1) << WR_CPL)
+                                                   | (WR_CLIENTS'(1) << WR_MS);
 
   logic run_q;
 
@@ -198,9 +200,9 @@ module dgn_axi_wr
   assign order_room = 32'(order_count) < ORDER_DEPTH;
 
   dgn_axi_issue #(
-      .CLIENTS    (WR_CLIENTS),
-      .PRIORITY   (PRIORITY),
-      .WAIT_CLIENT(WR_MS)
+      .CLIENTS     (WR_CLIENTS),
+      .PRIORITY    (PRIORITY),
+      .WAIT_CLIENTS(WAIT_CLIENTS)
   ) u_issue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -393,7 +395,8 @@ module dgn_axi_wr
   `DGN_COVER(OrderFull_C, !order_ready)
   `DGN_COVER(RspStall_C, slice_valid && head_final && !rsp_room)
   `DGN_COVER(MinSumHeldForFastPath_C, burst_ready[WR_MS] && xfer_open[WR_MS] && hold[WR_MS])
-  `DGN_COVER(MinSumWaitGrant_C, wait_grant)
+  `DGN_COVER(MinSumWaitGrant_C, wait_grant && grant[WR_MS])
+  `DGN_COVER(CompletionWaitGrant_C, wait_grant && grant[WR_CPL])
 
 `ifndef SYNTHESIS
   // Independent record of AW and W bursts in bus order, for the W and B checks

@@ -78,6 +78,8 @@ module tb_axi_mem
   int unsigned                                 w_started;
   bit                                          w_in_burst;
   bit                                          aw_waits;
+  int unsigned                                 aw_every = 1;  // AWREADY at most once in so many cycles
+  int unsigned                                 aw_rest;
   int unsigned                                 w_early;
   int                                          r_current;
 
@@ -237,6 +239,7 @@ module tb_axi_mem
       w_in_burst = 1'b0;
       w_early    = 0;
       aw_waits   = chance(aw_wait_pct);
+      aw_rest    = 0;
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
       bvalid_o  <= 1'b0;
@@ -264,6 +267,7 @@ module tb_axi_mem
       end
 
       // Address accept
+      if (aw_rest != 0) aw_rest--;
       if (awvalid_i && awready_o) begin
         check_address("AW", awid_i, awaddr_i, awlen_i, awsize_i, awburst_i, awlock_i, awcache_i,
                       awprot_i, awqos_i);
@@ -285,8 +289,9 @@ module tb_axi_mem
         if (wr_open > AXI_MAX_OUTSTANDING) fail($sformatf("%0d write bursts outstanding", wr_open));
         if (wr_open > wr_outstanding_max) wr_outstanding_max = wr_open;
         aw_waits = chance(aw_wait_pct);
+        aw_rest  = aw_every - 1;
       end
-      awready_o <= chance(aw_ready_pct) && (!aw_waits || (w_seen > aw_count));
+      awready_o <= chance(aw_ready_pct) && (!aw_waits || (w_seen > aw_count)) && (aw_rest == 0);
 
       // Data accept, before or after the burst's AW
       if (wvalid_i && wready_o) begin

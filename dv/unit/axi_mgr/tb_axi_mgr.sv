@@ -619,6 +619,11 @@ module tb_axi_mgr;
   int unsigned         w_bursts;
   logic [AXI_ID_W-1:0] aw_ids[$];
   bit                  fast_req_prev;
+  longint unsigned     cpl_req_rel[$];  // completion write requests, beats and AW handshakes
+  longint unsigned     cpl_beat_rel[$];
+  longint unsigned     cpl_a_rel[$];
+  int unsigned         cpl_past_fast;
+  longint unsigned     aw_rel[$];  // every AW handshake
 
   // The address register puts a grant on the bus a cycle later, so with the memory's ready
   // always high the grant cycle is the cycle before the handshake.
@@ -635,7 +640,16 @@ module tb_axi_mgr;
       if (watch_write) begin
         if (wr_req_valid[WR_MS] && wr_req_ready[WR_MS]) ms_req_rel = rel;
         if (wr_beat_valid[WR_MS] && wr_beat_ready[WR_MS]) ms_beat_rel.push_back(rel);
-        if (awvalid && awready) aw_ids.push_back(awid);
+        if (wr_req_valid[WR_CPL] && wr_req_ready[WR_CPL]) cpl_req_rel.push_back(rel);
+        if (wr_beat_valid[WR_CPL] && wr_beat_ready[WR_CPL]) cpl_beat_rel.push_back(rel);
+        if (awvalid && awready && (awid == AXI_ID_W'(WR_CPL << 2))) begin
+          cpl_a_rel.push_back(rel);
+          if (fast_req_prev) cpl_past_fast++;
+        end
+        if (awvalid && awready) begin
+          aw_ids.push_back(awid);
+          aw_rel.push_back(rel);
+        end
         if (wvalid && wready) begin
           w_rel.push_back(rel);
           w_burst.push_back(w_bursts);
@@ -1143,6 +1157,11 @@ module tb_axi_mgr;
     w_burst.delete();
     aw_ids.delete();
     ms_beat_rel.delete();
+    cpl_req_rel.delete();
+    cpl_beat_rel.delete();
+    cpl_a_rel.delete();
+    aw_rel.delete();
+    cpl_past_fast = 0;
     w_bursts      = 0;
     ms_past_fast  = 0;
     ms_req_rel    = 0;
@@ -1328,6 +1347,113 @@ module tb_axi_mgr;
     $display("%s: min-sum bursts in cycles %p", name, ms_a_rel);
   endtask
 
+  // Completion writes have the same bound. The memory takes an AW at most every third cycle,
+  // so that the fast path, one single-beat burst after another, has a burst ready whenever the
+  // channel can take one. Two completion writes and a one-beat min-sum burst wait, and each goes
+  // first once it has waited MS_WAIT cycles. The first completion and the min-sum burst are ready
+  // in the same cycle, so the completion, the higher client, goes first and the min-sum burst
+  // takes the next grant.
+  task automatic phase_wait_completion();
+    string           name;
+    int unsigned     fast_count;
+    longint unsigned alone_a[$];
+    longint unsigned alone_beat[$];
+    longint unsigned ready[3];  // completions 0 and 1, min-sum burst
+    longint unsigned want[3];
+    longint unsigned got[3];
+    int              slot;
+    name       = "wait-bound-completion";
+    fast_count = MS_WAIT + 400;
+    wait_bus_setup();
+    u_mem.aw_every = 3;
+
+    watch_begin(1'b1);
+    queue_fast(1'b1, fast_count);
+    drain({name, "-alone"});
+    watch_end();
+    alone_a    = fast_a_rel;
+    alone_beat = fast_beat_rel;
+
+    watch_begin(1'b1);
+    queue_fast(1'b1, fast_count);
+    repeat (40) @(negedge clk);
+    queue_write(WR_CPL, alloc_write(WR_CPL, 1, 1'b0), 1, 0);
+    queue_write(WR_CPL, alloc_write(WR_CPL, 1, 1'b0), 1, 0);
+    queue_ms(1'b1, 1);
+    drain(name);
+    watch_end();
+    u_mem.aw_every = 1;
+
+    if (cpl_a_rel.size() != 2 || cpl_req_rel.size() != 2 || cpl_beat_rel.size() != 2 ||
+        ms_a_rel.size() != 1 || ms_beat_rel.size() != 1) begin
+      fail($sformatf("%s: %0d completion and %0d min-sum bursts on the bus, expected 2 and 1",
+                     name, cpl_a_rel.size(), ms_a_rel.size()));
+      return;
+    end
+
+    // A burst is ready once its request and its beat are handed over, as in the min-sum runs.
+    // Its count is full MS_WAIT cycles later, it is granted at the next AW handshake, which
+    // frees the address register, and goes out at the handshake after that. The min-sum burst
+    // full in the same cycle as the completion goes one handshake later.
+    for (int b = 0; b < 2; b++) begin
+      ready[b] = (cpl_req_rel[b] > cpl_beat_rel[b] ? cpl_req_rel[b] : cpl_beat_rel[b]) + 1;
+      got[b]   = cpl_a_rel[b];
+    end
+    ready[2] = (ms_req_rel > ms_beat_rel[0] ? ms_req_rel : ms_beat_rel[0]) + 1;
+    got[2]   = ms_a_rel[0];
+    if (ready[2] != ready[0]) begin
+      fail($sformatf("%s: min-sum burst ready in cycle %0d, the first completion in %0d", name,
+                     ready[2], ready[0]));
+    end
+    for (int b = 0; b < 3; b++) begin
+      slot = -1;
+      foreach (aw_rel[i]) begin
+        if (slot < 0 && aw_rel[i] >= ready[b] + MS_WAIT) slot = i;
+      end
+      slot += (b == 2) ? 2 : 1;
+      want[b] = (slot > 0 && slot < aw_rel.size()) ? aw_rel[slot] : 0;
+      if (got[b] != want[b]) begin
+        fail($sformatf("%s: %s in cycle %0d, ready in %0d, expected in %0d", name,
+                       b == 2 ? "min-sum burst" : $sformatf("completion write %0d", b), got[b],
+                       ready[b], want[b]));
+      end
+    end
+    if (cpl_past_fast != 2 || ms_past_fast != 1) begin
+      fail($sformatf("%s: %0d completion and %0d min-sum bursts went past the fast path", name,
+                     cpl_past_fast, ms_past_fast));
+    end
+
+    // The fast path requests throughout and loses only the AW slots of the three grants
+    foreach (fast_low_rel[i]) begin
+      if (fast_low_rel[i] > 40 && fast_low_rel[i] < got[1]) begin
+        fail($sformatf("%s: fast-path request low in cycle %0d", name, fast_low_rel[i]));
+        break;
+      end
+    end
+    if (fast_a_rel.size() != alone_a.size() || fast_beat_rel.size() != alone_beat.size()) begin
+      fail($sformatf("%s: %0d fast-path bursts and %0d beats, alone %0d and %0d", name,
+                     fast_a_rel.size(), fast_beat_rel.size(), alone_a.size(), alone_beat.size()));
+    end else begin
+      int unsigned worst;
+      worst = 0;
+      foreach (fast_a_rel[i]) begin
+        int unsigned forced;
+        int unsigned late;
+        forced = 0;
+        foreach (got[b]) forced += int'(got[b] < fast_a_rel[i]);
+        late = int'(fast_a_rel[i] - alone_a[i]);
+        if (fast_a_rel[i] < alone_a[i] || late > 3 * forced) begin
+          fail($sformatf("%s: fast-path burst %0d late by %0d cycles after %0d forced grants",
+                         name, i, int'(fast_a_rel[i]) - int'(alone_a[i]), forced));
+          break;
+        end
+        if (late > worst) worst = late;
+      end
+      $display("%s: completion writes in cycles %0d and %0d, min-sum burst in %0d, fast path late by up to %0d on AW",
+               name, got[0], got[1], got[2], worst);
+    end
+  endtask
+
   // Reset in mid-traffic, then requests raised in the first cycle after reset
   task automatic phase_reset();
     for (int c = 0; c < RD_CLIENTS; c++) begin
@@ -1410,6 +1536,7 @@ module tb_axi_mgr;
     phase_wait_saturated(1'b1);
     phase_wait_gaps(1'b0);
     phase_wait_gaps(1'b1);
+    phase_wait_completion();
     wait_bus_restore();
     phase_reset();
     phase_after_reset();
