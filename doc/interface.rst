@@ -1143,26 +1143,45 @@ Min-sum wait bound
 ------------------
 
 The min-sum engine (decode stages and XOR jobs) has the lowest priority on both channels,
-so a fast path that keeps a request on a channel in every cycle would hold it back for
-ever. Each channel therefore counts the cycles in which a min-sum burst is ready and not
-granted. A min-sum read burst is ready when its transfer has a burst left to issue and
-fewer than two min-sum read bursts are outstanding, and a min-sum write burst is ready
-when all its data is buffered. The count restarts at 0 when a min-sum burst is granted
-and when no min-sum burst is ready.
+and the completion writer comes after the fast path on the write channel, so a fast path
+that keeps a request on a channel in every cycle would hold them back for ever. Each
+channel therefore counts the cycles in which a min-sum burst is ready and not granted, and
+the write channel keeps a second count for completion writes. A min-sum read burst is
+ready when its transfer has a burst left to issue and fewer than two min-sum read bursts
+are outstanding, and a write burst is ready when all its data is buffered. A count
+restarts at 0 when its client is granted a burst and when the client has no burst ready.
 
-When the count of a channel reaches ``MS_WAIT`` = 8,192 cycles, the next burst granted on
-that channel is the waiting min-sum burst, ahead of every other client and whatever the
-hold-back rules above say. Only that one burst goes first, and the count then starts
-again. The limit of 16 outstanding bursts per direction still applies.
+When a count reaches ``MS_WAIT`` = 8,192 cycles, the next burst granted on that channel is
+the waiting burst, ahead of every other client and whatever the hold-back rules above say.
+Only that one burst goes first, and its count then starts again. When both counts of the
+write channel are full, the completion write goes first and the min-sum burst takes the
+next grant. The limit of 16 outstanding bursts per direction still applies.
 
 A min-sum burst therefore waits at most ``MS_WAIT`` cycles plus the time until the
 channel can take a burst (a free slot of the 16 outstanding, and for writes the end of
-the W burst in progress). Under a saturated channel the fast path gives up at most one
-burst of at most 16 beats in every ``MS_WAIT`` cycles, 0.2% of the channel. Under the
-conditions of the fast-path target (80-cycle read latency, random backpressure, sectors
-back to back) the fast path leaves gaps far more often than that. The longest min-sum
-wait we measured there was about 2,100 cycles, a quarter of ``MS_WAIT``, so the bound
-does not act and the fast path yields no cycle to it.
+the W burst in progress and a completion write that went first). Under a saturated
+channel the fast path gives up at most one burst of at most 16 beats in every ``MS_WAIT``
+cycles, and on the write channel one completion beat as well, 0.2% of the channel.
+
+The completion writer writes its entries one at a time, in the order the jobs finished,
+and holds at most 64 of them, one for each tag. Each entry is a one-beat burst, ready at
+most four cycles after the later of the job's answer and the grant of the entry ahead of
+it. A job's completion write is therefore granted within
+
+  64 (MS_WAIT + 4) = 524,544 cycles
+
+of the job's answer. Not counted are the cycles in which the memory or software holds the
+writer: a completion write whose count is full waits for the channel to take a burst, or
+the writer, with no write of its own waiting for a grant, cannot read its next entry
+because four completion writes await their response, the completion ring is full or the
+engine is halted. The bound holds for every job, and it matters for a min-sum or XOR job,
+whose completion follows those of the fast-path jobs that finished before it.
+
+Under the conditions of the fast-path target (80-cycle read latency, random backpressure,
+sectors back to back) the fast path leaves gaps far more often than that. The longest
+min-sum wait we measured there was about 2,100 cycles, a quarter of ``MS_WAIT``, and no
+completion write reached ``MS_WAIT`` either, so the bound does not act and the fast path
+yields no cycle to it.
 
 Registers
 =========

@@ -206,6 +206,84 @@ function automatic longint unsigned write_burst_allowance();
   return MS_WAIT + 64'(slow_aw) + 64'(17 * 16 * slow_w) + 64'(u_mem.write_latency) + 8;
 endfunction
 
+// COMPLETION WAITS
+// Cycles from a job's answer to the grant of its completion write, less the cycles that the
+// bound leaves out: a completion write whose count is full waiting for the channel, and a writer
+// with no write of its own waiting for a grant that cannot read its next entry for responses,
+// ring room or a halt. Grants come in the order in which the writer reads its entries.
+localparam longint unsigned CPL_WAIT_BOUND = 64'(TAGS) * (64'(MS_WAIT) + 64'd4);
+
+bit cpl_watch = 1'b0;
+longint unsigned cpl_held = 0;  // cycles left out so far
+int cpl_forced = 0;  // completion writes granted by their wait count
+longint unsigned cpl_last_grant = 0;
+longint unsigned cpl_last_grant_held = 0;
+longint unsigned cpl_step_worst = 0;  // from the later of the answer and the grant ahead
+longint unsigned cpl_answer_cycle[int];
+longint unsigned cpl_answer_held[int];
+longint unsigned cpl_wait_gross[int];
+longint unsigned cpl_wait_net[int];
+int cpl_read_cids[$];
+
+function automatic void cpl_watch_clear();
+  cpl_held = 0;
+  cpl_forced = 0;
+  cpl_last_grant = 0;
+  cpl_last_grant_held = 0;
+  cpl_step_worst = 0;
+  cpl_answer_cycle.delete();
+  cpl_answer_held.delete();
+  cpl_wait_gross.delete();
+  cpl_wait_net.delete();
+  cpl_read_cids.delete();
+endfunction
+
+// Sampled at the falling edge. The netlist keeps none of these names, so a gate-level run sees
+// no grant and a test that needs them fails there.
+`ifndef GATE_LEVEL
+always @(negedge clk_i) begin
+  if (rst_ni && cpl_watch) begin
+    bit own;
+    bit held;
+    int cid;
+    own = u_dut.u_job_engine.u_cq_writer.read_valid_q || u_dut.u_job_engine.u_cq_writer.req_valid_q ||
+          u_dut.u_job_engine.u_cq_writer.beat_valid_q || u_dut.u_axi_mgr.u_wr.xfer_open[WR_CPL];
+    held = (u_dut.u_axi_mgr.u_wr.u_issue.wait_full[WR_CPL] && !u_dut.u_axi_mgr.u_wr.grant[WR_CPL]) ||
+           (u_dut.u_job_engine.u_cq_writer.issue_ptr_q != u_dut.u_job_engine.u_cq_writer.push_ptr_q &&
+            !own && (!u_dut.u_job_engine.u_cq_writer.flight_ready ||
+                     u_dut.u_job_engine.u_cq_writer.ring_full || u_dut.u_job_engine.u_cq_writer.halted_i));
+    if (u_dut.u_job_engine.u_cq_writer.push_valid_i) begin
+      cid = int'(u_dut.u_job_engine.u_cq_writer.push_cid_i);
+      cpl_answer_cycle[cid] = cycle;
+      cpl_answer_held[cid] = cpl_held;
+    end
+    if (u_dut.u_job_engine.u_cq_writer.read_valid_q)
+      cpl_read_cids.push_back(int'(u_dut.u_job_engine.u_cq_writer.read_cid));
+    if (u_dut.u_axi_mgr.u_wr.grant[WR_CPL]) begin
+      if (u_dut.u_axi_mgr.u_wr.wait_grant) cpl_forced++;
+      if (cpl_read_cids.size() == 0) begin
+        fail("a completion write was granted with no entry read for it");
+      end else begin
+        cid = cpl_read_cids.pop_front();
+        if (!cpl_answer_cycle.exists(cid)) begin
+          fail($sformatf("completion write of CID %0d granted with no answer seen", cid));
+        end else begin
+          longint unsigned step;
+          cpl_wait_gross[cid] = cycle - cpl_answer_cycle[cid];
+          cpl_wait_net[cid] = cpl_wait_gross[cid] - (cpl_held - cpl_answer_held[cid]);
+          step = cpl_answer_cycle[cid] > cpl_last_grant ? cpl_wait_net[cid] :
+                 cycle - cpl_last_grant - (cpl_held - cpl_last_grant_held);
+          if (step > cpl_step_worst) cpl_step_worst = step;
+        end
+      end
+      cpl_last_grant = cycle;
+      cpl_last_grant_held = cpl_held;
+    end
+    if (held) cpl_held++;
+  end
+end
+`endif
+
 // Bit-flipping sectors back to back with a soft decode and an XOR job queued behind the first
 // sectors. Without the min-sum jobs their entries are replaced by ones that complete at fetch.
 // The time is taken from the doorbell to each completion.
@@ -313,7 +391,10 @@ task automatic test_ms_wait();
   longint unsigned soft_bound;
   longint unsigned xor_bound;
   longint unsigned fetch_allowance;
-  longint unsigned backlog;
+  longint unsigned soft_held;
+  longint unsigned xor_held;
+  longint unsigned cpl_worst;
+  int cpl_worst_cid;
   longint unsigned last_grant;
   longint unsigned soft_last;
   longint unsigned xor_last;
@@ -357,24 +438,60 @@ task automatic test_ms_wait();
                64'((xor_reads + 2) * 24 + 2 * (xor_len / 32) + 64 + CPL_PATH_CYCLES);
 
   slow_memory(1'b1);
+  cpl_watch_clear();
+  cpl_watch = 1'b1;
   wait_run(fast, soft_job, x, 1'b0, ahead, span[0], soft_cycles[0], xor_cycles[0], fast_end[0]);
   wait_run(fast, soft_job, x, 1'b1, ahead, span[1], soft_cycles[1], xor_cycles[1], fast_end[1]);
+  cpl_watch = 1'b0;
 
-  // Completions are written in finish order, so a job's completion waits behind those of the
-  // other 63 tags. The interface bounds no wait of the completion client behind the fast path,
-  // so each of them is allowed one sector time of the run alone, and the job's own completion
-  // write a write burst.
-  backlog = 64'(TAGS - 1) * span[0] / 64'(fast.size()) + write_burst_allowance();
-  soft_bound = soft_engine + backlog;
-  xor_bound = xor_engine + backlog;
+  // Every completion of both runs within the completion bound, the cycles it leaves out not
+  // counted
+  cpl_worst = 0;
+  cpl_worst_cid = -1;
+  foreach (cpl_wait_net[cid]) begin
+    if (cpl_worst_cid < 0 || cpl_wait_net[cid] > cpl_worst) begin
+      cpl_worst = cpl_wait_net[cid];
+      cpl_worst_cid = cid;
+    end
+  end
+  if (cpl_wait_net.size() != cpl_answer_cycle.size() || cpl_wait_net.size() < 2 * (fast.size() + 2) ||
+      cpl_read_cids.size() != 0)
+    fail($sformatf("%0d completion grants matched to %0d answers, %0d entries read and not granted",
+                   cpl_wait_net.size(), cpl_answer_cycle.size(), cpl_read_cids.size()));
+  if (!cpl_wait_net.exists(soft_job.cid) || !cpl_wait_net.exists(x.cid)) begin
+    fail("no completion grant seen for the soft decode or the XOR job");
+  end else begin
+    $display("tb: completion waits of %0d jobs, longest %0d cycles (CID %0d, %0d before the cycles left out), bound 64 (MS_WAIT + 4) = %0d; %0d completion writes went first after MS_WAIT",
+             cpl_wait_net.size(), cpl_worst, cpl_worst_cid, cpl_wait_gross[cpl_worst_cid],
+             CPL_WAIT_BOUND, cpl_forced);
+    $display("tb: completion wait of the soft decode %0d cycles (%0d before the cycles left out), of the XOR job %0d (%0d)",
+             cpl_wait_net[soft_job.cid], cpl_wait_gross[soft_job.cid], cpl_wait_net[x.cid],
+             cpl_wait_gross[x.cid]);
+    $display("tb: longest completion step %0d cycles, from the later of the answer and the grant ahead, bound MS_WAIT + 4 = %0d",
+             cpl_step_worst, MS_WAIT + 4);
+    if (cpl_step_worst > 64'(MS_WAIT + 4))
+      fail($sformatf("a completion write was granted %0d cycles after the later of its answer and the grant ahead, bound %0d",
+                     cpl_step_worst, MS_WAIT + 4));
+    if (cpl_worst > CPL_WAIT_BOUND)
+      fail($sformatf("the completion of CID %0d waited %0d cycles, bound %0d", cpl_worst_cid,
+                     cpl_worst, CPL_WAIT_BOUND));
+  end
+
+  // A job's time: its engine bound, the completion bound with the cycles it leaves out, and its
+  // own completion write as a write burst
+  soft_held = cpl_wait_gross.exists(soft_job.cid) ?
+              cpl_wait_gross[soft_job.cid] - cpl_wait_net[soft_job.cid] : 0;
+  xor_held = cpl_wait_gross.exists(x.cid) ? cpl_wait_gross[x.cid] - cpl_wait_net[x.cid] : 0;
+  soft_bound = soft_engine + CPL_WAIT_BOUND + soft_held + write_burst_allowance();
+  xor_bound = xor_engine + CPL_WAIT_BOUND + xor_held + write_burst_allowance();
 
   $display("tb: slow memory, AR every %0d cycles, R every %0d, AW every %0d, W every %0d, %0d-cycle read latency",
            slow_ar, slow_r, slow_aw, slow_w, u_mem.read_latency);
   $display("tb: min-sum bursts counted: soft decode %0d reads %0d writes, XOR job %0d reads %0d writes; allowance a read burst %0d, a write burst %0d",
            soft_reads, soft_writes, xor_reads, xor_writes, read_burst_allowance(),
            write_burst_allowance());
-  $display("tb: completion backlog allowed %0d cycles; engine bounds %0d for the soft decode, %0d for the XOR job",
-           backlog, soft_engine, xor_engine);
+  $display("tb: engine bounds %0d for the soft decode, %0d for the XOR job; completion bound %0d, and %0d and %0d cycles left out of it",
+           soft_engine, xor_engine, CPL_WAIT_BOUND, soft_held, xor_held);
   $display("tb: soft decode completed %0d cycles after the doorbell, bound %0d",
            soft_cycles[1], soft_bound);
   $display("tb: XOR job completed %0d cycles after the doorbell, bound %0d", xor_cycles[1], xor_bound);
