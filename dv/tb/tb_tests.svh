@@ -8,7 +8,7 @@ task automatic test_smoke();
   submit(make_decode(1, 7, 8, 0, 0, IMG_CHANNEL));
   submit(make_decode(0, 0, 0, 0, BER_1E3));
   wait_all(200000);
-  reg_expect_unmapped(16'h0118);
+  reg_expect_unmapped(16'h0130);
   finish_checks();
 endtask
 
