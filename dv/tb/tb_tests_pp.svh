@@ -676,8 +676,9 @@ task automatic test_pp_random();
   watchdog = 20000000;
   pp_setup();
 
-  // PP_CTRL is set with the engine stopped, before it is enabled again
-  pp_ctrl($urandom_range(8, 16), $urandom_range(2, 40));
+  // PP_CTRL is set with the engine stopped, before it is enabled again. WMAX is 16 because the
+  // hard and soft rescue frames stop at weight 16.
+  pp_ctrl(16, $urandom_range(2, 40));
   memory_profile($urandom_range(1, 120), $urandom_range(30, 100), $urandom_range(30, 100));
   u_mem.interleave = 1'b1;
   pp_ms($urandom_range(2, 10), $urandom_range(4));
