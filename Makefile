@@ -165,7 +165,7 @@ TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full
   ms_erased ms_abort ms_slot ms_short ms_reset ms_random throughput_soft ct_window_wait gate_mix \
   est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
   est_throughput xor_stripe xor_mismatch xor_sizes xor_errors xor_abort xor_bad xor_reorder ms_wait \
-  xor_random xor_reset pp_rescue pp_fail pp_off pp_limits pp_errors pp_random pp_reset pp_bound \
+  xor_random xor_reset pp_rescue pp_fail pp_off pp_limits pp_one_row pp_errors pp_random pp_reset pp_bound \
   pp_escalate
 
 define top_test
@@ -338,7 +338,7 @@ unit-tests: $(addprefix sim-,$(UNIT_TESTS))
 
 # Tests that fail and stay in the suite as known issues (README). They run with every
 # test target, and their failure is printed but does not fail it.
-KNOWN_ISSUE_TESTS := top_pp_limits top_pp_bound
+KNOWN_ISSUE_TESTS := top_pp_one_row
 
 top-tests: $(addprefix sim-,$(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS)))
 

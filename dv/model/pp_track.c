@@ -350,6 +350,7 @@ typedef struct {
   predicate_t predicate;
   int required;
   long bound;
+  int offset; /* MS_OFFSET, 0 for the usual one */
 } case_spec_t;
 
 #define HARD DGN_MS_STAGE_HARD
@@ -359,27 +360,30 @@ typedef struct {
    needs a pattern along the parity chain, because every information column has one edge
    in each row group. */
 static const case_spec_t case_specs[] = {
-    {"rescue_hard", 16, 4096, 64, 0, HARD, 0.0035, 10, 16, 30, rescued, 1, 2000},
-    {"rescue_soft", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, rescued, 1, 2000},
-    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 4, failed, 1, 2000},
-    {"wrong_codeword", 12, 512, 0, 0, HARD, 0.04, 3, 16, 30, wrong, 0, 20000},
-    {"w16", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w16, 1, 20000},
-    {"w17", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w17, 1, 20000},
-    {"w5_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w5, 1, 20000},
-    {"w6_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w6, 1, 20000},
-    {"w1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, w1, 0, 5000},
-    {"one_row", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, one_row, 0, 10000},
-    {"all_groups", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, all_groups, 1, 20000},
-    {"two_rows_col", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, two_rows, 1, 20000},
-    {"short_partial", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, partial, 1, 20000},
-    {"heavy_short_r867", 20, 512, 0, 0, HARD, 0.02, 3, 16, 30, ran, 1, 20000},
-    {"heavy_short_r890", 16, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000},
-    {"heavy_short_r915", 12, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000},
-    {"punct_r867", 20, 512, 8, 256, HARD, 0.02, 3, 16, 30, punctured, 1, 20000},
-    {"punct_r890", 16, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000},
-    {"punct_r915", 12, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000},
-    {"pp_cap1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 1, ran, 1, 20000},
-    {"iterations_126", 16, 512, 8, 0, HARD, 0.045, 63, 16, 63, at_most, 0, 2000},
+    {"rescue_hard", 16, 4096, 64, 0, HARD, 0.0035, 10, 16, 30, rescued, 1, 2000, 0},
+    {"rescue_soft", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, rescued, 1, 2000, 0},
+    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 4, failed, 1, 2000, 0},
+    {"wrong_codeword", 12, 512, 0, 0, HARD, 0.04, 3, 16, 30, wrong, 0, 20000, 0},
+    {"w16", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w16, 1, 20000, 0},
+    {"w17", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w17, 1, 20000, 0},
+    {"w5_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w5, 1, 20000, 0},
+    {"w6_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w6, 1, 20000, 0},
+    {"w1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, w1, 0, 5000, 0},
+    {"one_row", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, one_row, 0, 10000, 0},
+    {"all_groups", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, all_groups, 1, 20000, 0},
+    {"two_rows_col", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, two_rows, 1, 20000, 0},
+    {"short_partial", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, partial, 1, 20000, 0},
+    {"heavy_short_r867", 20, 512, 0, 0, HARD, 0.02, 3, 16, 30, ran, 1, 20000, 0},
+    {"heavy_short_r890", 16, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0},
+    {"heavy_short_r915", 12, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0},
+    {"punct_r867", 20, 512, 8, 256, HARD, 0.02, 3, 16, 30, punctured, 1, 20000, 0},
+    {"punct_r890", 16, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0},
+    {"punct_r915", 12, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0},
+    {"pp_cap1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 1, ran, 1, 20000, 0},
+    {"iterations_126", 16, 512, 8, 0, HARD, 0.045, 63, 16, 63, at_most, 0, 2000, 0},
+    /* A re-decode that fails at PP_CAP 63 is rare with the working offset, so the frame of
+       the release bound takes MS_OFFSET 15, which zeroes every message of the hard stage. */
+    {"bound_r867", 20, 4096, 64, 0, HARD, 0.0001, 3, 16, 63, failed, 1, 4000, 15},
 };
 #define CASES ((int)(sizeof(case_specs) / sizeof(case_specs[0])))
 #define CASE_SEED_BASE 0xC45E0000ull
@@ -394,6 +398,7 @@ static void spec_case(const case_spec_t *cs, int index, long k, dgn_pp_case_t *p
   pc->p = cs->p;
   pc->pp_wmax = cs->pp_wmax;
   pc->pp_cap = cs->pp_cap;
+  if (cs->offset) pc->offset = cs->offset;
 }
 
 /* Outcome of seed k of a case, -1 when the predicate does not hold */

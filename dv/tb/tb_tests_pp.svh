@@ -498,7 +498,7 @@ function automatic int pp_name_mb(string name);
 endfunction
 
 task automatic test_pp_limits();
-  string names[$] = '{"w16", "w17", "one_row", "all_groups", "two_rows_col", "short_partial",
+  string names[$] = '{"w16", "w17", "all_groups", "two_rows_col", "short_partial",
                       "heavy_short_r867", "heavy_short_r890", "heavy_short_r915", "punct_r867",
                       "punct_r890", "punct_r915", "w5_wmax5", "pp_cap1"};
   int runs = 0;
@@ -532,6 +532,20 @@ task automatic test_pp_limits();
   end
   finish_checks();
   pp_stats_check(runs, 0);
+endtask
+
+// Every listed check in one row. The cases hold no such frame yet, so the test fails.
+task automatic test_pp_one_row();
+  pp_frame_t fr;
+  pp_setup();
+  if (pp_load("one_row", fr)) begin
+    if (fr.f[PPC_PP] != 1) fail("one_row does not post-process");
+    pp_place(fr, -1, -1, 1'b1);
+    pp_submit(fr, fr.e, fr.f[PPC_WMAX], fr.f[PPC_PPCAP]);
+    wait_all();
+    pp_expect(fr.e.cid, pp_case_status(fr.f), fr.f[PPC_PP], "one_row");
+  end
+  finish_checks();
 endtask
 
 // ERRORS, ABORTS AND PP_CTRL
@@ -823,7 +837,8 @@ task automatic test_pp_bound();
   longint unsigned bound;
   longint unsigned allowance;
   pp_setup();
-  found = pp_search("no_rescue", "mb=20 pp_wmax=16 pp_cap=63", PP_FAIL, fr);
+  found = pp_load("bound_r867", fr);
+  if (!found) found = pp_search("no_rescue", "mb=20 pp_wmax=16 pp_cap=63", PP_FAIL, fr);
   if (!found) found = pp_search("heavy_short_r867", "pp_wmax=16 pp_cap=63", PP_FAIL, fr);
   if (!found) found = pp_search("punct_r867", "pp_wmax=16 pp_cap=63", PP_FAIL, fr);
 
