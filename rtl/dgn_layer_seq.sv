@@ -929,7 +929,7 @@ module dgn_layer_seq
   `DGN_COVER(AbortInPass_C, pass_stop)
   `DGN_COVER(AbortInListPass_C, pass_stop && list_q)
   `DGN_COVER(AbortInErasePass_C, pass_stop && (pass_kind_q == MS_OP_ERASE))
-  `DGN_COVER(ListRowWaits_C, can_issue && !row_open_q && row_gate && !row_bit(row_pending_now,
-                                                                                head_row))
+  `DGN_COVER(ListRowWaits_C, (state_q == SEQ_PASS) && list_q && (fill_q != '0) && !row_open_q
+                             && (rows_out_q == '0) && list_busy_q)
 
 endmodule
