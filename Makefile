@@ -547,6 +547,18 @@ formal-xor-mutants:
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs 2 --stop
 
+# Planted changes of the min-sum engine's post-processed answers, each run until its target fails
+# and then in the simulator
+PP_MUTANTS := ms_pp_first ms_pp_weight ms_pp_iter ms_pp_flag ms_pp_wmax
+
+formal: formal-pp-mutants
+
+.PHONY: formal-pp-mutants
+formal-pp-mutants:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/pp_mutants --only $(PP_MUTANTS) --jobs 2 --stop \
+	  --sim-cmd "$(FORMAL_SIM_CMD)"
+
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
 # that the harness must catch. It runs for about 10 minutes, so CI leaves it out.
 M30_OUT := $(BUILD)/formal/m30

@@ -1,4 +1,5 @@
-// Checks that a min-sum stage answers OK only after a converged decode and a matching CRC.
+// Checks the min-sum engine's answers, with and without the post-processor.
+`include "dgn_assert.svh"
 
 module dgn_ms_decoder_formal
   import dgn_pkg::*;
@@ -77,17 +78,27 @@ module dgn_ms_decoder_formal
   );
 
   // REFERENCE
-  // The sequencer and the CRC unit are cut out, so the decode result and the CRC are free.
-  logic        accept;
-  logic        decode_done;
-  logic        clean_h;  // the stage's decode converged
-  logic [31:0] crc_cmd_h;  // CRC of the command taken
-  logic [31:0] crc_h;  // CRC unit output before the response
-  logic        xor_h;  // the command taken is an XOR job
-  logic        check_h;  // and its CHECK bit
+  // The sequencer and the CRC unit are cut out, so the decode results and the CRC are free.
+  // A stage that post-processes sees four results: its decode, the list pass, the erase pass
+  // and the re-decode.
+  logic                          accept;
+  logic                          decode_done;
+  dgn_ms_result_t                result;
+  logic                          clean_h;  // the last decode result converged
+  logic        [           31:0] crc_cmd_h;  // CRC of the command taken
+  logic        [           31:0] crc_h;  // CRC unit output before the response
+  logic                          xor_h;  // the command taken is an XOR job
+  logic                          check_h;  // and its CHECK bit
+  logic                          pp_h;  // and its PP bit
+  logic        [PP_WEIGHT_W-1:0] pp_wmax_h;
+  logic        [     ITER_W-1:0] cap_h;
+  logic        [            2:0] results_h;  // decode results since the command, up to 7
+  dgn_ms_result_t                first_h;  // the stage's own decode result
+  dgn_ms_result_t                last_h;  // the latest decode result
 
   assign accept      = cmd_valid_i && cmd_ready;
   assign decode_done = u_dut.decode_done;
+  assign result      = u_dut.seq_result;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,14 +107,33 @@ module dgn_ms_decoder_formal
       crc_h     <= '0;
       xor_h     <= 1'b0;
       check_h   <= 1'b0;
+      pp_h      <= 1'b0;
+      pp_wmax_h <= '0;
+      cap_h     <= '0;
+      results_h <= '0;
+      first_h   <= '0;
+      last_h    <= '0;
     end else begin
       if (accept) begin
         clean_h   <= 1'b0;
         crc_cmd_h <= cmd_i.crc;
         xor_h     <= cmd_i.stage == STAGE_XOR;
         check_h   <= cmd_i.check;
+        pp_h      <= cmd_i.pp;
+        pp_wmax_h <= cmd_i.pp_wmax;
+        cap_h     <= cmd_i.cap;
+        results_h <= '0;
+        first_h   <= '0;
+        last_h    <= '0;
       end else if (decode_done) begin
-        clean_h <= u_dut.seq_result.converged && !u_dut.seq_result.aborted;
+        clean_h <= result.converged && !result.aborted;
+        last_h  <= result;
+        if (results_h == '0) begin
+          first_h <= result;
+        end
+        if (results_h != '1) begin
+          results_h <= results_h + 3'd1;
+        end
       end
       if (!rsp_valid) begin
         crc_h <= u_dut.u_shell.u_output.crc;
@@ -111,20 +141,55 @@ module dgn_ms_decoder_formal
     end
   end
 
+  // Post-processor trigger of the stage's own result
+  logic first_trigger;
+
+  assign first_trigger = (results_h != '0) && !first_h.converged && !first_h.aborted
+      && (first_h.synd_weight != '0)
+      && (first_h.synd_weight <= SYND_WEIGHT_W'(pp_wmax_h));
+
   // PROPERTIES
   logic answered_ok;
   logic crc_matched;
+  logic decoded;
+  logic no_pp;
   logic prop_clean;
   logic prop_crc;
   logic prop_xor;
   logic prop_flag;
+  logic prop_pp_redecode;
+  logic prop_pp_trigger;
+  logic prop_pp_weight;
+  logic prop_pp_iterations;
+  logic prop_pp_off;
 
   assign answered_ok = rsp_valid && (rsp.status == ST_OK);
   assign crc_matched = (crc_h == crc_cmd_h) && (rsp.crc == crc_cmd_h);
+  assign decoded     = rsp.status inside {ST_OK, ST_CRC_MISMATCH, ST_UNCORRECTABLE};
+  assign no_pp       = !pp_h || xor_h || ((results_h != '0) && !first_trigger);
+
   assign prop_clean  = !answered_ok || xor_h || clean_h;
   assign prop_crc    = !answered_ok || xor_h || crc_matched;
   assign prop_xor    = !(answered_ok && xor_h && check_h) || crc_matched;
   assign prop_flag   = !rsp_valid || (rsp_xor == xor_h);
+
+  // Post-processed answers
+  assign prop_pp_redecode = !(rsp_valid && rsp.pp) || ((results_h == 3'd4) && !last_h.aborted
+      && ((rsp.status == ST_UNCORRECTABLE)
+          ? (!last_h.converged && (rsp.synd_weight == last_h.synd_weight))
+          : last_h.converged));
+  assign prop_pp_trigger = !(rsp_valid && rsp.pp) || (pp_h && !xor_h && first_trigger);
+  assign prop_pp_weight = !(rsp_valid && rsp.pp)
+      || (SYND_WEIGHT_W'(rsp.pp_weight) == first_h.synd_weight);
+  assign prop_pp_iterations = !(rsp_valid && rsp.pp)
+      || (rsp.iterations == ITER_COUNT_W'(cap_h) + last_h.iterations);
+
+  // Answers without the post-processor
+  assign prop_pp_off = !(rsp_valid && no_pp)
+      || (!rsp.pp && (rsp.pp_weight == '0) && (results_h <= 3'd1)
+          && (!decoded || (rsp.iterations == first_h.iterations))
+          && ((rsp.status != ST_UNCORRECTABLE)
+              || (!first_h.converged && (rsp.synd_weight == first_h.synd_weight))));
 
 `ifdef FORMAL
   // Reset in the first cycle
@@ -149,14 +214,30 @@ module dgn_ms_decoder_formal
       crc_f : assert (prop_crc);
       xor_f : assert (prop_xor);
       flag_f : assert (prop_flag);
+      pp_redecode_f : assert (prop_pp_redecode);
+      pp_trigger_f : assert (prop_pp_trigger);
+      pp_weight_f : assert (prop_pp_weight);
+      pp_iterations_f : assert (prop_pp_iterations);
+      pp_off_f : assert (prop_pp_off);
 
       ok_c : cover (answered_ok && !xor_h);
       crc_mismatch_c : cover (rsp_valid && !xor_h && (rsp.status == ST_CRC_MISMATCH));
       uncorrectable_c : cover (rsp_valid && (rsp.status == ST_UNCORRECTABLE));
       xor_ok_c : cover (answered_ok && xor_h && check_h);
       xor_mismatch_c : cover (rsp_valid && xor_h && (rsp.status == ST_CRC_MISMATCH));
+      pp_ok_c : cover (answered_ok && rsp.pp);
+      pp_mismatch_c : cover (rsp_valid && rsp.pp && (rsp.status == ST_CRC_MISMATCH));
+      pp_failed_c : cover (rsp_valid && rsp.pp && (rsp.status == ST_UNCORRECTABLE));
+      pp_off_c : cover (rsp_valid && pp_h && !xor_h && (rsp.status == ST_UNCORRECTABLE) && !rsp.pp);
     end
   end
 `endif
+
+  // CONCURRENT FORM
+  `DGN_ASSERT(PpRedecode_A, prop_pp_redecode)
+  `DGN_ASSERT(PpTrigger_A, prop_pp_trigger)
+  `DGN_ASSERT(PpWeight_A, prop_pp_weight)
+  `DGN_ASSERT(PpIterations_A, prop_pp_iterations)
+  `DGN_ASSERT(PpOff_A, prop_pp_off)
 
 endmodule

@@ -151,6 +151,82 @@ module formal_sim_tb;
       .entry_ready_i  (sf_entry_ready)
   );
 
+  // MIN-SUM ENGINE WITH STAND-INS FOR THE SEQUENCER AND DATAPATH
+  // The stand-ins at the end of this file take the place of the cut modules of the proof. The
+  // decisions are all zero, so the output CRC of a geometry repeats and a later command can
+  // carry it.
+  logic                  ms_cmd_valid;
+  dgn_ms_cmd_t           ms_cmd;
+  logic                  ms_rsp_ready;
+  logic                  ms_abort_valid;
+  logic [     TAG_W-1:0] ms_abort_tag;
+  logic                  ms_rd_req_ready;
+  logic                  ms_rd_beat_valid;
+  dgn_rbeat_t            ms_rd_beat;
+  logic                  ms_wr_req_ready;
+  logic                  ms_wr_beat_ready;
+  logic                  ms_wr_rsp_valid;
+  logic                  ms_wr_rsp_err;
+  int                    ms_rd_due[4];  // beats of each open read, oldest at ms_rd_head
+  int                    ms_rd_head;
+  int                    ms_rd_count;
+  logic                  ms_wr_last_q;  // last write beat taken, response due
+  logic                  ms_free_q;  // command taken or absent at the last edge
+  logic [1:0][8:0][31:0] ms_crc_seen;  // output CRC by size and MQ
+  logic [1:0][8:0]       ms_crc_known;
+  int                    ms_pp_rescued;
+  int                    ms_pp_failed;
+  int                    ms_pp_off;
+  int                    ms_ok;
+
+  dgn_ms_decoder_formal u_ms (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cmd_valid_i      (ms_cmd_valid),
+      .cmd_i            (ms_cmd),
+      .rsp_ready_i      (ms_rsp_ready),
+      .abort_tag_valid_i(ms_abort_valid),
+      .abort_tag_i      (ms_abort_tag),
+      .ct_req_ready_i   (1'b0),
+      .ct_rsp_circs_i   ('0),
+      .rd_req_ready_i   (ms_rd_req_ready),
+      .rd_beat_valid_i  (ms_rd_beat_valid),
+      .rd_beat_i        (ms_rd_beat),
+      .wr_req_ready_i   (ms_wr_req_ready),
+      .wr_beat_ready_i  (ms_wr_beat_ready),
+      .wr_rsp_valid_i   (ms_wr_rsp_valid),
+      .wr_rsp_err_i     (ms_wr_rsp_err)
+  );
+
+  // A hard stage of 1 or 2 KiB, often with PP set and a small PP_WMAX
+  function automatic dgn_ms_cmd_t ms_command(input logic [1:0][8:0][31:0] crc_seen,
+                                             input logic [1:0][8:0] crc_known);
+    dgn_ms_cmd_t cmd;
+    cmd               = '0;
+    cmd.tag           = TAG_W'($urandom);
+    cmd.slot          = SLOT_W'($urandom);
+    cmd.code.mb       = MB_W'(4 * $urandom_range(3, 5));
+    cmd.geom.size     = SIZE_W'($urandom_range(1));
+    cmd.geom.mq       = MQ_W'($urandom_range(MQ_MAX));
+    cmd.geom.pq       = PQ_W'($urandom_range(8));
+    cmd.stage         = STAGE_HARD;
+    cmd.nimg          = NIMG_W'(1);
+    cmd.check         = 1'b1;
+    cmd.img0          = {8'($urandom), 20'($urandom), 12'h0};
+    cmd.dst           = {8'($urandom), 20'($urandom), 12'h0};
+    cmd.crc           = $urandom;
+    if (crc_known[cmd.geom.size][cmd.geom.mq] && $urandom_range(3) != 0) begin
+      cmd.crc = crc_seen[cmd.geom.size][cmd.geom.mq];
+    end
+    cmd.llr           = {LLR_ENTRIES{LLR_CODE_W'($urandom)}};
+    cmd.cap           = ITER_W'($urandom_range(1, 63));
+    cmd.offset        = MS_OFFSET_W'($urandom);
+    cmd.pp            = $urandom_range(3) != 0;
+    cmd.pp_wmax       = PP_WEIGHT_W'($urandom_range(PP_LIST));
+    cmd.pp_cap        = ITER_W'($urandom_range(1, 63));
+    return cmd;
+  endfunction
+
   // Aligned address of a buffer of the given bytes, ending at or below 2^40, often at the top
   function automatic logic [63:0] buffer_at(input int unsigned bytes);
     logic [63:0] top;
@@ -289,6 +365,14 @@ module formal_sim_tb;
     sf_hold        = 1'b0;
     sf_tail        = '0;
     sf_slot_cfg    = '0;
+    ms_cmd_valid   = 1'b0;
+    ms_cmd         = '0;
+    ms_rsp_ready   = 1'b0;
+    ms_abort_valid = 1'b0;
+    ms_abort_tag   = '0;
+    ms_rd_req_ready  = 1'b0;
+    ms_wr_req_ready  = 1'b0;
+    ms_wr_beat_ready = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -348,13 +432,28 @@ module formal_sim_tb;
         sf_beat.err  = 1'b0;
         sf_beat.last = sf_odd_q && (sf_due_q == 1);
       end
+
+      // Min-sum engine: a command is held until taken, aborts are rare
+      if (ms_free_q) begin
+        ms_cmd_valid = ($urandom_range(7) == 0);
+        ms_cmd = ms_command(ms_crc_seen, ms_crc_known);
+      end
+      ms_rsp_ready = ($urandom_range(2) != 0);
+      ms_abort_valid = ($urandom_range(4999) == 0);
+      ms_abort_tag = ($urandom_range(3) == 0) ? TAG_W'($urandom) : u_ms.u_dut.u_shell.job.tag;
+      ms_rd_req_ready = ($urandom_range(2) != 0) && (ms_rd_count < 4);
+      ms_wr_req_ready = ($urandom_range(2) != 0);
+      ms_wr_beat_ready = ($urandom_range(3) != 0);
     end
     $display("splitter transfers %0d, followed FIFO words %0d, watched commits %0d, table full %0d",
              bs_done, ff_followed, jt_watched, jt_full);
     $display("XOR entries accepted %0d, refused %0d, ending at 2^40 %0d, overlapping %0d",
              sf_accepted, sf_refused, sf_top, sf_overlap);
+    $display("min-sum OK %0d, rescued %0d, failed after PP %0d, PP set and not run %0d", ms_ok,
+             ms_pp_rescued, ms_pp_failed, ms_pp_off);
     if (bs_done == 0 || ff_followed == 0 || jt_watched == 0 || jt_full == 0 || sf_accepted == 0 ||
-        sf_refused == 0 || sf_top == 0 || sf_overlap == 0) begin
+        sf_refused == 0 || sf_top == 0 || sf_overlap == 0 || ms_ok == 0 || ms_pp_rescued == 0 ||
+        ms_pp_failed == 0 || ms_pp_off == 0) begin
       $error("stimulus reached too little");
     end else begin
       $display("PASS");
@@ -367,6 +466,7 @@ module formal_sim_tb;
     bs_free_q <= !bs_valid || u_bs.req_ready;
     bg_free_q <= !bg_valid || u_bs_grant.req_ready;
     sf_free_q <= !sf_beat_valid || u_fetch.rd_beat_ready;
+    ms_free_q <= !ms_cmd_valid || u_ms.cmd_ready;
     if (!rst_n) begin
       bs_done     <= 0;
       ff_followed <= 0;
@@ -397,5 +497,309 @@ module formal_sim_tb;
       end
     end
   end
+
+  // MIN-SUM MEMORY AND COUNTS
+  // Reads return their beats in order, each held until taken. A write is answered after its last
+  // beat. One read in 4,000 and one write in 200 fails.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ms_rd_head       <= 0;
+      ms_rd_count      <= 0;
+      ms_rd_beat_valid <= 1'b0;
+      ms_rd_beat       <= '0;
+      ms_wr_last_q     <= 1'b0;
+      ms_wr_rsp_valid  <= 1'b0;
+      ms_wr_rsp_err    <= 1'b0;
+      ms_crc_known     <= '0;
+      ms_crc_seen      <= '0;
+      ms_pp_rescued    <= 0;
+      ms_pp_failed     <= 0;
+      ms_pp_off        <= 0;
+      ms_ok            <= 0;
+    end else begin
+      automatic int head  = ms_rd_head;
+      automatic int count = ms_rd_count;
+      if (ms_rd_beat_valid && u_ms.rd_beat_ready) begin
+        ms_rd_due[head] <= ms_rd_due[head] - 1;
+        if (ms_rd_due[head] == 1) begin
+          head  = (head + 1) % 4;
+          count = count - 1;
+        end
+      end
+      if (u_ms.rd_req_valid && ms_rd_req_ready) begin
+        ms_rd_due[(ms_rd_head + ms_rd_count) % 4] <= int'(u_ms.rd_req.beats);
+        count = count + 1;
+      end
+      ms_rd_head  <= head;
+      ms_rd_count <= count;
+      if (!ms_rd_beat_valid || u_ms.rd_beat_ready) begin
+        automatic int left = (head == ms_rd_head) ? ms_rd_due[head] - int'(ms_rd_beat_valid)
+            : ms_rd_due[head];
+        ms_rd_beat_valid     <= (count != 0) && (ms_rd_count != 0 || head != ms_rd_head)
+            && (left > 0) && ($urandom_range(3) != 0);
+        ms_rd_beat.data      <= {(AXI_DATA_W / 32){$urandom}};
+        ms_rd_beat.err       <= ($urandom_range(3999) == 0);
+        ms_rd_beat.last      <= (left == 1);
+      end
+
+      if (u_ms.wr_beat_valid && ms_wr_beat_ready && u_ms.wr_beat.last) begin
+        ms_wr_last_q <= 1'b1;
+      end
+      if (ms_wr_rsp_valid) begin
+        ms_wr_rsp_valid <= 1'b0;
+      end else if (ms_wr_last_q && u_ms.wr_rsp_ready && ($urandom_range(3) == 0)) begin
+        ms_wr_rsp_valid <= 1'b1;
+        ms_wr_rsp_err   <= ($urandom_range(199) == 0);
+        ms_wr_last_q    <= 1'b0;
+      end
+
+      if (u_ms.rsp_valid && ms_rsp_ready) begin
+        if (u_ms.rsp.status inside {ST_OK, ST_CRC_MISMATCH}) begin
+          ms_crc_seen[u_ms.u_dut.u_shell.job.geom.size[0]][u_ms.u_dut.u_shell.job.geom.mq]
+              <= u_ms.rsp.crc;
+          ms_crc_known[u_ms.u_dut.u_shell.job.geom.size[0]][u_ms.u_dut.u_shell.job.geom.mq]
+              <= 1'b1;
+        end
+        ms_ok         <= ms_ok + int'(u_ms.rsp.status == ST_OK);
+        ms_pp_rescued <= ms_pp_rescued + int'(u_ms.rsp.pp && (u_ms.rsp.status == ST_OK));
+        ms_pp_failed  <= ms_pp_failed + int'(u_ms.rsp.pp && (u_ms.rsp.status == ST_UNCORRECTABLE));
+        ms_pp_off     <= ms_pp_off + int'(u_ms.pp_h && !u_ms.rsp.pp
+            && (u_ms.rsp.status == ST_UNCORRECTABLE));
+      end
+    end
+  end
+
+endmodule
+
+// Stand-in for the layer sequencer: a view after each start, a free result after each decode
+// and the output ops of a pass in column order against the decision credits
+module dgn_layer_seq
+  import dgn_pkg::*;
+#(
+    parameter int unsigned OUT_CREDITS = 4,
+    parameter int unsigned WINDOW = 4,
+    localparam int unsigned CreditW = $clog2(OUT_CREDITS + 1)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  logic           [SLOT_W-1:0] slot_i,
+    input  logic           [  MB_W-1:0] mb_i,
+    input  dgn_geom_t                   geom_i,
+    input  logic           [ITER_W-1:0] cap_i,
+    output logic                        view_done_o,
+    input  logic                        decode_i,
+    output logic                        decode_done_o,
+    output dgn_ms_result_t              result_o,
+    input  logic                        out_pass_i,
+    input  logic                        out_all_i,
+    output logic                        out_pass_done_o,
+    input  logic                        out_free_i,
+    input  logic                        abort_i,
+    output logic                        busy_o,
+    output logic           [  EDGE_W:0] edges_o,
+    input  dgn_ms_op_e                  pass_i,
+    output logic                        list_o,
+    input  logic                        list_busy_i,
+    output logic                        ct_req_valid_o,
+    output logic           [SLOT_W-1:0] ct_req_slot_o,
+    output logic           [ COL_W-1:0] ct_req_col_o,
+    input  logic                        ct_req_ready_i,
+    input  dgn_col_circs_t              ct_rsp_circs_i,
+    output logic                        op_valid_o,
+    output dgn_ms_op_t                  op_o,
+    input  logic                        wb_valid_i,
+    input  logic           [ COL_W-1:0] wb_col_i,
+    input  logic                        row_done_valid_i,
+    input  dgn_ms_row_done_t            row_done_i
+);
+
+  localparam logic [COL_W-1:0] ColP0 = COL_W'(KB);
+
+  logic          [        4:0] view_wait_q;
+  logic                        view_done_q;
+  logic          [  MB_W-1:0] mb_q;
+  logic          [ COL_W-1:0] n_info_q;
+  logic                        decoding_q;
+  logic          [        3:0] decode_wait_q;
+  logic                        abort_q;
+  dgn_ms_result_t              result_q;
+  logic          [SYND_WEIGHT_W-1:0] failed_weight_q;  // the list pass reports it again
+  logic          [SYND_WEIGHT_W-1:0] failed_weight;
+  dgn_ms_op_e                  pass_q;
+  logic          [ ITER_W-1:0] cap_q;
+  logic                        done_q;
+  logic                        out_q;
+  logic                        out_all_q;
+  logic          [ COL_W-1:0] out_col_q;
+  logic          [ CreditW-1:0] credits_q;
+  logic                        out_issue;
+  logic                        out_last;
+
+  assign out_issue = out_q && (credits_q != '0);
+  assign out_last  = out_all_q ? (out_col_q == ColP0 + COL_W'(mb_q) - COL_W'(1))
+                               : (out_col_q == n_info_q - COL_W'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_wait_q     <= '0;
+      view_done_q     <= 1'b0;
+      mb_q            <= '0;
+      n_info_q        <= '0;
+      decoding_q      <= 1'b0;
+      decode_wait_q   <= '0;
+      abort_q         <= 1'b0;
+      result_q        <= '0;
+      failed_weight_q <= '0;
+      pass_q          <= MS_OP_ITER;
+      cap_q           <= '0;
+      done_q          <= 1'b0;
+      out_q           <= 1'b0;
+      out_all_q       <= 1'b0;
+      out_col_q       <= '0;
+      credits_q       <= CreditW'(OUT_CREDITS);
+    end else begin
+      // View
+      if (start_i) begin
+        view_wait_q <= 5'($urandom_range(1, 20));
+        view_done_q <= 1'b0;
+        mb_q        <= mb_i;
+        n_info_q    <= info_cols(geom_i);
+      end else if (view_wait_q != '0) begin
+        view_wait_q <= view_wait_q - 5'd1;
+        view_done_q <= view_wait_q == 5'd1;
+      end
+
+      // Decode
+      done_q <= 1'b0;
+      if (decode_i) begin
+        decoding_q    <= 1'b1;
+        decode_wait_q <= 4'($urandom_range(1, 12));
+        abort_q       <= 1'b0;
+        pass_q        <= pass_i;
+        cap_q         <= cap_i;
+      end else if (decoding_q && (decode_wait_q != '0)) begin
+        decode_wait_q <= decode_wait_q - 4'd1;
+        abort_q       <= abort_q || abort_i;
+      end else if (decoding_q) begin
+        decoding_q       <= 1'b0;
+        done_q           <= 1'b1;
+        result_q         <= '0;
+        result_q.aborted <= abort_q || abort_i;
+        if (pass_q == MS_OP_ITER && $urandom_range(1) == 0) begin
+          result_q.converged  <= 1'b1;
+          result_q.iterations <= ITER_COUNT_W'($urandom_range(1, int'(cap_q)));
+        end else if (pass_q == MS_OP_ITER) begin
+          failed_weight        = SYND_WEIGHT_W'($urandom_range(1, 20));
+          result_q.iterations  <= ITER_COUNT_W'(cap_q);
+          result_q.synd_weight <= failed_weight;
+          failed_weight_q      <= failed_weight;
+        end else if (pass_q == MS_OP_CHECK) begin
+          result_q.synd_weight <= failed_weight_q;
+        end
+      end
+
+      // Output ops
+      if (!out_q && out_pass_i) begin
+        out_q     <= 1'b1;
+        out_all_q <= out_all_i;
+        out_col_q <= '0;
+      end else if (out_issue) begin
+        out_q     <= !out_last;
+        out_col_q <= (out_col_q == n_info_q - COL_W'(1)) ? ColP0 : out_col_q + COL_W'(1);
+      end
+      if (start_i) begin
+        credits_q <= CreditW'(OUT_CREDITS);
+      end else begin
+        credits_q <= credits_q - CreditW'(out_issue) + CreditW'(out_free_i);
+      end
+    end
+  end
+
+  always_comb begin
+    op_o      = '0;
+    op_o.kind = MS_OP_OUT;
+    op_o.col  = out_col_q;
+  end
+
+  assign view_done_o     = view_done_q;
+  assign decode_done_o   = done_q;
+  assign result_o        = result_q;
+  assign busy_o          = decoding_q || done_q || out_q;
+  assign out_pass_done_o = out_issue && out_last;
+  assign edges_o         = '0;
+  assign list_o          = 1'b0;
+  assign ct_req_valid_o  = 1'b0;
+  assign ct_req_slot_o   = '0;
+  assign ct_req_col_o    = '0;
+  assign op_valid_o      = out_issue;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{slot_i, list_busy_i, ct_req_ready_i, ct_rsp_circs_i, wb_valid_i, wb_col_i,
+                           row_done_valid_i, row_done_i};
+
+endmodule
+
+// Stand-in for the min-sum datapath: all-zero decisions a cycle after their op, free APP data
+module dgn_ms_datapath
+  import dgn_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic     [MS_OFFSET_W-1:0]   offset_i,
+    input  logic                         op_valid_i,
+    input  dgn_ms_op_t                   op_i,
+    output logic                         wb_valid_o,
+    output logic     [      COL_W-1:0]   wb_col_o,
+    output logic                         row_done_valid_o,
+    output dgn_ms_row_done_t             row_done_o,
+    output logic                         out_valid_o,
+    output logic     [      COL_W-1:0]   out_col_o,
+    output logic     [          Z-1:0]   out_bits_o,
+    input  logic                         app_re_i,
+    input  logic     [      COL_W-1:0]   app_raddr_i,
+    output logic     [APP_COUNTS_W-1:0]  app_rdata_o,
+    input  logic                         app_we_i,
+    input  logic     [      COL_W-1:0]   app_waddr_i,
+    input  logic     [    Z*APP_W-1:0]   app_wdata_i,
+    output logic                         idle_o,
+    input  logic                         list_i,
+    output logic                         list_busy_o,
+    input  logic     [      COL_W-1:0]   partial_col_i,
+    input  logic     [  MQ_TAIL_W-1:0]   partial_tail_i
+);
+
+  logic             out_valid_q;
+  logic [COL_W-1:0] out_col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_col_q   <= '0;
+    end else begin
+      out_valid_q <= op_valid_i && (op_i.kind == MS_OP_OUT);
+      out_col_q   <= op_i.col;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int word = 0; word < APP_COUNTS_W / 32; word++) begin
+      app_rdata_o[word*32+:32] <= $urandom;
+    end
+  end
+
+  assign wb_valid_o       = 1'b0;
+  assign wb_col_o         = '0;
+  assign row_done_valid_o = 1'b0;
+  assign row_done_o       = '0;
+  assign out_valid_o      = out_valid_q;
+  assign out_col_o        = out_col_q;
+  assign out_bits_o       = '0;
+  assign idle_o           = 1'b1;
+  assign list_busy_o      = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{offset_i, app_re_i, app_raddr_i, app_we_i, app_waddr_i, app_wdata_i, list_i,
+                           partial_col_i, partial_tail_i};
 
 endmodule

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --blackboxed-module dgn_layer_seq --blackboxed-module dgn_ms_datapath --blackboxed-module dgn_ms_pass --blackboxed-module dgn_rate_match_in --blackboxed-module dgn_rate_match_out --blackboxed-module dgn_soft_combine --blackboxed-module dgn_fifo --blackboxed-module dgn_crc32 --blackboxed-module dgn_ms_view --blackboxed-module dgn_app_mem --blackboxed-module dgn_ms_cnu --blackboxed-module dgn_circ_shift --blackboxed-module dgn_ms_msg --blackboxed-module dgn_ram_1r1w --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_32x46 --top dgn_ms_decoder_formal dgn_pkg.sv fakeregfile_128x64.sv fakeregfile_32x46.sv dgn_ram_1r1w.sv dgn_app_mem.sv dgn_ms_msg.sv dgn_ms_cnu.sv dgn_circ_shift.sv dgn_ms_view.sv dgn_fifo.sv dgn_crc32.sv dgn_rate_match_in.sv dgn_rate_match_out.sv dgn_layer_seq.sv dgn_ms_pass.sv dgn_ms_datapath.sv dgn_soft_combine.sv dgn_ms_sources.sv dgn_ms_intake.sv dgn_ms_output.sv dgn_ms_shell.sv dgn_ms_decoder.sv dgn_ms_decoder_formal.sv
+read_slang -D SYNTHESIS -D FORMAL --blackboxed-module dgn_layer_seq --blackboxed-module dgn_ms_datapath --blackboxed-module dgn_ms_pass --blackboxed-module dgn_ms_pp --blackboxed-module dgn_rate_match_in --blackboxed-module dgn_rate_match_out --blackboxed-module dgn_soft_combine --blackboxed-module dgn_fifo --blackboxed-module dgn_crc32 --blackboxed-module dgn_ms_view --blackboxed-module dgn_app_mem --blackboxed-module dgn_ms_cnu --blackboxed-module dgn_circ_shift --blackboxed-module dgn_ms_msg --blackboxed-module dgn_ram_1r1w --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_32x46 --top dgn_ms_decoder_formal dgn_pkg.sv fakeregfile_128x64.sv fakeregfile_32x46.sv dgn_ram_1r1w.sv dgn_app_mem.sv dgn_ms_msg.sv dgn_ms_cnu.sv dgn_circ_shift.sv dgn_ms_view.sv dgn_fifo.sv dgn_crc32.sv dgn_rate_match_in.sv dgn_rate_match_out.sv dgn_layer_seq.sv dgn_ms_pp.sv dgn_ms_pass.sv dgn_ms_datapath.sv dgn_soft_combine.sv dgn_ms_sources.sv dgn_ms_intake.sv dgn_ms_output.sv dgn_ms_shell.sv dgn_ms_decoder.sv dgn_ms_decoder_formal.sv
 cutpoint -blackbox
 prep -top dgn_ms_decoder_formal
 
@@ -32,6 +32,7 @@ rtl/dgn_crc32.sv
 rtl/dgn_rate_match_in.sv
 rtl/dgn_rate_match_out.sv
 rtl/dgn_layer_seq.sv
+rtl/dgn_ms_pp.sv
 rtl/dgn_ms_pass.sv
 rtl/dgn_ms_datapath.sv
 rtl/dgn_soft_combine.sv

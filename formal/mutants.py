@@ -15,6 +15,7 @@ BMC_DEPTH = 12
 SIM_LOG_LINES = 2000
 RW_DEPTH = 40  # the result writer answers a converged job from step 37
 RW_EST_DEPTH = 16  # and an estimate record, with the estimator cut free, much sooner
+MS_PP_DEPTH = 24  # a min-sum stage answers after its re-decode from about step 20
 # Simulator test of each mutant: file list and top. The harnesses' own random test is the
 # default, and the job engine and result writer checkers are bound into their unit tests.
 BENCHES = {
@@ -89,6 +90,26 @@ MUTANTS = [
     ("ms_xor", "ms_decoder", "prove", "dgn_ms_output.sv",
      "      if (!job_i.check) begin\n", "      if (!job_i.check || job_i.xor_job) begin\n", "xor_f",
      None, "formal", 36),
+    # Post-processed answers, whose concurrent forms run in formal_sim_tb with stand-ins for the
+    # sequencer and datapath. A failed re-decode is answered from step 9.
+    ("ms_pp_first", "ms_decoder", "prove", "dgn_ms_output.sv",
+     "      if (decode_done_i) begin\n        result_q <= result_i;",
+     "      if (decode_done_i && !pp_i) begin\n        result_q <= result_i;", "pp_redecode_f",
+     "PpRedecode_A", "formal", MS_PP_DEPTH),
+    ("ms_pp_weight", "ms_decoder", "prove", "dgn_ms_output.sv",
+     "assign pp_weight     = pp_i ? pp_weight_i : '0;",
+     "assign pp_weight     = pp_i ? PP_WEIGHT_W'(result_q.synd_weight) : '0;", "pp_weight_f",
+     "PpWeight_A", "formal", MS_PP_DEPTH),
+    ("ms_pp_iter", "ms_decoder", "prove", "dgn_ms_output.sv",
+     "assign pp_iterations = pp_i ? ITER_COUNT_W'(job_i.cap) : '0;",
+     "assign pp_iterations = '0;", "pp_iterations_f", "PpIterations_A", "formal", MS_PP_DEPTH),
+    ("ms_pp_flag", "ms_decoder", "prove", "dgn_ms_shell.sv",
+     "pp_wmax_q   <= (cmd_i.pp && !xor_cmd) ? cmd_i.pp_wmax : '0;",
+     "pp_wmax_q   <= !xor_cmd ? cmd_i.pp_wmax : '0;", "pp_trigger_f", "PpTrigger_A", "formal",
+     MS_PP_DEPTH),
+    ("ms_pp_wmax", "ms_decoder", "prove", "dgn_ms_shell.sv",
+     "<= SYND_WEIGHT_W'(pp_wmax_q));", "<= SYND_WEIGHT_W'(pp_wmax_q) + SYND_WEIGHT_W'(1));",
+     "pp_off_f", "PpOff_A", "formal", MS_PP_DEPTH),
     # The code table's checks need an enable walk, a use count or a port wait first.
     ("ct_window", "code_table", "slots", "dgn_code_table.sv",
      "      || (use_q[ct_req_i.slot] != '0);", "      || 1'b0;", "window_f",
