@@ -36,6 +36,7 @@ module dgn_ms_pp
   localparam int unsigned Parts = Z / Part;
   localparam int unsigned PartW = $clog2(Part);
   localparam int unsigned QwordLanes = 64;
+  localparam int unsigned Quads = Z / QwordLanes;
 
   // LIST
   logic [PP_LIST-1:0][ROW_W-1:0] entry_row_q;
@@ -133,6 +134,7 @@ module dgn_ms_pp
   logic [Z-1:0] listed;
   logic [Z-1:0] kept;
   logic partial;
+  logic [Quads-1:0] quad_kept;  // quadwords at and past the tail
 
   always_ff @(posedge clk_i) begin
     if (op_valid_i) begin
@@ -148,21 +150,21 @@ module dgn_ms_pp
       entry_hit[e]  = (CountW'(e) < count_q) && (entry_row_q[e] == erase_row_i);
       entry_lane[e] = entry_bit_q[e] + LaneW'(shift_q[WriteStage]);
     end
-    for (int j = 0; j < Z; j++) begin
-      listed[j] = 1'b0;
-      for (int e = 0; e < PP_LIST; e++) begin
-        listed[j] = listed[j] || (entry_hit[e] && (entry_lane[e] == LaneW'(j)));
-      end
-    end
   end
 
   // Shortened lanes of the partial column keep their +63.
   assign partial = (erase_col_i == partial_col_i) && (partial_tail_i != '0);
+  assign quad_kept = partial ? ~((Quads'(1) << partial_tail_i) - Quads'(1)) : '0;
 
-  always_comb begin
-    for (int j = 0; j < Z; j++) begin
-      kept[j] = partial && ((j / QwordLanes) >= int'(partial_tail_i));
+  for (genvar j = 0; j < Z; j++) begin : g_lane
+    logic [PP_LIST-1:0] lane_hit;
+
+    for (genvar e = 0; e < PP_LIST; e++) begin : g_entry
+      assign lane_hit[e] = entry_hit[e] && (entry_lane[e] == LaneW'(j));
     end
+
+    assign listed[j] = |lane_hit;
+    assign kept[j]   = quad_kept[j/QwordLanes];
   end
 
   assign erase_mask_o = erase_i ? (listed & ~kept) : '0;
