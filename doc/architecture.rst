@@ -925,8 +925,9 @@ so the pipeline brings Q to the write stage unchanged, and the column is pending
 issue to write-back as for a decode op. No last writer is set and no fresh mark cleared.
 The op's shift rides along the pipeline, and in the write stage each entry of the op's row
 decodes lane (bit + shift) mod 256. The 16 decodes are ORed into the mask, the lanes kept at
-+63 in the partial column n_info - 1 are masked off, and the masked lanes of the write
-word are 0. The mask is built from registers of the write stage and meets the memory's
++63 in the partial column n_info - 1 are masked off, and a masked lane of the write word
+takes magnitude 3 (``PP_ERASE_MAG``) with the sign of its channel value, or stays 0 when
+it is punctured. The mask is built from registers of the write stage and meets the memory's
 write data, which arrives from the shell at 1,900 ps, so it is not registered. Each erase
 row reports its end, so the sequencer's row count closes the pass.
 
