@@ -669,13 +669,37 @@ formal-m54:
 	  || { grep -E 'DONE|ERROR' $$log; echo "FAIL formal-m54: M54 equal with an image index past the last image"; exit 1; }
 	@echo "formal-m54: M54 proved for image indices up to 4, planted change caught, free index caught"
 
+# Output unit against mutant M71, which changes only a lint sink that drives nothing. The
+# structural equivalence of the two modules, with the FIFO, rate matcher and CRC as black
+# boxes, must close, and a planted change of a response status must leave cells unproven.
+M71_OUT := $(BUILD)/formal/m71
+m71_equiv = yosys -q -l $(2) -p "read_slang -D SYNTHESIS -I rtl \
+  --blackboxed-module dgn_fifo --blackboxed-module dgn_rate_match_out --blackboxed-module dgn_crc32 \
+  --top dgn_ms_output --top dgn_ms_output_mutant rtl/dgn_pkg.sv rtl/dgn_fifo.sv rtl/dgn_rate_match_out.sv \
+  rtl/dgn_crc32.sv rtl/dgn_ms_output.sv $(1); proc; async2sync; opt_clean; \
+  equiv_make dgn_ms_output dgn_ms_output_mutant equiv; hierarchy -top equiv; \
+  equiv_simple -seq 2; equiv_status -assert"
+.PHONY: formal-m71
+formal-m71:
+	@rm -rf $(M71_OUT) && mkdir -p $(M71_OUT)
+	$(PYTHON) formal/equiv_mutant.py --id M71 --out $(M71_OUT)/m71/dgn_ms_output_mutant.sv
+	$(PYTHON) formal/equiv_mutant.py --file rtl/dgn_ms_output.sv --line 320 \
+	  --old "      rsp_d.status = ST_ABORTED;" --new "      rsp_d.status = ST_READ_ERROR;" \
+	  --out $(M71_OUT)/m71_check/dgn_ms_output_mutant.sv
+	@$(call m71_equiv,$(M71_OUT)/m71/dgn_ms_output_mutant.sv,$(M71_OUT)/equiv.log) > /dev/null 2>&1 \
+	  || { grep -E 'ERROR|unproven' $(M71_OUT)/equiv.log; echo "FAIL formal-m71 equiv"; exit 1; }
+	@! $(call m71_equiv,$(M71_OUT)/m71_check/dgn_ms_output_mutant.sv,$(M71_OUT)/check.log) > /dev/null 2>&1 \
+	  && grep -q 'unproven \$$equiv cells' $(M71_OUT)/check.log \
+	  || { echo "FAIL formal-m71: planted change not caught"; exit 1; }
+	@echo "formal-m71: M71 proved equivalent, planted change caught"
+
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
 MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder estimator
 # Rows of the min-sum units and the soft combiner. M39 is listed but not simulated: its
 # Verilator model runs too slowly for the script's time limit, and waivers.csv names the
 # proof that replaces the run (dv/mutants/README.rst).
-MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52 M59 M61 M62 M66 M67
+MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52 M59 M61 M62 M66 M67 M68 M70 M71 M72 M73 M75
 MUTANT_FLAGS ?=
 
 .PHONY: mutants
