@@ -509,8 +509,8 @@ module dgn_job_dispatch
         cap: read_desc.ms_cap,
         offset: read_desc.ms_offset,
         pp: ms_pp,
-        pp_wmax: '0,
-        pp_cap: '0
+        pp_wmax: pp_wmax_i,
+        pp_cap: pp_cap_i
     };
     if (read_xor) begin
       ms_next.slot    = '0;
@@ -521,6 +521,8 @@ module dgn_job_dispatch
       ms_next.cap     = '0;
       ms_next.offset  = '0;
       ms_next.pp      = 1'b0;
+      ms_next.pp_wmax = '0;
+      ms_next.pp_cap  = '0;
     end
   end
 
@@ -528,18 +530,14 @@ module dgn_job_dispatch
   // masked here.
   assign ms_xor_word = dgn_xor_word_t'(ms_cmd_q.llr);
 
-  // PP_CTRL goes to the command straight from the register, which cannot change while a job
-  // is held, so the command register does not keep a copy.
+  // PP_CTRL rides in the command register, so the command leaves from a register and no
+  // path runs from the register unit through this one to the min-sum engine.
   always_comb begin
     ms_cmd_o = ms_cmd_q;
-    ms_cmd_o.pp_wmax = pp_wmax_i;
-    ms_cmd_o.pp_cap = pp_cap_i;
     if (ms_cmd_q.stage == STAGE_XOR) begin
       ms_cmd_o.nsrc = ms_xor_word.nsrc;
       ms_cmd_o.check = ms_xor_word.check;
       ms_cmd_o.llr[XOR_LLR_ENTRIES-1:0] = '0;
-      ms_cmd_o.pp_wmax = '0;
-      ms_cmd_o.pp_cap = '0;
     end
   end
 
