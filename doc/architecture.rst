@@ -542,8 +542,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 766,455 bits (235,959 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 1,545 under the limit. The stores as built:
+``make synth`` counts 767,057 bits (236,561 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 943 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -565,6 +565,11 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell with
        its XOR source reader, and decision FIFO
      - 28,745
+   * - Post-processor
+     - suspect list 16 x 13 with its count and extraction state, erase shift along the pass
+       pipeline (4 x 8), shell phase, WMAX, CAP and weight, sequencer pass flags, response
+       fields
+     - 293
    * - Channel planes
      - 2 x 150 x 256: 8 register files of 128 x 64 and two 22-row flop tails
      - 76,800
@@ -580,18 +585,19 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 37,073
    * - Job engine
      - descriptor and completion stores in 16 register files of 32 x 46, job table, list
-       step of estimates, XOR fields of the fetch and the running min-sum command
-     - 28,584
+       step of estimates, XOR fields of the fetch and the running min-sum command, the PP
+       flag through the fetch and PP_CTRL in the min-sum command
+     - 28,607
    * - AXI manager
-     - four 16 x 288 write buffers (18,432), issue queues and slices, two wait-bound
-       counters (28)
-     - 23,417
+     - four 16 x 288 write buffers (18,432), issue queues and slices, wait counters of
+       the min-sum client on both channels and of the completion writer
+     - 23,623
    * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
-     - 15,484
+     - 15,564
    * - Total
      - 
-     - 766,455
+     - 767,057
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -621,23 +627,23 @@ units of the top kept as modules):
      - Macros um2
      - Logic um2
    * - ``dgn_ms_decoder``
-     - 118,089
-     - 34,562
+     - 118,382
+     - 34,652
      - 83
      - 15,322
-     - 45,890
+     - 46,674
    * - ``dgn_bf_decoder``
      - 65,876
      - 19,273
      - 8
      - 2,202
-     - 59,372
+     - 59,612
    * - ``dgn_axi_mgr``
-     - 23,417
-     - 6,902
+     - 23,623
+     - 6,963
      - 0
      - 0
-     - 5,538
+     - 5,620
    * - ``dgn_code_table``
      - 13,521
      - 4,017
@@ -649,28 +655,31 @@ units of the top kept as modules):
      - 2,082
      - 0
      - 0
-     - 4,304
+     - 4,250
    * - ``dgn_job_engine``
-     - 5,032
-     - 1,522
+     - 5,055
+     - 1,528
      - 16
      - 1,319
-     - 1,630
+     - 1,618
    * - ``dgn_result_writer``
-     - 2,575
-     - 805
+     - 2,644
+     - 831
      - 0
      - 0
-     - 1,206
+     - 1,220
    * - ``dgn_regs``
-     - 424
-     - 161
+     - 435
+     - 165
      - 0
      - 0
-     - 144
+     - 151
 
-The block's cell area is 211,015 um2, 86 um2 of it in the port and fanout buffers that
-synthesis puts at the top, outside the units. XOR jobs and the wait bound added 89 flops
+The block's cell area is 212,268 um2, 88 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. The post-processor and the completion
+writer's wait counter added 602 flops (293 in the min-sum engine, 206 in the AXI manager,
+69 in the result writer's statistics, 23 in the job engine and 11 in the registers) and
+about 1,250 um2 to the 211,015 um2 before them. XOR jobs and the wait bound added 89 flops
 (46 in the min-sum engine, 15 in the job engine, 28 in the AXI manager) and about 190 um2
 to the 210,824 um2 before them. The weight count of the flipping core
 through lane 0 (*Stop rule*) took about 480 um2 of logic out of ``dgn_bf_decoder``

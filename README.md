@@ -61,8 +61,11 @@ start.
 - XOR job for parity recovery across dies: the byte-wise XOR of 1 to 64 buffers of user
   data, with an optional CRC check, on the min-sum engine, to build a stripe's parity
   sector or rebuild a lost member
-- A wait bound for the min-sum engine on both AXI channels, so its decodes and XOR jobs
-  progress under a fast path that never leaves a gap
+- A wait bound for the min-sum engine and the completion writer on the AXI channels, so
+  min-sum stages, XOR jobs and completions progress under a fast path that never leaves a gap
+- Error-floor post-processor on a decode's last min-sum stage: when the stage fails with
+  at most `PP_CTRL.WMAX` unsatisfied checks, the bits of those checks are weakened in the
+  channel values and the stage decodes again for up to `PP_CTRL.CAP` iterations
 
 The interface is specified in `doc/interface.rst`, the implementation is described in
 `doc/architecture.rst`, and `doc/design_review.rst` lists the review findings, the fix of
@@ -71,44 +74,44 @@ each and the test, proof or check that covers it, where one does. Software uses
 
 ## Release status
 
-Release 1.2 adds XOR parity recovery across dies and the wait bound of the min-sum
-engine to the units of release 1.1: the APB registers and interrupt, the code table with
-four protected slots, the job engine with 64 tags, abort and escalation, the AXI4 manager,
-rate matching and CRC-32, the encoder, the soft combiner, the bit-flipping decoder, the
-layered min-sum decoder with its check-node unit, APP memory, circulant network and layer
-sequencer, the statistics of every stage, and the read-threshold estimate job. No data
-corruption is known. The other later work of the requirements is not built (*Known
-issues*).
+This tree adds the error-floor post-processor to release 1.2, and the completion writer's
+wait bound. It is not a release: after two layouts `job_engine` still misses setup by
+3.0 ps at WC (*Known issues*), so `VERSION` stays `0x0001_0000`. Release 1.2 holds the APB
+registers and interrupt, the code table with four protected slots, the job engine with 64
+tags, abort and escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the
+soft combiner, the bit-flipping decoder, the layered min-sum decoder with its check-node
+unit, APP memory, circulant network and layer sequencer, the statistics of every stage,
+the read-threshold estimate job and XOR parity recovery. No data corruption is known. Two
+sectors interleaved in the min-sum pipeline and an 8 KiB codeword are not built.
 
-Every criterion of a release passes on the current RTL, as the table gives. The release
-keeps the weaknesses listed under *Known issues*.
+The release criteria on the current RTL:
 
 | Criterion | Status | Measured by |
 |---|---|---|
-| Self-checking unit and top-level tests, the model's checks | pass | `make test` |
-| Line and branch coverage of 90% and every cover point | pass | `make coverage` |
+| Self-checking unit and top-level tests, the model's checks | pass, but for the two tests listed as known issues | `make test` |
+| Line and branch coverage of 90% and every cover point | see *Measured results* | `make coverage` |
 | Formal proofs | pass | `make formal` |
-| Mutants, every row killed or proved equivalent, at most two waived | pass | `make mutants` |
+| Mutants, every row killed or proved equivalent, at most two waived | pass: the ten new rows killed but M71, proved equivalent | `make mutants`, `make formal-m71` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: the four units that XOR jobs and the wait bound changed meet every criterion in one call on the current RTL, and the other nine keep their results from the last call of all thirteen, whose RTL they still have (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass: the four relaid units proved on the current RTL, the other nine in the last call of all thirteen | `make pnr-equiv` |
-| Both ends of every crossing between units use budgets that add up to one period | pass | `make pnr-budget` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,057 bits, clock met with 265 ps to spare | `make synth` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | miss: twelve units meet every criterion, `job_engine` misses setup by 3.0 ps at WC (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | see *Gate-level runs and equivalence* | `make pnr-equiv` |
+| Both ends of every crossing between units use budgets that add up to one period | pass: 19,006 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
 
 | Target of the requirements | Figure | Measured by |
 |---|---|---|
-| Fast path at least 3.0 GB/s per instance | 4.93 and 4.99 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors; 5.37 and 5.43 GB/s alone | `make test-top_throughput`, `make test-top_throughput_soft` |
-| Min-sum path adds no cycles to the fast path | 13,760 cycles with and without soft jobs on seed 1, 13,690 with and without on seed 2, and the same with four 8-source XOR jobs | `make test-top_throughput_soft` |
+| Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
+| Min-sum path adds no cycles to the fast path | no cycle lost beside a post-processing job on either seed or beside four 8-source XOR jobs; beside eight soft jobs none on seed 1, and 4 of 13,888 on seed 2 in the simulator (known issue) | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 766,455 bits, 19.96 per bit | `make synth` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,057 bits, 19.98 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
-| Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
+| Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
-| Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size | `make test-ms_decoder`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 254 ps to spare, and by all 13 laid-out units at WC and at BC, the least setup slack +3.2 ps (`job_engine`) and the least hold slack +4.5 ps (`ms_seq`) (*Layout*) | `make synth`, `make pnr` |
+| Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 265 ps to spare, and by 12 of the 13 laid-out units at WC and at BC; `job_engine` misses setup by 3.0 ps at WC on `rd_beat_ready_o` (*Layout*, *Known issues*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -135,9 +138,9 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them | at least 3.0 GB/s at 400 MHz | 4.93 GB/s (seed 1, simulator), 4.99 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
-| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.01 and 4.96 GB/s against 5.37 and 5.43 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,760 cycles from the first load to the last result write, as many as alone (seed 1; 13,690 both on seed 2, in-order memory at a fixed 80-cycle latency) | `make test-top_throughput_soft` |
-| The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources | | 13,760 and 13,690 cycles, as many as alone; three of the four jobs still ran when the last sector ended | `make test-top_throughput_soft` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them | at least 3.0 GB/s at 400 MHz | 4.94 GB/s (seed 1, simulator), 4.95 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
+| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.03 and 4.97 GB/s against 5.42 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,730 cycles from the first load to the last result write, as many as alone, on seed 1, and 13,892 against 13,888 on seed 2 (in-order memory at a fixed 80-cycle latency, simulator; known issue) | `make test-top_throughput_soft` |
+| The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources, and beside a post-processing soft job with seven soft jobs | | 13,730 and 13,888 cycles, as many as alone, in both cases; three of the four XOR jobs still ran when the last sector ended | `make test-top_throughput_soft` |
 | Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.15 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
 | Encoder parity after the last input beat | within 40 cycles | at most 30 cycles (27 on seed 2) | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
@@ -147,21 +150,23 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 254 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +123.9 ps, no negative slack, from the code table's information-column flag of a lane (`bf_info_q`) through that lane of the flipping core to its flip register (see *Known issues*) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 766,455 bits (235,959 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.96 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 211,015 um2, macros included (per unit in `doc/architecture.rst`); XOR jobs and the wait bound added about 190 um2 and 89 flops | `make synth` |
-| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | `ms_shell`, `axi_mgr`, `job_engine` and `result_writer` meet every criterion in one call of 295 s on the current RTL; the other nine units met in the last call of all thirteen (1,510 s), and their RTL has not changed since (see *Layout*) | `make pnr` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 265 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +90.2 ps, no negative slack, from the code table's information-column flag of a lane (`bf_info_q`) through that lane of the flipping core to its flip register (see *Known issues*) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,057 bits (236,561 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 212,268 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine | `make synth` |
+| Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
+| Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | twelve of the thirteen units meet every criterion on the current RTL; `job_engine` misses setup by 3.0 ps at WC after two layouts (see *Layout*) | `make pnr` |
 | Equivalence of every routed unit to its RTL | every unit proved | the four relaid units proved on the current RTL, and a planted change caught; the other nine proved after the last call of all thirteen (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
-| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (10,768 and 10,670 cycles); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
+| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (8 jobs with a checked XOR job and an estimate, 12,835 cycles on seed 1); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,946 cycles against a bound of 26,607 (15,822 alone); the loads at 6.83 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
 | XOR engine time, from acceptance to response, at a fixed read latency and no other client | within the bound of the interface specification, *Engine time* | 64 sources of 4 KiB + 64 B: 11,242 cycles at a 21-cycle latency (bound 27,144) and 29,015 at 81 (bound 62,904); 1 source of 512 B: 90 and 150 cycles (bounds 276 and 516) (seed 1) | `make test-ms_decoder` |
 | XOR destination bytes and completions against the model | byte for byte | every XOR job of the unit and top-level tests, and the rebuilt sector of `test_xor_stripe` equal to the lost member's user data at 4 KiB + 64 B, 2 KiB + 40 B and 512 B + 8 B | `make test` |
-| Min-sum wait bound, a memory so slow that the fast path keeps a request on both channels, 220 sectors back to back beside a soft decode and an XOR job | both jobs complete within the bound that MS_WAIT = 8,192 gives | soft decode in 114,148 cycles (bound 237,201), XOR job in 163,188 (bound 443,605); the fast path lost 544 of 176,033 cycles (seed 1; 111,748, 149,508 and 576 on seed 2) | `make test-top_ms_wait` |
+| Min-sum wait bound, a memory so slow that the fast path keeps a request on both channels, 220 sectors back to back beside a soft decode and an XOR job | both jobs complete within the bound that MS_WAIT = 8,192 gives, and every completion within 64 (MS_WAIT + 4) cycles of its answer | soft decode in 116,228 cycles (bound 711,428), XOR job in 155,268 (bound 917,786); every completion within 524,544 cycles of its answer, longest 50,620, 17 completion writes went first; the fast path lost 544 of 177,953 cycles (seed 1; 119,908, 165,108, 50,266, 15 and 544 of 176,033 on seed 2) | `make test-top_ms_wait` |
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
-| Mutants killed | every row, at most two waived | 65 rows: 59 killed, M32, M41 and M54 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
+| Mutants killed | every row, at most two waived | 75 rows: 68 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.8% of branches after 7 listed exclusions (98.5% and 99.4% before), 207 of 207 cover points | `make coverage` |
 
@@ -232,6 +237,57 @@ been ready for `MS_WAIT` = 8,192 cycles without a grant goes first for one burst
 longest wait we saw under the fast-path target conditions was about 2,100 cycles, and the
 throughput tests fail on any grant that the bound forces. `make test-top_ms_wait` shows
 it at work under a memory that the fast path saturates.
+
+### Post-processor
+
+A decode with PP set in its descriptor runs the post-processor on its last stage when
+that stage is a min-sum stage that fails at its cap with a final weight w, 0 < w <=
+`PP_CTRL.WMAX`. A list pass records the w unsatisfied checks, the images are read again,
+an erase pass sets every bit of those checks to magnitude 3 with its channel sign, and the
+stage decodes again from fresh rows for up to `PP_CTRL.CAP` iterations. The completion
+reports PP, the weight that started it and the iterations of both decodes. The rules are
+in *Dungun-LDPC interface specification*, section *Post-processor*, and the design in
+*Dungun-LDPC architecture*, section *Post-processor*. It adds no memory, only the list of
+16 checks, the erase mask logic in the pass pipeline and a few counters.
+
+We measured the rule in the bit-exact model before the RTL was written (`make pp-track`,
+rate 0.890, 4 KiB + 64 B, P = 0, `MS_OFFSET` 2, `PP_CTRL.WMAX` 16 and `PP_CTRL.CAP` 30),
+against a control of 30 further plain iterations of the failed stage. At the reset cap of
+30 a failure with w <= 16 is rare at this rate (one in 12,000 frames at raw BER 0.004,
+`make pp-track PP_TRACK_POINT="1 0.004 30" PP_FRAMES_MAX=12000`), so both points run the
+stage at cap 10:
+
+| Point | Frames | Stage failures by w: 1-4 / 5-8 / 9-12 / 13-16 / above 16 | Rule: rescued / wrong codeword / failed | Control: rescued |
+|---|---|---|---|---|
+| Hard stage, raw BER 0.0035, LLR word `0xA2B98013` | 4,800 | 56 / 21 / 19 / 11 / 789 | 107 / 0 / 0 of 107 | 107 |
+| Soft stage, five reads, sigma 0.48 (Eb/N0 3.869 dB), LLR word `0x91B98013` | 2,400 | 64 / 25 / 17 / 17 / 2,008 | 123 / 0 / 0 of 123 | 123 |
+
+The post-processor rescues as many of these failures as the control and no more. Most
+small-weight failures at cap 10 are slow convergence rather than trapping sets, which more
+iterations also clear. We tried these variants of the erase in the same run:
+
+| Erase variant | Hard, rescued of 107 | Soft, rescued of 123 |
+|---|---|---|
+| Erase to 0 (the plan's rule) | 107 | 69 |
+| Erase to 0, `PP_CTRL.CAP` 63 | 107 | 78 |
+| Magnitude 1 with the channel sign | 107 | 83 |
+| Magnitude 2 | 107 | 123 |
+| Magnitude 3 (built) | 107 | 123 |
+| Magnitude 5 | 107 | 123 |
+| Magnitude 8 | 107 | 122 |
+| Erase to 0 only the 8 least reliable bits of each check | 106 | 123 |
+
+Erasure to 0 leaves many soft failures unrescued, because a check with two zero inputs
+sends zero to both, so we built the middle of the flat range, magnitude 3. No variant beat
+the control, and no run produced a wrong codeword. Where the iteration cap leaves room, a
+larger `MS_ITER_CAP` buys the same rescues at these points. The post-processor is for the
+error floor, which these frame counts do not reach (*Known issues*). The soft-path target
+(`make soft-target`) is measured with the post-processor off.
+
+The frames of the top-level post-processor tests come from `make pp-cases`, which writes
+`dv/tests/cases/pp_frames.txt` with a line per frame from which the testbench rebuilds the
+data, the reads and the expected result. `make test-ms-model` checks that every line still
+gives its stated result.
 
 ### Min-sum defaults
 
@@ -635,32 +691,42 @@ them than metal spacing.
 
 ### Results
 
-XOR jobs and the wait bound changed the RTL of four units: `ms_shell`, `axi_mgr`,
-`job_engine` and `result_writer`. They were laid out again in one call, `make pnr
-PNR_UNITS="ms_shell axi_mgr job_engine result_writer"` (`PNR_JOBS=2`, `PNR_CORES=4`, 295 s
-while a coverage run shared the machine), and all four meet every criterion:
+The post-processor and the completion writer's wait bound changed the RTL of `ms_pass`,
+`ms_seq`, `ms_shell`, `job_engine`, `regs`, `result_writer` and `axi_mgr`, so all thirteen
+units were laid out again on the current RTL. The first call of `make pnr` (`PNR_JOBS=2`,
+`PNR_CORES=4`) ran out of disk after five units had met every criterion (`ms_cnu`,
+`bf_core`, `ms_pass`, `bf_control`, `axi_mgr`), and a second call took the other eight
+(`PNR_JOBS=3`, `PNR_CORES=3`, 280 s). In it `job_engine` missed: its min-sum command took
+`PP_CTRL` straight from the register unit, a path through the unit 57 ps over its port
+budget. The command register now holds those 11 bits again, and the third call, on
+`job_engine` alone, missed setup by 3.0 ps at WC on `rd_beat_ready_o`, a path the post-processor did
+not touch, which met with +3.2 ps at the last release. After two layouts of the unit it
+stays a known issue. Between the calls only `dgn_ms_pp` and `dgn_job_dispatch` changed:
+the first with the same logic written as a generate loop, the second as above. The table
+comes from `scripts/pnr_table.py` over the thirteen units' reports:
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ms_shell | 47,849 | 0 | 9,680 | 5,448 | 56 | 53.6 | 0.0 | 10.4 | 156.9 | 53.1 | 137/75 | 72-141 | 0 | 0 | 0 | 83 | met |
-| axi_mgr | 101,202 | 0 | 26,367 | 14,405 | 55 | 174.0 | 0.0 | 6.8 | 319.1 | 47.0 | 239/133 | 120-244 | 0 | 0 | 0 | 116 | met |
-| job_engine | 27,139 | 16 | 9,580 | 5,256 | 55 | 3.2 | 0.0 | 9.2 | 132.1 | 52.4 | 296/159 | 74-299 | 0 | 0 | 0 | 56 | met |
-| result_writer | 16,303 | 0 | 3,971 | 2,263 | 57 | 51.7 | 0.0 | 8.7 | 153.9 | 59.1 | 122/66 | 64-128 | 0 | 0 | 0 | 40 | met |
+| ms_cnu | 479,019 | 16 | 131,760 | 71,462 | 54 | 214.6 | 0.0 | 21.9 | 703.4 | 39.9 | 643/370 | 166-655 | 0 | 0 | 0 | 1154 | met |
+| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 1378 | met |
+| ms_pass | 88,323 | 67 | 44,512 | 22,141 | 50 | 43.9 | 0.0 | 12.8 | 258.6 | 21.5 | 490/258 | 124-514 | 0 | 0 | 0 | 321 | met |
+| bf_control | 57,813 | 8 | 19,282 | 10,474 | 54 | 52.1 | 0.0 | 11.5 | 155.5 | 41.7 | 335/177 | 85-347 | 0 | 0 | 0 | 121 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 254 | met |
+| axi_mgr | 102,754 | 0 | 26,437 | 14,508 | 55 | 168.1 | 0.0 | 10.0 | 309.3 | 61.5 | 244/129 | 127-251 | 0 | 0 | 0 | 195 | met |
+| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 83 | met |
+| ms_shell | 48,450 | 0 | 9,723 | 5,504 | 57 | 46.8 | 0.0 | 6.6 | 152.4 | 46.8 | 139/75 | 73-144 | 0 | 0 | 0 | 94 | met |
+| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 107 | met |
+| encoder | 52,977 | 0 | 13,069 | 7,031 | 54 | 57.2 | 0.0 | 13.1 | 157.6 | 63.7 | 194/106 | 102-199 | 0 | 0 | 0 | 105 | met |
+| job_engine | 27,122 | 16 | 9,622 | 5,274 | 55 | -3.0 | -3.0 | 9.4 | 125.9 | 48.8 | 269/138 | 64-278 | 0 | 0 | 0 | 123 | miss |
+| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 46 | met |
+| regs | 3,276 | 0 | 624 | 421 | 68 | 247.7 | 0.0 | 9.8 | 356.6 | 48.3 | 83/42 | 41-84 | 0 | 0 | 0 | 33 | met |
 
-The first attempt at `ms_shell` missed setup by 140 ps at WC, and hold by 27 ps at BC, on
-`seq_start_o`. The sequencer's start had become the command's valid gated by its stage
-field, a path from the job engine's command register through the shell to the sequencer
-in one cycle, with no budget for it. The shell now starts the sequencer one cycle after
-acceptance from its held copy of the command, and the second attempt met. `make
-pnr-equiv` proved all four routed netlists equal to the current RTL and caught the planted
-change in a copy of `result_writer`. `make pnr-wiring` passes, and `make pnr-budget`, on
-the netlists of `make pnr-syn-<unit>` of all thirteen units of the current RTL, found
-18,881 crossing bits between 54 pairs of units with no violation and caught both removed
-entries.
+Total: 1,607,694 cells, 235,020 um2 of cells and macros. Times are synthesis and layout
+of each unit while a CI run shared the machine.
 
-The other nine units are unchanged since the call below: their syntheses by `make
-pnr-syn-<unit>` on the current RTL give exactly the cells and areas of the *Partition*
-table. Their rows and that call's figures stand. The table below comes from `scripts/pnr_table.py` over one call of `make pnr` (`PNR_JOBS=2`,
+The earlier layouts below are kept for reference.
+
+The last call of all thirteen units before XOR jobs is below. Its table comes from `scripts/pnr_table.py` over one call of `make pnr` (`PNR_JOBS=2`,
 `PNR_CORES=4`) on the RTL and settings of that time, after the route. Cells and area are those
 of the routed unit, with its buffers, clock tree and tie cells and without taps and
 fillers. Reference is the clock arrival at the unit's reference register after its clock
@@ -987,13 +1053,40 @@ an x free, so the netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes, and every target and release criterion is met.
+Every test of `make test` passes but the two listed as known issues below
+(`test_pp_one_row`, and `test_throughput_soft` on seed 2 in the simulator), which
+`make test` runs and reports without failing.
 
 Features not built yet, weaknesses and open checks:
 
-- The later work of the requirements other than the read-threshold estimate and XOR parity
-  recovery is not built: two sectors interleaved in the min-sum pipeline, an error-floor
-  post-processor and an 8 KiB codeword.
+- The later work of the requirements other than the read-threshold estimate, XOR parity
+  recovery and the error-floor post-processor is not built: two sectors interleaved in the
+  min-sum pipeline and an 8 KiB codeword.
+- The post-processor rescued no more failed stages in the model than the same number of
+  further plain iterations at either channel point of `make pp-track`, with any erase
+  variant tried (*Post-processor*). Its gain at the error floor, which needs far more
+  frames than these runs, is not measured.
+- `test_pp_one_row` fails: `make pp-cases` found no frame whose listed checks all lie in
+  one row in 10,000 seeds, because every information column has an edge in each row group,
+  so such a list needs an error pattern along the parity chain. The test stays in and
+  fails until a frame is found or built.
+- No frame converges to a wrong codeword after the post-processor in 20,000 seeds
+  (`make pp-cases`), so `test_pp_fail` checks no post-processed `CRC_MISMATCH`. The min-sum
+  unit test has one, from a wrong CRC in the descriptor.
+- `test_pp_errors` places its abort in the erase pass by the bus, four cycles after the
+  re-read's last beat, and cannot show from the bus alone that it met the erase pass and
+  not the end of the input pass. The min-sum unit test aborts in each phase by the
+  engine's own state.
+- The frame of `test_pp_bound` runs all 63 iterations of its re-decode only because it
+  sets `MS_OFFSET` to 15, which zeroes every message. With the working offset no such frame
+  was found in 4,000 seeds at rate 0.867.
+- `test_throughput_soft` fails on seed 2 in the simulator: the 56 sectors took 13,892
+  cycles beside eight soft jobs against 13,888 alone. The test's random stream changed
+  with the post-processor case added to it, and the RTL of the min-sum engine changed, so
+  which of the two brought the loss out was not determined. On the earlier testbench the
+  current RTL loses no cycle on either seed. The same seed keeps every cycle beside the
+  post-processing job and beside the XOR jobs, and Verilator passes both seeds. The test
+  stays in as a known issue.
 - The last layout call covered only the four units that XOR jobs and the wait bound
   changed. The other nine keep the results of the last call of all thirteen, whose
   syntheses equal those of the current RTL (*Layout*, *Results*). `job_engine` met with
@@ -1019,7 +1112,8 @@ Features not built yet, weaknesses and open checks:
   again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
   fails or is aborted (its plane frees without a write), a fast-path write that starts while
   a min-sum write burst is on W, or a memory that returns bursts out of order. The in-order
-  case at a fixed latency costs no cycle, with soft jobs or XOR jobs beside the sectors.
+  case at a fixed latency cost no cycle with XOR jobs or a post-processing job beside the
+  sectors, and 4 cycles of 13,888 with eight soft jobs on seed 2 (above).
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
   takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
@@ -1059,7 +1153,7 @@ Features not built yet, weaknesses and open checks:
   proves the core's control half equal to the mutant with the lanes cut out. The task
   with the lanes ran 19 minutes without an answer.
 - The gate-level runs simulate the netlist before placement, without delays, and their
-  job mix holds no estimate.
+  job mix holds no post-processing job.
 - The job engine's proof covers safety only: nothing is lost, doubled or answered without
   a job, but that every job completes is not proved. The completion writer's rule (retire
   only after the completion is queued) is assumed there and checked in simulation, and its
@@ -1088,10 +1182,13 @@ Features not built yet, weaknesses and open checks:
   (`make formal-m54`).
 - The popcounts of the loader, the flipping core and the min-sum datapath are written
   out in each module rather than shared.
-- Completion writes have no wait bound of their own behind the fast path. Under a memory
-  that the fast path saturates, completions leave at about one a sector, so
-  `test_ms_wait` allows 63 sector times for a min-sum job's completion after its last
-  burst, a figure the specification does not state.
+- A finished job's completion write has only a loose bound behind a fast path that
+  saturates the write channel. The completion writer writes one entry at a time and each
+  may wait `MS_WAIT` cycles, so the interface specification (*Min-sum wait bound*) allows
+  64 (`MS_WAIT` + 4) = 524,544 cycles from a job's answer, not counting cycles held by the
+  memory or software. In `make test-top_ms_wait` the longest completion wait was 50,620
+  cycles (seed 1; 50,266 on seed 2), and 17 (15) completion writes went first after
+  `MS_WAIT`.
 - After a read error, a bad list entry or an abort, an XOR job still reads the rest of
   the transfers it has already handed to the AXI manager: the rest of the current source
   and at most the next source or list beat, since a request cannot be withdrawn. The
@@ -1099,11 +1196,12 @@ Features not built yet, weaknesses and open checks:
 - The top-level check that a completing job has no read outstanding matches reads by
   address alone, so tests keep jobs that read the same buffer apart in time
   (`test_xor_stripe` runs its encodes and parity XOR one after another).
-- The XOR fetch checks are not proved, because the proof of the job engine cuts the fetch
-  out, and the list sequencing and beat routing of the min-sum engine are checked in
-  simulation only. The planted bugs of the job engine's XOR properties were run by hand
-  (`formal/README.rst`) and have no row in `formal/mutants.py`.
-- The gate-level job mix holds no XOR job.
+- The XOR fetch checks are proved assuming no read error on the entry's beats
+  (`make formal-sq_fetch`). The list sequencing and beat routing of the min-sum engine, and
+  its per-entry list check, are checked in simulation only.
+- The proof of the min-sum response cuts out the sequencer and the datapath, so the list
+  pass, the re-read, the erase pass and the post-processor's release bound are checked by
+  the min-sum unit test and the top-level tests only (`formal/README.rst`).
 - A job aborted while it waits in the queue is announced to its unit two cycles after the
   hand-over. The min-sum engine requests no read in its first three cycles, so such a job
   reads nothing there.
