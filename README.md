@@ -95,7 +95,7 @@ The release criteria on the current RTL:
 | Lint and elaboration | pass | `make lint`, `make elab` |
 | Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,057 bits, clock met with 265 ps to spare | `make synth` |
 | Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | miss: twelve units meet every criterion, `job_engine` misses setup by 3.0 ps at WC (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | see *Gate-level runs and equivalence* | `make pnr-equiv` |
+| Every routed unit equal to its RTL | pass: all thirteen routed units proved on the current RTL, the planted change caught | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass: 19,006 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
@@ -157,7 +157,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
 | Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | twelve of the thirteen units meet every criterion on the current RTL; `job_engine` misses setup by 3.0 ps at WC after two layouts (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | the four relaid units proved on the current RTL, and a planted change caught; the other nine proved after the last call of all thirteen (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Equivalence of every routed unit to its RTL | every unit proved | all thirteen routed units proved on the current RTL, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (8 jobs with a checked XOR job and an estimate, 12,835 cycles on seed 1); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,946 cycles against a bound of 26,607 (15,822 alone); the loads at 6.83 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
@@ -988,8 +988,10 @@ models of the kit in `$(FLOW_HOME)` and the register file models of `rtl/macros/
   leaves out the code table port reader of `test_ct_ram` because it forces nets inside the
   RTL hierarchy. The test loads slot 1 and runs an encode, a bit-flipping decode and a
   min-sum decode of a 512 B sector (hard min-sum) and of a 4 KiB + 64 B sector (soft
-  min-sum from five reads), each checked against the C model as in RTL simulation. The
-  same test runs at RTL in `make test`.
+  min-sum from five reads), an XOR job with CHECK set over four 4 KiB + 64 B sources, one
+  of them placed across a 4 KiB page at a point drawn from the seed, and a five-read
+  estimate, each checked against the C model as in RTL simulation. The same test runs at
+  RTL in `make test`.
 
 `make pnr-equiv` reads the layout status file (`PNR_STATUS`), which names for each routed
 unit its top module, its synthesized netlist, the stages folder of that synthesis and the
@@ -1004,26 +1006,37 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 3 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 2 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 6 jobs checked against the model, 10,768 cycles | 33 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 6 jobs, 10,670 cycles | 37 s |
+| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 10 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 8 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 8 jobs checked against the model (7 `OK`, 1 `ESTIMATED`), 12,835 cycles | 147 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 8 jobs, 12,202 cycles | 69 s |
 
 These figures come from a run on the netlist of the current RTL by `make synth`, on the
-8-core machine while a coverage run shared it. The job mix holds no estimate and no XOR
-job.
+8-core machine while a CI run and the layout shared it. The job mix holds no
+post-processing job.
 
-The four units relaid for XOR jobs and the wait bound (*Layout*, *Results*) were proved by
-one call of `make pnr-equiv` over the status file of their call of `make pnr`, on two
-threads, and the checker found the planted change in a copy of `result_writer`:
+The thirteen units laid out on the current RTL (*Layout*, *Results*) were proved by one
+call of `make pnr-equiv` over a status file that names each unit's last layout, on three
+threads, and the checker found the planted change in a copy of `regs`. The routed
+`ms_pass` came from the text of `dgn_ms_pp` before its mask was written as a generate
+loop, and it was proved against the current text.
 
-| Unit | Top | Routed cells (macros) | Result | Proof time |
-|---|---|---|---|---|
-| ms_shell | `dgn_ms_shell` | 47,849 | proved (reference findings: x) | 14 s |
-| axi_mgr | `dgn_axi_mgr` | 101,202 | proved | 17 s |
-| job_engine | `dgn_job_engine` | 27,139 (16) | proved | 6 s |
-| result_writer | `dgn_result_writer` | 16,303 | proved (reference findings: x) | 7 s |
-| planted change in a copy of result_writer | `dgn_result_writer` | | caught, exit 1 | 24 s |
+| Unit | Top | Result | Proof time |
+|---|---|---|---|
+| ms_cnu | `dgn_ms_cnu` | proved | 304 s |
+| bf_core | `dgn_bf_core` | proved (reference findings: x) | 275 s |
+| ms_pass | `dgn_ms_pass` | proved | 30 s |
+| bf_control | `dgn_bf_control` | proved (reference findings: x) | 22 s |
+| axi_mgr | `dgn_axi_mgr` | proved | 28 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | proved | 64 s |
+| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 26 s |
+| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 26 s |
+| code_table | `dgn_code_table` | proved | 22 s |
+| job_engine | `dgn_job_engine` | proved | 11 s |
+| encoder | `dgn_encoder` | proved (reference findings: x) | 41 s |
+| result_writer | `dgn_result_writer` | proved (reference findings: x) | 17 s |
+| regs | `dgn_regs` | proved | 2 s |
+| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 9 s |
 
 Equivalence of the routed units of the earlier call of all thirteen (`make pnr-equiv` over
 the status file of that call of `make pnr`). All thirteen units were proved in one call of `make
@@ -1087,10 +1100,11 @@ Features not built yet, weaknesses and open checks:
   current RTL loses no cycle on either seed. The same seed keeps every cycle beside the
   post-processing job and beside the XOR jobs, and Verilator passes both seeds. The test
   stays in as a known issue.
-- The last layout call covered only the four units that XOR jobs and the wait bound
-  changed. The other nine keep the results of the last call of all thirteen, whose
-  syntheses equal those of the current RTL (*Layout*, *Results*). `job_engine` met with
-  +3.2 ps of setup slack at WC.
+- `job_engine` misses setup by 3.0 ps at WC in its second layout on the current RTL, on
+  its output `rd_beat_ready_o`, a path that met with +3.2 ps at the last release. The
+  other twelve units meet every criterion, so the tree is not a release (*Layout*,
+  *Results*). The thirteen layouts came from three calls of `make pnr`, because the first
+  ran out of disk and `job_engine` needed a change between the calls.
 - The layout is checked unit by unit. The rules for assembling the units (the clock at
   every unit's reference register within 50 ps at WC and at BC, wires between units
   within 200 ps, and the block's own ports counted from the references) are not checked
