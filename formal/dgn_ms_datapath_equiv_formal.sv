@@ -18,7 +18,11 @@ module dgn_ms_datapath_equiv_formal
     input logic [Z-1:0][APP_MAG_W-1:0] wr_mag_i,
     input logic [Z-1:0]                wr_sign_i,
     input logic [Z-1:0][APP_MAG_W-1:0] old_mag_i,
-    input logic [Z-1:0]                old_sign_i
+    input logic [Z-1:0]                old_sign_i,
+
+    // Partial column of the post-processor's erase mask
+    input logic [COL_W-1:0]     partial_col_i,
+    input logic [MQ_TAIL_W-1:0] partial_tail_i
 );
 
   // PIPELINE AND CHANGED COPY
@@ -66,6 +70,8 @@ module dgn_ms_datapath_equiv_formal
   logic            [EDGE_W-1:0] mut_upd_edge;
   logic [Z-1:0][APP_W-1:0]      mut_upd_q;
 
+  // The post-processor's list stays empty, so its erase mask is 0 in both copies.
+
   dgn_ms_pass u_ref (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -101,7 +107,13 @@ module dgn_ms_datapath_equiv_formal
       .upd_row_o       (ref_upd_row),
       .upd_pos_o       (ref_upd_pos),
       .upd_edge_o      (ref_upd_edge),
-      .upd_q_o         (ref_upd_q)
+      .upd_q_o         (ref_upd_q),
+      .list_i          (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .list_busy_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .partial_col_i   (partial_col_i),
+      .partial_tail_i  (partial_tail_i)
   );
 
   dgn_ms_pass_mutant u_mut (
@@ -139,7 +151,13 @@ module dgn_ms_datapath_equiv_formal
       .upd_row_o       (mut_upd_row),
       .upd_pos_o       (mut_upd_pos),
       .upd_edge_o      (mut_upd_edge),
-      .upd_q_o         (mut_upd_q)
+      .upd_q_o         (mut_upd_q),
+      .list_i          (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .list_busy_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .partial_col_i   (partial_col_i),
+      .partial_tail_i  (partial_tail_i)
   );
 
   // PROPERTIES
@@ -171,13 +189,18 @@ module dgn_ms_datapath_equiv_formal
           && u_ref.amount_q == u_mut.amount_q && u_ref.posterior_q == u_mut.posterior_q
           && u_ref.update_q == u_mut.update_q && u_ref.synd_q == u_mut.synd_q
           && u_ref.part_q == u_mut.part_q && u_ref.part_row_q == u_mut.part_row_q
-          && u_ref.weight_q == u_mut.weight_q && u_ref.weight_row_q == u_mut.weight_row_q);
+          && u_ref.weight_q == u_mut.weight_q && u_ref.weight_row_q == u_mut.weight_row_q
+          && u_ref.u_pp.shift_q == u_mut.u_pp.shift_q);
     end
     assume (u_ref.app_rdata == u_mut.app_rdata);
     assume (u_ref.rotated_valid == u_mut.rotated_valid && u_ref.rotated == u_mut.rotated);
   end
 
   always_ff @(posedge clk_i) begin
+    if (f_started_q) begin
+      list_empty_f : assert (u_ref.u_pp.count_q == '0 && u_mut.u_pp.count_q == '0
+          && !u_ref.u_pp.busy_q && !u_mut.u_pp.busy_q && !u_ref.u_pp.list_q && !u_mut.u_pp.list_q);
+    end
     outputs_f : assert (prop_outputs);
 
     // APP memory inputs
