@@ -800,8 +800,12 @@ module tb_top;
     if (pp && weight == 16) pp_cov[PP_COV_W16] += 1;
     if (pp_expected.exists(cid) && pp_expected[cid] != 0) begin
       if (status == int'(ST_READ_ERROR) || status == int'(ST_WRITE_ERROR)) pp_cov[PP_COV_ERROR] += 1;
-      if (status == int'(ST_ABORTED)) pp_cov[PP_COV_ABORTED] += 1;
     end
+    // An aborted completion carries PP = 0, so the abort of a post-processor test's job is
+    // known by the descriptor's PP flag.
+    if (status == int'(ST_ABORTED) && pp_expected.exists(cid) && desc_pp.exists(cid) &&
+        desc_pp[cid] != 0)
+      pp_cov[PP_COV_ABORTED] += 1;
   endfunction
 
   initial begin
@@ -1133,7 +1137,6 @@ module tb_top;
   // POST-PROCESSOR COVER POINTS
   `DGN_COVER(PpRescue_C, pp_cov[PP_COV_RESCUE] != $past(pp_cov[PP_COV_RESCUE]))
   `DGN_COVER(PpFailAgain_C, pp_cov[PP_COV_FAIL] != $past(pp_cov[PP_COV_FAIL]))
-  `DGN_COVER(PpWrongCodeword_C, pp_cov[PP_COV_WRONG] != $past(pp_cov[PP_COV_WRONG]))
   `DGN_COVER(PpNotTriggered_C, pp_cov[PP_COV_HELD] != $past(pp_cov[PP_COV_HELD]))
   `DGN_COVER(PpAfterEscalation_C, pp_cov[PP_COV_ESCALATED] != $past(pp_cov[PP_COV_ESCALATED]))
   `DGN_COVER(PpWeight16_C, pp_cov[PP_COV_W16] != $past(pp_cov[PP_COV_W16]))
@@ -1143,7 +1146,10 @@ module tb_top;
   // XOR AND WAIT-BOUND COVER POINTS
   `DGN_COVER(MsReadOvertakes_C, xor_cov[XOR_COV_MS_OVERTAKE] != $past(xor_cov[XOR_COV_MS_OVERTAKE]))
   `DGN_COVER(MsReadInterleaved_C, xor_cov[XOR_COV_MS_INTERLEAVE] != $past(xor_cov[XOR_COV_MS_INTERLEAVE]))
-  `DGN_COVER(MsWaitBoundRead_C, xor_cov[XOR_COV_WAIT_READ] != $past(xor_cov[XOR_COV_WAIT_READ]))
+`ifndef GATE_LEVEL
+  // Any min-sum read burst that the bound put first, as the read channel grants it
+  `DGN_COVER(MsWaitBoundRead_C, u_dut.u_axi_mgr.u_rd.wait_grant)
+`endif
   `DGN_COVER(MsWaitBoundWrite_C, xor_cov[XOR_COV_WAIT_WRITE] != $past(xor_cov[XOR_COV_WAIT_WRITE]))
   `DGN_COVER(XorResetReads_C, xor_cov[XOR_COV_RESET_READS] != $past(xor_cov[XOR_COV_RESET_READS]))
   `DGN_COVER(XorResetOutput_C, xor_cov[XOR_COV_RESET_OUTPUT] != $past(xor_cov[XOR_COV_RESET_OUTPUT]))

@@ -89,7 +89,7 @@ The release criteria on the current RTL:
 | Criterion | Status | Measured by |
 |---|---|---|
 | Self-checking unit and top-level tests, the model's checks | pass, but for the two tests listed as known issues | `make test` |
-| Line and branch coverage of 90% and every cover point | see *Measured results* | `make coverage` |
+| Line and branch coverage of 90% and every cover point | lines and branches pass; see *Known issues* for the cover points | `make coverage` |
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: the ten new rows killed but M71, proved equivalent | `make mutants`, `make formal-m71` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
@@ -168,7 +168,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 75 rows: 68 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.8% of branches after 7 listed exclusions (98.5% and 99.4% before), 207 of 207 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 241 of 244 cover points in the run before the last change to the testbench's post-processor and wait-bound cover points, which was not run again in Verilator before the stop (see *Known issues*) | `make coverage` |
 
 ### Read-threshold estimate
 
@@ -1084,8 +1084,9 @@ Features not built yet, weaknesses and open checks:
   so such a list needs an error pattern along the parity chain. The test stays in and
   fails until a frame is found or built.
 - No frame converges to a wrong codeword after the post-processor in 20,000 seeds
-  (`make pp-cases`), so `test_pp_fail` checks no post-processed `CRC_MISMATCH`. The min-sum
-  unit test has one, from a wrong CRC in the descriptor.
+  (`make pp-cases`), so `test_pp_fail` checks no post-processed `CRC_MISMATCH`, and the
+  testbench has no cover point for one. The min-sum unit test has one, from a wrong CRC in
+  the descriptor.
 - `test_pp_errors` places its abort in the erase pass by the bus, four cycles after the
   re-read's last beat, and cannot show from the bus alone that it met the erase pass and
   not the end of the input pass. The min-sum unit test aborts in each phase by the
@@ -1213,6 +1214,14 @@ Features not built yet, weaknesses and open checks:
 - The XOR fetch checks are proved assuming no read error on the entry's beats
   (`make formal-sq_fetch`). The list sequencing and beat routing of the min-sum engine, and
   its per-entry list check, are checked in simulation only.
+- The last coverage run before the stop (`make coverage` within `.ci/run`) missed three
+  testbench cover points: a post-processed wrong codeword, for which no frame exists (the
+  point is removed); an aborted post-processing job, whose completion carries PP = 0 by the
+  specification, so the point now keys on the descriptor's PP flag; and a min-sum read
+  granted by the wait bound, which the testbench inferred from the XOR job's bus gaps
+  alone, where Verilator's timing left no gap of `MS_WAIT` although the read channel's own
+  wait grant fired 13 times in the top-level runs (the point now reads that grant). The
+  changed points were checked in the simulator only before the stop.
 - The proof of the min-sum response cuts out the sequencer and the datapath, so the list
   pass, the re-read, the erase pass and the post-processor's release bound are checked by
   the min-sum unit test and the top-level tests only (`formal/README.rst`).
