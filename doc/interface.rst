@@ -1219,7 +1219,7 @@ Registers not given a reset value reset to 0.
    * - ``0x000``
      - ``VERSION``
      - RO
-     - ``0x0001_0000``
+     - Release, ``0x0001_0003`` (1.3)
    * - ``0x004``
      - ``CTRL``
      - RW
@@ -1372,6 +1372,30 @@ Registers not given a reset value reset to 0.
      - Code-table window
      - RW, protected
      - Slot s, column c (0 to 129), group g
+
+VERSION
+-------
+
+``VERSION`` names the release that the RTL was built for. A change within a release's
+feature set raises ``MINOR``, and a change that breaks software written for an earlier
+release raises ``MAJOR``. A tree between two releases reads as the last release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 15:0
+     - MINOR
+     - RO
+     - Minor release, 3
+   * - 31:16
+     - MAJOR
+     - RO
+     - Major release, 1
 
 CTRL
 ----

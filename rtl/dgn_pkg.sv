@@ -153,7 +153,12 @@ package dgn_pkg;
   // REGISTER MAP
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam int unsigned VERSION_MINOR_LSB = 0;
+  localparam int unsigned VERSION_MAJOR_LSB = 16;
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd3;
+  localparam logic [31:0] VERSION_VALUE =
+      (32'(VERSION_MAJOR) << VERSION_MAJOR_LSB) | (32'(VERSION_MINOR) << VERSION_MINOR_LSB);
 
   localparam logic [15:0] REG_VERSION = 16'h0000;
   localparam logic [15:0] REG_CTRL = 16'h0004;

@@ -11,9 +11,10 @@ ROOT = Path(__file__).resolve().parent.parent
 PKG = ROOT / "rtl" / "dgn_pkg.sv"
 REGS = ROOT / "rtl" / "dgn_regs.sv"
 HEADER = ROOT / "sw" / "dgn_regs.h"
+SPEC = ROOT / "doc" / "interface.rst"
 
 ENUMS = ("dgn_opcode_e", "dgn_stage_e", "dgn_status_e", "dgn_slot_err_e")
-REQUIRED = ("VERSION_VALUE", "SQE_BYTES", "CQE_BYTES", "TAGS", "SLOTS", "Z", "KB", "MB_MAX",
+REQUIRED = ("VERSION_VALUE", "VERSION_MAJOR", "VERSION_MINOR", "SQE_BYTES", "CQE_BYTES", "TAGS", "SLOTS", "Z", "KB", "MB_MAX",
             "MQ_MAX", "PQ_MAX", "ROW_WEIGHT_MAX", "BF_SCHEDS", "BF_SCHED_LEN", "RD_RING", "RD_LOAD",
             "RD_MS", "RD_ENC", "WR_FAST", "WR_MS", "WR_ENC", "WR_CPL")
 # Command kinds that never reach software: STAGE_XOR marks a min-sum command, and a
@@ -23,7 +24,7 @@ MACROS = {"DGN_GET", "DGN_PUT", "DGN_REG_BF_SCHED", "DGN_REG_SLOT_CTRL", "DGN_RE
           "DGN_REG_SLOT_CFG", "DGN_REG_CT_ENTRY", "DGN_BF_THR_SHIFT", "DGN_SQE_LLR_ENTRY_SHIFT"}
 SIZED = re.compile(r"(\d+)\s*'\s*([hdb])\s*([0-9a-f_]+)", re.I)
 BINARY = {ast.Add: operator.add, ast.Sub: operator.sub, ast.Mult: operator.mul,
-          ast.Div: operator.floordiv, ast.LShift: operator.lshift}
+          ast.Div: operator.floordiv, ast.LShift: operator.lshift, ast.BitOr: operator.or_}
 
 
 # PACKAGE
@@ -206,7 +207,8 @@ def main():
                  SLOT_ERR=widths["dgn_slot_err_e"], SQ_BASE_LO=32 - params["SQ_BASE_LO_LSB"],
                  CQ_BASE_LO=32 - params["CQ_BASE_LO_LSB"],
                  PP_CTRL_WMAX=structs["dgn_cfg_t"]["pp_wmax"][1],
-                 PP_CTRL_CAP=structs["dgn_cfg_t"]["pp_cap"][1])
+                 PP_CTRL_CAP=structs["dgn_cfg_t"]["pp_cap"][1],
+                 VERSION_MAJOR=16, VERSION_MINOR=16)
     for name in sorted(n for n in params if n.endswith(("_BIT", "_LSB"))):
         stem = name.rsplit("_", 1)[0]
         if name.endswith("_BIT") or stem in width:
@@ -260,6 +262,17 @@ def main():
         expect(f"LLR table entry {e}", f"DGN_SQE_LLR_ENTRY_SHIFT({e})", e * llr)
     expect("field access", "DGN_GET(DGN_PUT(DGN_SLOT_CFG_X, 0xA5u), DGN_SLOT_CFG_X)", 0xA5)
     expect("field access", "DGN_GET(DGN_PUT(DGN_CQE_STATUS, 7u), DGN_CQE_STATUS)", 7)
+
+    # The release that the register map gives
+    row = re.search(r"- ``0x000``\s*\n\s*- ``VERSION``\s*\n\s*- RO\s*\n\s*- ([^\n]*)", SPEC.read_text())
+    listed = re.search(r"``0x([0-9A-Fa-f_]+)``", row.group(1)) if row else None
+    if not listed:
+        failures.append(f"no VERSION value in the register map of {SPEC.name}")
+    elif int(listed.group(1).replace("_", ""), 16) != params["VERSION_VALUE"]:
+        failures.append(f"VERSION is 0x{params['VERSION_VALUE']:08X} in the package and "
+                        f"0x{listed.group(1)} in {SPEC.name}")
+    else:
+        print(f"ok    VERSION 0x{listed.group(1)} in {SPEC.name} and the package")
 
     # Other values of the package, and names the package does not explain
     claimed = {expression for _, expression, _ in checks}

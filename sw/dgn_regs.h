@@ -20,7 +20,9 @@
 #define DGN_ROW_WEIGHT_MAX 64u
 #define DGN_BF_SCHEDS 4u
 #define DGN_BF_SCHED_LEN 8u
-#define DGN_VERSION_VALUE 0x00010000u
+#define DGN_VERSION_MAJOR 1u
+#define DGN_VERSION_MINOR 3u
+#define DGN_VERSION_VALUE 0x00010003u
 
 /* REGISTER OFFSETS */
 #define DGN_REG_VERSION 0x0000u
@@ -70,6 +72,12 @@
 #define DGN_REG_SLOT_CFG(s) (DGN_REG_SLOT_CFG0 + 4u * (uint32_t)(s))
 #define DGN_REG_CT_ENTRY(s, c, g) \
   (DGN_REG_CT_WINDOW + DGN_CT_SLOT_STRIDE * (uint32_t)(s) + 4u * (4u * (uint32_t)(c) + (uint32_t)(g)))
+
+/* VERSION */
+#define DGN_VERSION_MINOR_SHIFT 0u
+#define DGN_VERSION_MINOR_MASK 0x0000FFFFu
+#define DGN_VERSION_MAJOR_SHIFT 16u
+#define DGN_VERSION_MAJOR_MASK 0xFFFF0000u
 
 /* CTRL */
 #define DGN_CTRL_EN_SHIFT 0u

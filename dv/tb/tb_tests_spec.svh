@@ -146,6 +146,7 @@ task automatic test_spec();
   spec_misaligned(REG_BF_ITER_CAP + 16'h3, REG_BF_ITER_CAP);
 
   // write-only registers and write-one fields read 0
+  spec_read_value(REG_VERSION, 32'h0001_0003, "VERSION, release 1.3 with MAJOR 1 and MINOR 3");
   spec_read_value(REG_IRQ_CLEAR, 32'h0, "IRQ_CLEAR");
   spec_read_value(REG_ABORT_CID, 32'h0, "ABORT_CID after an abort");
   reg_write(REG_CTRL, 32'h3);  // RESUME while not halted has no effect

@@ -569,7 +569,7 @@ module tb_regs_ct;
 
   // TESTS
   task automatic test_reset_values();
-    rd_check(REG_VERSION, VERSION_VALUE);
+    rd_check(REG_VERSION, 32'h0001_0003);  // release 1.3, as the register map gives it
     rd_check(REG_CTRL, 32'h0);
     rd_check(REG_STATUS, 32'h1);  // idle
     rd_check(REG_IRQ_STATUS, 32'h0);
