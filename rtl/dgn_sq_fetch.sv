@@ -107,6 +107,7 @@ module dgn_sq_fetch
   logic                            s1_ready;
   logic                            s2_ready;
   logic                            s3_ready;
+  logic                            stage_free;  // room for an entry whatever the engine takes
   dgn_sqe_t                        s1_q;
   dgn_sqe_t                        s2_q;
   dgn_sqe_t                        s3_q;
@@ -223,7 +224,11 @@ module dgn_sq_fetch
   // BEATS
   // Beats pair up into entries because every transfer holds whole entries. An error on
   // the first half sets drop, which then discards the second half as well.
-  assign rd_beat_ready_o = drop_q || !beat_odd_q || s1_ready;
+  // The second half is taken only while a check stage is empty, not on s1_ready, so the
+  // ready leaves from flops and not through the allocation of the engine. A full pipeline
+  // that moves on in this cycle costs one cycle of the read bus.
+  assign stage_free      = !s1_valid_q || !s2_valid_q || !s3_valid_q;
+  assign rd_beat_ready_o = drop_q || !beat_odd_q || stage_free;
   assign beat_fire       = rd_beat_valid_i && rd_beat_ready_o;
   assign beat_drop       = drop_q || rd_beat_i.err;
   assign entry_drop      = beat_fire && beat_odd_q && beat_drop;
@@ -450,6 +455,9 @@ module dgn_sq_fetch
   `DGN_ASSERT(CreditHeld_A, fetch_entries_q <= tags_free_i)
   `DGN_ASSERT(NoFetchWhenHalted_A, req_load |-> !halted_i && en_i)
   `DGN_ASSERT(LastOnEntryEnd_A, beat_fire && rd_beat_i.last |-> beat_odd_q)
+  `DGN_ASSERT(EntryLoadHasRoom_A, s1_load |-> s1_ready)
+  `DGN_COVER(BeatHeldWhilePipelineMoves_C,
+             rd_beat_valid_i && beat_odd_q && !drop_q && !stage_free && s1_ready)
   `DGN_ASSERT(BeatExpected_A, rd_beat_valid_i |-> fetch_entries_q != '0)
   `DGN_ASSERT(HeadInRing_A, en_i && !en_rise_i |-> head_q <= sq_size_i)
   `DGN_ASSERT(NoFetchOverList_A, req_load |-> !req_hold_i)
