@@ -282,7 +282,10 @@ Job engine
 
 * Fetch. The ring client reads up to four 64-byte entries in one transfer, never past
   the tail, the end of the ring or the number of free tags, while the engine is neither
-  halted nor disabled. The head advances when an entry has been checked.
+  halted nor disabled. The head advances when an entry has been checked. An entry
+  passes three check stages, and its second beat is taken only while one of them is
+  empty, so the ready of the ring beats comes from flops and not from this cycle's
+  allocation.
 * Job table. 64 tags, each holding the CID, the slot and the busy, aborted, committed
   and use-count marks in flops. The captured parameters sit in a descriptor store and
   the results in the completion store, both in ``dgn_ram_1r1w``.
