@@ -216,9 +216,22 @@ module dgn_bf_control
 
   // LOADER LOOKAHEAD
   // A waiting sector starts loading once a plane is free. A plane being reported or written out
-  // frees at the end of its write, so the loader's next read is near then too.
+  // frees at the end of its write, so the loader's next read is near then too. A decode that
+  // fails its last pass, and every estimate image, free the plane at the report with no write,
+  // so the lookahead starts with that pass.
+  logic last_pass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_pass_q <= 1'b0;
+    end else begin
+      last_pass_q <= core_busy_i && (plane_job_q[core_syn_set_i].estimate
+          || core_iterations_i == ITER_COUNT_W'(plane_job_q[core_syn_set_i].cap));
+    end
+  end
+
   always_comb begin
-    rd_soon_o = 1'b0;
+    rd_soon_o = cmd_valid_i && last_pass_q;
     for (int p = 0; p < Planes; p++) begin
       rd_soon_o |= cmd_valid_i && (plane_state_q[p] == PLANE_FREE
                                    || plane_state_q[p] == PLANE_REPORT
