@@ -40,6 +40,7 @@ module tb_bf_decoder;
   localparam int AbortLoading = 1;  // at the read request
   localparam int AbortQueued = 2;  // after the load, while the job ahead still decodes
   localparam int QueuedAbortDelay = 8;
+  localparam int LookaheadMin = 16;  // beats of one min-sum read burst
 
   typedef struct {
     int id;
@@ -105,6 +106,7 @@ module tb_bf_decoder;
   logic             [        Z-1:0] col_data;
   logic             [        Z-1:0] col_flips;
   logic                             wr_done;
+  logic                             rd_soon;
 
   dgn_slot_cfg_t    [    SLOTS-1:0] slot_cfg;
   dgn_slot_status_t [    SLOTS-1:0] slot_status;
@@ -155,7 +157,7 @@ module tb_bf_decoder;
       .col_data_o       (col_data),
       .col_flips_o      (col_flips),
       .wr_done_i        (wr_done),
-      .rd_soon_o        ()
+      .rd_soon_o        (rd_soon)
   );
 
   dgn_code_table u_code_table (
@@ -795,6 +797,42 @@ module tb_bf_decoder;
     end
   end
 
+  // LOADER LOOKAHEAD
+  // A failed decode or an estimate image frees its plane as its report is taken, with no write.
+  // With a sector waiting, rd_soon_o must be high for LookaheadMin cycles before that report,
+  // or since the cycle after the sector began to wait, so that no min-sum read burst issued in
+  // that time stands in front of the sector's first beats. The lookahead of the last pass is
+  // registered, hence the one cycle.
+  int soon_run;
+  int cmd_wait;
+  int lookahead_checks;
+  int lookahead_least;
+  logic report_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soon_run      <= 0;
+      cmd_wait      <= 0;
+      report_seen_q <= 1'b0;
+    end else begin
+      soon_run      <= rd_soon ? soon_run + 1 : 0;
+      cmd_wait      <= (cmd_valid && !cmd_ready) ? cmd_wait + 1 : 0;
+      report_seen_q <= wr_job_valid;
+      if (wr_job_valid && !report_seen_q && cmd_valid
+          && (wr_job.result == BF_FAILED || (wr_job.estimate && wr_job.result == BF_CONVERGED))) begin
+        int need;
+        need = (cmd_wait - 1 < LookaheadMin) ? cmd_wait - 1 : LookaheadMin;
+        lookahead_checks++;
+        if (cmd_wait >= LookaheadMin && (lookahead_least < 0 || soon_run < lookahead_least))
+          lookahead_least = soon_run;
+        if (soon_run < need) begin
+          fail($sformatf("tag %0d: rd_soon_o high %0d cycles before a report that frees its plane, %0d needed",
+                         wr_job.tag, soon_run, need));
+        end
+      end
+    end
+  end
+
   // MAIN
 
   always @(posedge clk) cycles <= cycles + 1;
@@ -815,6 +853,8 @@ module tb_bf_decoder;
     estimate_images   = 0;
     estimate_weighted = 0;
     max_iterations    = 0;
+    lookahead_checks  = 0;
+    lookahead_least   = -1;
     cycles            = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -863,6 +903,9 @@ module tb_bf_decoder;
         "tb_bf_decoder %s seed %0d: %0d jobs (%0d converged, %0d failed, %0d skipped), %0d estimate images (%0d with weight), max %0d iterations, %0d cycles, %0d errors",
         test_name, seed, checked, converged_jobs, failed_jobs, skipped_jobs, estimate_images,
         estimate_weighted, max_iterations, cycles, errors);
+    $display("tb_bf_decoder: lookahead checked at %0d reports that free their plane, least lead %0d cycles",
+             lookahead_checks, lookahead_least);
+    if (test_name == "all" && lookahead_checks == 0) fail("no report freed its plane with a sector waiting");
     if (errors != 0) $fatal(1, "FAIL tb_bf_decoder");
     $display("PASS tb_bf_decoder");
     $finish;
