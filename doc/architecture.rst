@@ -411,17 +411,24 @@ loader's next sector puts 16 beats ahead of it on R, and the fast path pays them
 loads, decodes and writes form one loop through the two input planes. So a min-sum read
 burst waits while the loader or the ring fetch has anything left to issue, while a ring
 fetch burst is outstanding (its descriptors start loads), and while ``dgn_bf_decoder``
-raises ``rd_soon_o``: a sector is waiting and a plane is free or in report or write-out,
-which ends by freeing it. A min-sum write burst waits while the fast path has a write
-transfer waiting or open or any beat buffered, so it never sits between two fast-path
-bursts on W.
+raises ``rd_soon_o``. It does so while a sector is waiting and a plane is free or in report
+or write-out, which ends by freeing it, and while a sector is waiting and the flipping core
+runs the last pass of a decode (the iteration at the cap and the weight count) or an
+estimate image. A decode that fails at its cap and every estimate image free their plane at
+the report with no write, so the loader reads a few cycles after that pass ends. The flag
+of that pass is registered, so the lookahead starts one cycle into it. A min-sum write
+burst waits while the fast path has a write transfer waiting or open or any beat buffered,
+so it never sits between two fast-path bursts on W.
 
 What remains is a min-sum burst issued just before the fast path needs the channel again
-and not foreseen by these signals: a sector that fails or is aborted frees its plane
-without a write, a fast-path write can start while a min-sum write burst is on W, and a
-memory that reorders may return min-sum beats first. Each costs the fast path at most the
-two outstanding min-sum read bursts or the one buffered min-sum write burst. While the fast
-path runs at full rate the min-sum engine gets the gaps between its loads and writes.
+and not foreseen by these signals: a sector that is aborted or has a read error frees its
+plane at dispatch without a write, a last pass shorter than the outstanding min-sum read
+bursts take on R gives too little warning, a fast-path write can start while a min-sum
+write burst is on W, and a memory that reorders may return min-sum beats first. Each costs
+the fast path at most the two outstanding min-sum read bursts or the one buffered min-sum
+write burst. A min-sum read burst holds R for more cycles than it has beats when the
+min-sum reader stalls its beats, because the R slice is only two deep. While the fast path
+runs at full rate the min-sum engine gets the gaps between its loads and writes.
 
 If the gaps close, the wait bound takes over. ``dgn_axi_issue`` serves both directions and
 counts, in ``wait_q`` (14 bits per direction), the cycles in which a min-sum burst is

@@ -84,11 +84,12 @@ unit, APP memory, circulant network and layer sequencer, the statistics of every
 the read-threshold estimate job and XOR parity recovery. No data corruption is known. Two
 sectors interleaved in the min-sum pipeline and an 8 KiB codeword are not built.
 
-The release criteria on the current RTL:
+The release criteria on the current RTL. The figures of synthesis, layout, equivalence and
+gate-level runs are of the RTL before the last change to `bf_control` (*Known issues*).
 
 | Criterion | Status | Measured by |
 |---|---|---|
-| Self-checking unit and top-level tests, the model's checks | pass, but for the two tests listed as known issues | `make test` |
+| Self-checking unit and top-level tests, the model's checks | pass, but for the test listed as a known issue | `make test` |
 | Line and branch coverage of 90% and every cover point | lines and branches pass; see *Known issues* for the cover points | `make coverage` |
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: the ten new rows killed but M71, proved equivalent | `make mutants`, `make formal-m71` |
@@ -103,7 +104,7 @@ The release criteria on the current RTL:
 | Target of the requirements | Figure | Measured by |
 |---|---|---|
 | Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
-| Min-sum path adds no cycles to the fast path | no cycle lost beside a post-processing job on either seed or beside four 8-source XOR jobs; beside eight soft jobs none on seed 1, and 4 of 13,888 on seed 2 in the simulator (known issue) | `make test-top_throughput_soft` |
+| Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
 | Storage at most 20 bits per bit of the rate-0.867 codeword | 767,057 bits, 19.98 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
@@ -139,7 +140,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them | at least 3.0 GB/s at 400 MHz | 4.94 GB/s (seed 1, simulator), 4.95 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
-| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.03 and 4.97 GB/s against 5.42 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,730 cycles from the first load to the last result write, as many as alone, on seed 1, and 13,892 against 13,888 on seed 2 (in-order memory at a fixed 80-cycle latency, simulator; known issue) | `make test-top_throughput_soft` |
+| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.03 and 4.97 GB/s against 5.42 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,730 and 13,888 cycles from the first load to the last result write, as many as alone (in-order memory at a fixed 80-cycle latency, seeds 1 and 2, simulator) | `make test-top_throughput_soft` |
 | The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources, and beside a post-processing soft job with seven soft jobs | | 13,730 and 13,888 cycles, as many as alone, in both cases; three of the four XOR jobs still ran when the last sector ended | `make test-top_throughput_soft` |
 | Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.15 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
 | Encoder parity after the last input beat | within 40 cycles | at most 30 cycles (27 on seed 2) | `make test-encoder` |
@@ -1066,9 +1067,8 @@ an x free, so the netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes but the two listed as known issues below
-(`test_pp_one_row`, and `test_throughput_soft` on seed 2 in the simulator), which
-`make test` runs and reports without failing.
+Every test of `make test` passes but `test_pp_one_row`, listed as a known issue below,
+which `make test` runs and reports without failing.
 
 Features not built yet, weaknesses and open checks:
 
@@ -1094,13 +1094,11 @@ Features not built yet, weaknesses and open checks:
 - The frame of `test_pp_bound` runs all 63 iterations of its re-decode only because it
   sets `MS_OFFSET` to 15, which zeroes every message. With the working offset no such frame
   was found in 4,000 seeds at rate 0.867.
-- `test_throughput_soft` fails on seed 2 in the simulator: the 56 sectors took 13,892
-  cycles beside eight soft jobs against 13,888 alone. The test's random stream changed
-  with the post-processor case added to it, and the RTL of the min-sum engine changed, so
-  which of the two brought the loss out was not determined. On the earlier testbench the
-  current RTL loses no cycle on either seed. The same seed keeps every cycle beside the
-  post-processing job and beside the XOR jobs, and Verilator passes both seeds. The test
-  stays in as a known issue.
+- The loader lookahead of `bf_control` now also covers the last pass of a decode, with
+  one flop more. Synthesis, the layout, equivalence and the gate-level runs were not run
+  again on it, so their figures (storage, area, slack, the layout of `bf_control`, `make
+  pnr-equiv`, `make gate-sim`) are of the RTL before it. A new layout of `bf_control` is
+  needed before `make pnr-equiv` can pass on the current RTL.
 - `job_engine` misses setup by 3.0 ps at WC in its second layout on the current RTL, on
   its output `rd_beat_ready_o`, a path that met with +3.2 ps at the last release. The
   other twelve units meet every criterion, so the tree is not a release (*Layout*,
@@ -1124,11 +1122,17 @@ Features not built yet, weaknesses and open checks:
   which counts those buffers, meets the clock with 254 ps to spare.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
-  again can still delay it, by at most 32 read beats or 16 write beats: after a sector that
-  fails or is aborted (its plane frees without a write), a fast-path write that starts while
-  a min-sum write burst is on W, or a memory that returns bursts out of order. The in-order
-  case at a fixed latency cost no cycle with XOR jobs or a post-processing job beside the
-  sectors, and 4 cycles of 13,888 with eight soft jobs on seed 2 (above).
+  again can still delay it, by at most two min-sum read bursts or one write burst: after a
+  sector that is aborted or has a read error (its plane frees at dispatch without a
+  write), after a failed decode or an estimate image whose last pass is shorter than
+  those bursts take on R, when a fast-path write starts while a min-sum write burst is on
+  W, or with a memory that returns bursts out of order. A read burst can hold R for more
+  cycles than its 16 beats while the min-sum reader stalls its beats. The in-order case at
+  a fixed latency costs no cycle with soft jobs, XOR jobs or a post-processing job beside
+  the sectors. Seed 2 of `make sim-top_throughput_soft` lost 4 cycles of 13,888 before the
+  lookahead covered the last pass. A trace of that run showed a min-sum burst issued 10
+  cycles before a sector failed at its cap of 20 iterations, whose beats held R until the
+  next sector's first beats, which came 11 cycles late.
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
   takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
