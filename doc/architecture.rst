@@ -549,8 +549,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 767,057 bits (236,561 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 943 under the limit. The stores as built:
+``make synth`` counts 767,058 bits (236,562 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 942 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -601,10 +601,10 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 23,623
    * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
-     - 15,564
+     - 15,565
    * - Total
      - 
-     - 767,057
+     - 767,058
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -612,7 +612,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 1,545 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 942 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -638,31 +638,31 @@ units of the top kept as modules):
      - 34,652
      - 83
      - 15,322
-     - 46,674
+     - 46,590
    * - ``dgn_bf_decoder``
-     - 65,876
+     - 65,877
      - 19,273
      - 8
      - 2,202
-     - 59,612
+     - 59,613
    * - ``dgn_axi_mgr``
      - 23,623
      - 6,963
      - 0
      - 0
-     - 5,620
+     - 5,583
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,362
+     - 3,318
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,250
+     - 4,268
    * - ``dgn_job_engine``
      - 5,055
      - 1,528
@@ -674,15 +674,15 @@ units of the top kept as modules):
      - 831
      - 0
      - 0
-     - 1,220
+     - 1,221
    * - ``dgn_regs``
      - 435
      - 165
      - 0
      - 0
-     - 151
+     - 150
 
-The block's cell area is 212,268 um2, 88 um2 of it in the port and fanout buffers that
+The block's cell area is 212,128 um2, 93 um2 of it in the port and fanout buffers that
 synthesis puts at the top, outside the units. The post-processor and the completion
 writer's wait counter added 602 flops (293 in the min-sum engine, 206 in the AXI manager,
 69 in the result writer's statistics, 23 in the job engine and 11 in the registers) and

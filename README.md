@@ -84,8 +84,8 @@ unit, APP memory, circulant network and layer sequencer, the statistics of every
 the read-threshold estimate job and XOR parity recovery. No data corruption is known. Two
 sectors interleaved in the min-sum pipeline and an 8 KiB codeword are not built.
 
-The release criteria on the current RTL. The figures of synthesis, layout, equivalence and
-gate-level runs are of the RTL before the last change to `bf_control` (*Known issues*).
+The release criteria on the current RTL. The figures of layout, equivalence and gate-level
+runs are of the RTL before the last change to `bf_control` (*Known issues*).
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -94,7 +94,7 @@ gate-level runs are of the RTL before the last change to `bf_control` (*Known is
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: the ten new rows killed but M71, proved equivalent | `make mutants`, `make formal-m71` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,057 bits, clock met with 265 ps to spare | `make synth` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,058 bits, clock met with 278 ps to spare | `make synth` |
 | Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | miss: twelve units meet every criterion, `job_engine` misses setup by 3.0 ps at WC (*Layout*) | `make pnr` |
 | Every routed unit equal to its RTL | pass: all thirteen routed units proved on the current RTL, the planted change caught | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass: 19,006 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
@@ -106,13 +106,13 @@ gate-level runs are of the RTL before the last change to `bf_control` (*Known is
 | Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,057 bits, 19.98 per bit | `make synth` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,058 bits, 19.98 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 265 ps to spare, and by 12 of the 13 laid-out units at WC and at BC; `job_engine` misses setup by 3.0 ps at WC on `rd_beat_ready_o` (*Layout*, *Known issues*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 278 ps to spare, and by 12 of the 13 laid-out units at WC and at BC; `job_engine` misses setup by 3.0 ps at WC on `rd_beat_ready_o` (*Layout*, *Known issues*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -151,10 +151,10 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 265 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +90.2 ps, no negative slack, from the code table's information-column flag of a lane (`bf_info_q`) through that lane of the flipping core to its flip register (see *Known issues*) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,057 bits (236,561 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 212,268 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 278 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +14.5 ps, no negative slack, from the intake's last-column register in the min-sum shell (`last_info_q`) to the read-region register of the APP memory (see *Known issues*) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,058 bits (236,562 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 212,128 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine | `make synth` |
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
 | Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | twelve of the thirteen units meet every criterion on the current RTL; `job_engine` misses setup by 3.0 ps at WC after two layouts (see *Layout*) | `make pnr` |
@@ -1095,10 +1095,10 @@ Features not built yet, weaknesses and open checks:
   sets `MS_OFFSET` to 15, which zeroes every message. With the working offset no such frame
   was found in 4,000 seeds at rate 0.867.
 - The loader lookahead of `bf_control` now also covers the last pass of a decode, with
-  one flop more. Synthesis, the layout, equivalence and the gate-level runs were not run
-  again on it, so their figures (storage, area, slack, the layout of `bf_control`, `make
-  pnr-equiv`, `make gate-sim`) are of the RTL before it. A new layout of `bf_control` is
-  needed before `make pnr-equiv` can pass on the current RTL.
+  one flop more. `make synth` ran on it, but the layout, equivalence and the gate-level
+  runs did not, so their figures (the layout of `bf_control`, `make pnr-equiv`, `make
+  gate-sim`) are of the RTL before it. A new layout of `bf_control` is needed before `make
+  pnr-equiv` can pass on the current RTL.
 - `job_engine` misses setup by 3.0 ps at WC in its second layout on the current RTL, on
   its output `rd_beat_ready_o`, a path that met with +3.2 ps at the last release. The
   other twelve units meet every criterion, so the tree is not a release (*Layout*,
@@ -1115,11 +1115,13 @@ Features not built yet, weaknesses and open checks:
 - `ms_cnu` (479,019 routed cells) and `bf_core` (404,448) stay above the size we aim at
   for one layout. A split into lane slices is not done for either.
 - The worst slack of `make synth` before placement moves with the nets of high fanout that
-  synthesis leaves unbuffered for the layout: +123.9 ps now, into a flip register of the
-  flipping core, +16.1 ps on the RTL before XOR jobs with the same path, +147.8 ps on the
-  RTL before its new weight count, and -111.1 ps in the job engine on the RTL before the
-  flipping core kept its set register copy apart. The synthesis estimate of the layout,
-  which counts those buffers, meets the clock with 254 ps to spare.
+  synthesis leaves unbuffered for the layout. It is +14.5 ps now, into the read-region
+  register of the APP memory. Into a flip register of the flipping core it was +90.2 and
+  +123.9 ps in two runs on the RTL before the last-pass lookahead of the loader, and +16.1
+  ps on the RTL before XOR jobs. It was +147.8 ps on the RTL before the flipping core's new
+  weight count, and -111.1 ps in the job engine on the RTL before the flipping core kept
+  its set register copy apart. The synthesis estimate of the layout, which counts those buffers, meets the
+  clock with 278 ps to spare.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
   again can still delay it, by at most two min-sum read bursts or one write burst: after a
@@ -1136,7 +1138,7 @@ Features not built yet, weaknesses and open checks:
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
   takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
-- The storage count is 766,455 bits, 1,545 under the limit, so no store can move from
+- The storage count is 767,058 bits, 942 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
