@@ -17,6 +17,23 @@ static int outcome_code(const char *word) {
   return -2;
 }
 
+/* Lanes j1:j2:..., each below DGN_Z and none twice, because two flips of a bit cancel */
+static int parse_chain(const char *value, dgn_pp_case_t *pc) {
+  const char *p = value;
+  pc->chain_lanes = 0;
+  while (1) {
+    char *end;
+    long lane = strtol(p, &end, 10);
+    if (end == p || lane < 0 || lane >= DGN_Z || pc->chain_lanes == DGN_PP_CHAIN_MAX) return -1;
+    for (int k = 0; k < pc->chain_lanes; k++)
+      if (pc->chain[k] == lane) return -1;
+    pc->chain[pc->chain_lanes++] = (int)lane;
+    if (*end == '\0') return 0;
+    if (*end != ':') return -1;
+    p = end + 1;
+  }
+}
+
 int dgn_pp_case_parse(const char *line, dgn_pp_case_t *pc) {
   char copy[1024], *save = NULL, *word;
   int fields = 0;
@@ -51,6 +68,9 @@ int dgn_pp_case_parse(const char *line, dgn_pp_case_t *pc) {
       pc->outcome = outcome_code(value);
       if (pc->outcome < 0) return -1;
       end = value + strlen(value);
+    } else if (strcmp(word, "chain") == 0) {
+      if (parse_chain(value, pc) < 0) return -1;
+      end = value + strlen(value);
     } else {
       static const char *const keys[] = {"mb", "s", "m", "p", "stage", "nimg", "cap", "offset",
                                          "pp_wmax", "pp_cap", "w", "pp", "iterations"};
@@ -73,14 +93,20 @@ int dgn_pp_case_parse(const char *line, dgn_pp_case_t *pc) {
 }
 
 void dgn_pp_case_format(const dgn_pp_case_t *pc, char *buf, int size) {
+  char chain[8 + 4 * DGN_PP_CHAIN_MAX] = "";
+  int n = 0;
+
+  /* a line without a chain keeps its old form */
+  for (int k = 0; k < pc->chain_lanes; k++)
+    n += snprintf(chain + n, sizeof(chain) - (size_t)n, "%s%d", k ? ":" : " chain=", pc->chain[k]);
   snprintf(buf, (size_t)size,
-           "%s mb=%d s=%d m=%d p=%d stage=%d nimg=%d ber=%.6g sigma=%.6g seed=0x%llx "
+           "%s mb=%d s=%d m=%d p=%d stage=%d nimg=%d ber=%.6g sigma=%.6g seed=0x%llx%s "
            "llr=0x%08x cap=%d offset=%d pp_wmax=%d pp_cap=%d w=%d pp=%d outcome=%s "
            "iterations=%d",
            pc->name, pc->mb, pc->s, pc->m, pc->p, pc->stage, pc->nimg, pc->ber, pc->sigma,
-           (unsigned long long)pc->seed, (unsigned)pc->llr, pc->cap, pc->offset, pc->pp_wmax,
-           pc->pp_cap, pc->w, pc->pp, pc->outcome >= 0 ? outcome_names[pc->outcome] : "none",
-           pc->iterations);
+           (unsigned long long)pc->seed, chain, (unsigned)pc->llr, pc->cap, pc->offset,
+           pc->pp_wmax, pc->pp_cap, pc->w, pc->pp,
+           pc->outcome >= 0 ? outcome_names[pc->outcome] : "none", pc->iterations);
 }
 
 /* FRAMES */
@@ -91,6 +117,20 @@ int dgn_pp_slot(int mb) {
     if (code.mb == mb) return slot;
   }
   return -1;
+}
+
+/* Flips the chain of lane j in a stored image. Returns -1 when one of its bits is punctured. */
+static int flip_chain(const dgn_code_t *code, int s, int m, int p, int lane, uint8_t *image) {
+  int stored = DGN_Z * code->mb - p;
+  int shifted = ((lane - code->x) % DGN_Z + DGN_Z) % DGN_Z;
+
+  if (lane >= stored) return -1;
+  for (int q = 1; q < code->mb; q++)
+    if (DGN_Z * q + shifted >= stored) return -1;
+  image[s + m + lane / 8] ^= (uint8_t)(1u << (lane % 8));
+  for (int q = 1; q < code->mb; q++)
+    image[s + m + q * DGN_COL_BYTES + shifted / 8] ^= (uint8_t)(1u << (shifted % 8));
+  return 0;
 }
 
 int dgn_pp_case_frame(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
@@ -119,6 +159,10 @@ int dgn_pp_case_frame(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
     dgn_vt_init(&vt, pc->sigma, pc->nimg);
     dgn_vt_read(&vt, image, len, &rng, images);
   }
+
+  for (int k = 0; k < (pc->stage == DGN_MS_STAGE_HARD ? 1 : pc->nimg); k++)
+    for (int n = 0; n < pc->chain_lanes; n++)
+      if (flip_chain(code, pc->s, pc->m, pc->p, pc->chain[n], images[k]) < 0) return -1;
   return len;
 }
 

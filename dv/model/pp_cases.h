@@ -22,9 +22,15 @@ extern "C" {
    (stage 1) or nimg reads of the two-level Gaussian channel at sigma (stage 2). w, pp,
    outcome and iterations are the expected result of the bit-exact model. outcome is one
    of none (the post-processor did not run), rescue (it converged to the sent data),
-   wrong (it converged to other data) and fail (the re-decode failed). */
+   wrong (it converged to other data) and fail (the re-decode failed).
+
+   An optional field chain=j1:j2:... flips, after the channel and in every image, bit j of
+   p0 and bit (j - x) mod 256 of p1 to p(MB-1) for each lane j listed. Each lane leaves
+   check bit j of row m unsatisfied and every other check as it was, because every other
+   row meets two of the flips at the same check bit. */
 
 #define DGN_PP_NAME_MAX 32
+#define DGN_PP_CHAIN_MAX 16
 
 enum { DGN_PP_NONE, DGN_PP_RESCUE, DGN_PP_WRONG, DGN_PP_FAIL };
 
@@ -35,6 +41,7 @@ typedef struct {
   uint64_t seed;
   uint32_t llr;
   int cap, offset, pp_wmax, pp_cap;
+  int chain_lanes, chain[DGN_PP_CHAIN_MAX];
   int w, pp, outcome, iterations; /* expected */
 } dgn_pp_case_t;
 
@@ -51,7 +58,7 @@ int dgn_pp_slot(int mb);
 /* Data and channel images of the case. info receives S + M bytes and image k its stored
    image of dgn_image_bytes bytes (k below nimg, image 0 alone for stage 1). The encoded
    image goes to sent when not NULL. Returns the stored image length, or -1 when the
-   geometry is not one of the code's. */
+   geometry is not one of the code's or a chain bit is punctured. */
 int dgn_pp_case_frame(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
                       uint8_t *const images[], uint8_t *sent);
 

@@ -272,7 +272,7 @@ static void track_point(const point_t *pt, long round_frames, long frames_max) {
 /* CASE SEARCH */
 /* Stage weight and list geometry of the last decode */
 typedef struct {
-  int w, listed, one_row, all_groups, two_rows_col, partial_short, punctured;
+  int w, listed, one_row, middle_row, all_groups, two_rows_col, partial_short, punctured;
 } geometry_t;
 
 /* Rows and shifts of the edges of row r in the code view */
@@ -320,6 +320,7 @@ static void geometry(const dgn_pp_case_t *pc, const dgn_code_t *code, const dgn_
       if (c >= DGN_KB && DGN_Z * (c - DGN_KB) + j >= parity_bits) g->punctured = 1;
     }
   }
+  g->middle_row = g->one_row && row[0] == code->m;
   g->all_groups = groups == (1 << DGN_GROUPS) - 1;
   for (int c = 0; c < DGN_NB_MAX; c++) g->two_rows_col |= on_rows[c] >= 2;
 }
@@ -335,7 +336,7 @@ static int w17(const dgn_ms_result_t *res, int o, const geometry_t *g) { return 
 static int w5(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->w == 5; }
 static int w6(const dgn_ms_result_t *res, int o, const geometry_t *g) { return !res->pp && !res->converged && o == DGN_PP_NONE && g->w == 6; }
 static int w1(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->w == 1; }
-static int one_row(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->one_row; }
+static int one_row(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->middle_row; }
 static int all_groups(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->all_groups; }
 static int two_rows(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->two_rows_col; }
 static int partial(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->partial_short; }
@@ -351,6 +352,7 @@ typedef struct {
   int required;
   long bound;
   int offset; /* MS_OFFSET, 0 for the usual one */
+  int chain_lanes; /* lanes of a parity chain drawn from the seed, with no channel errors */
 } case_spec_t;
 
 #define HARD DGN_MS_STAGE_HARD
@@ -358,32 +360,34 @@ typedef struct {
 
 /* Cases not marked required may find no frame within their bound. A list within one row
    needs a pattern along the parity chain, because every information column has one edge
-   in each row group. */
+   in each row group, so one_row flips 16 chains in a clean frame and keeps a seed whose
+   list lies in row m. Its stage stops at cap 5, because at caps 2 to 4 the list had moved
+   to row m + 1 in every chained frame we tried. */
 static const case_spec_t case_specs[] = {
-    {"rescue_hard", 16, 4096, 64, 0, HARD, 0.0035, 10, 16, 30, rescued, 1, 2000, 0},
-    {"rescue_soft", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, rescued, 1, 2000, 0},
-    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 4, failed, 1, 2000, 0},
-    {"wrong_codeword", 12, 512, 0, 0, HARD, 0.04, 3, 16, 30, wrong, 0, 20000, 0},
-    {"w16", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w16, 1, 20000, 0},
-    {"w17", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w17, 1, 20000, 0},
-    {"w5_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w5, 1, 20000, 0},
-    {"w6_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w6, 1, 20000, 0},
-    {"w1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, w1, 0, 5000, 0},
-    {"one_row", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, one_row, 0, 10000, 0},
-    {"all_groups", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, all_groups, 1, 20000, 0},
-    {"two_rows_col", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, two_rows, 1, 20000, 0},
-    {"short_partial", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, partial, 1, 20000, 0},
-    {"heavy_short_r867", 20, 512, 0, 0, HARD, 0.02, 3, 16, 30, ran, 1, 20000, 0},
-    {"heavy_short_r890", 16, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0},
-    {"heavy_short_r915", 12, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0},
-    {"punct_r867", 20, 512, 8, 256, HARD, 0.02, 3, 16, 30, punctured, 1, 20000, 0},
-    {"punct_r890", 16, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0},
-    {"punct_r915", 12, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0},
-    {"pp_cap1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 1, ran, 1, 20000, 0},
-    {"iterations_126", 16, 512, 8, 0, HARD, 0.045, 63, 16, 63, at_most, 0, 2000, 0},
+    {"rescue_hard", 16, 4096, 64, 0, HARD, 0.0035, 10, 16, 30, rescued, 1, 2000, 0, 0},
+    {"rescue_soft", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, rescued, 1, 2000, 0, 0},
+    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 4, failed, 1, 2000, 0, 0},
+    {"wrong_codeword", 12, 512, 0, 0, HARD, 0.04, 3, 16, 30, wrong, 0, 20000, 0, 0},
+    {"w16", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w16, 1, 20000, 0, 0},
+    {"w17", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w17, 1, 20000, 0, 0},
+    {"w5_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w5, 1, 20000, 0, 0},
+    {"w6_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w6, 1, 20000, 0, 0},
+    {"w1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, w1, 0, 5000, 0, 0},
+    {"one_row", 16, 512, 8, 0, HARD, 0.03, 5, 16, 30, one_row, 1, 1000, 0, 16},
+    {"all_groups", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, all_groups, 1, 20000, 0, 0},
+    {"two_rows_col", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, two_rows, 1, 20000, 0, 0},
+    {"short_partial", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, partial, 1, 20000, 0, 0},
+    {"heavy_short_r867", 20, 512, 0, 0, HARD, 0.02, 3, 16, 30, ran, 1, 20000, 0, 0},
+    {"heavy_short_r890", 16, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0, 0},
+    {"heavy_short_r915", 12, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0, 0},
+    {"punct_r867", 20, 512, 8, 256, HARD, 0.02, 3, 16, 30, punctured, 1, 20000, 0, 0},
+    {"punct_r890", 16, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0, 0},
+    {"punct_r915", 12, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0, 0},
+    {"pp_cap1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 1, ran, 1, 20000, 0, 0},
+    {"iterations_126", 16, 512, 8, 0, HARD, 0.045, 63, 16, 63, at_most, 0, 2000, 0, 0},
     /* A re-decode that fails at PP_CAP 63 is rare with the working offset, so the frame of
        the release bound takes MS_OFFSET 15, which zeroes every message of the hard stage. */
-    {"bound_r867", 20, 4096, 64, 0, HARD, 0.0001, 3, 16, 63, failed, 1, 4000, 15},
+    {"bound_r867", 20, 4096, 64, 0, HARD, 0.0001, 3, 16, 63, failed, 1, 4000, 15, 0},
 };
 #define CASES ((int)(sizeof(case_specs) / sizeof(case_specs[0])))
 #define CASE_SEED_BASE 0xC45E0000ull
@@ -399,6 +403,18 @@ static void spec_case(const case_spec_t *cs, int index, long k, dgn_pp_case_t *p
   pc->pp_wmax = cs->pp_wmax;
   pc->pp_cap = cs->pp_cap;
   if (cs->offset) pc->offset = cs->offset;
+
+  /* The LLR word stays that of the case's raw BER. */
+  if (cs->chain_lanes) {
+    dgn_rng_t rng;
+    dgn_rng_seed(&rng, pc->seed ^ 0x5DEECE66Dull);
+    pc->ber = 0;
+    while (pc->chain_lanes < cs->chain_lanes) {
+      int lane = (int)(dgn_rng_next(&rng) % DGN_Z), fresh = 1;
+      for (int n = 0; n < pc->chain_lanes; n++) fresh &= pc->chain[n] != lane;
+      if (fresh) pc->chain[pc->chain_lanes++] = lane;
+    }
+  }
 }
 
 /* Outcome of seed k of a case, -1 when the predicate does not hold */
