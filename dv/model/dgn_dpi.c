@@ -373,6 +373,12 @@ static uint8_t pp_info[DGN_INFO_BYTES];
 static uint8_t pp_images[DGN_READS_MAX * DGN_IMAGE_BYTES_MAX];
 static uint8_t pp_out[DGN_INFO_BYTES];
 static int pp_params[DGN_PP_PARAMS];
+static int pp_list_count, pp_list_row[DGN_MS_PP_LIST_MAX], pp_list_bit[DGN_MS_PP_LIST_MAX];
+
+/* The rebuild's decode is the model's last, so its suspect list is taken at once */
+static void pp_list_take(void) {
+  pp_list_count = dgn_ms_last_list(pp_list_row, pp_list_bit, DGN_MS_PP_LIST_MAX);
+}
 
 /* Line of the named case in file; 1 when found */
 static int pp_case_find(const char *file, const char *name, char *line, int size) {
@@ -402,6 +408,7 @@ int dgn_dpi_pp_case(const char *file, const char *name, const svOpenArrayHandle 
   if (!pp_case_find(file, name, pp_line, (int)sizeof(pp_line))) return -2;
   memset(pp_out, 0, sizeof(pp_out));
   rc = dgn_pp_case_build(pp_line, pp_info, pp_images, pp_out, pp_params);
+  pp_list_take();
   pp_params_out(params);
   return rc;
 }
@@ -456,6 +463,7 @@ long long dgn_dpi_pp_case_search(const char *file, const char *name, const char 
       dgn_pp_case_format(&pc, pp_line, (int)sizeof(pp_line));
       memset(pp_out, 0, sizeof(pp_out));
       if (dgn_pp_case_build(pp_line, pp_info, pp_images, pp_out, pp_params) != 0) return 0;
+      pp_list_take();
       pp_params_out(params);
       return (long long)pc.seed;
     }
@@ -478,6 +486,16 @@ void dgn_dpi_pp_case_image(int k, const svOpenArrayHandle image) {
 
 void dgn_dpi_pp_case_out(const svOpenArrayHandle out) {
   array_out(out, pp_out, pp_params[DGN_PP_S] + pp_params[DGN_PP_M]);
+}
+
+/* Suspect list of the case last loaded, as dgn_ms_last_list gives it */
+int dgn_dpi_pp_case_list(const svOpenArrayHandle rows, const svOpenArrayHandle bits) {
+  int n = svSize(rows, 1), low = svLow(rows, 1), bit_low = svLow(bits, 1);
+  for (int k = 0; k < pp_list_count && k < n && k < svSize(bits, 1); k++) {
+    *(int *)svGetArrElemPtr1(rows, low + k) = pp_list_row[k];
+    *(int *)svGetArrElemPtr1(bits, bit_low + k) = pp_list_bit[k];
+  }
+  return pp_list_count;
 }
 int dgn_dpi_tlm_errors(void) { return dgn_tlm_errors(); }
 

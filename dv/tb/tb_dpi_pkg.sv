@@ -240,6 +240,10 @@ package tb_dpi_pkg;
     output byte unsigned image[]
   );
   import "DPI-C" function void dgn_dpi_pp_case_out(output byte unsigned out[]);
+  import "DPI-C" function int dgn_dpi_pp_case_list(
+    output int rows[],
+    output int bits[]
+  );
 
   localparam int unsigned IMAGE_MAX = 4800;
   localparam int unsigned READS_MAX = 5;

@@ -534,18 +534,53 @@ task automatic test_pp_limits();
   pp_stats_check(runs, 0);
 endtask
 
-// Every listed check in one row. The cases hold no such frame yet, so the test fails.
+// Every listed check in one row. The case flips sixteen parity chains in a clean frame, which
+// leave their checks in row m, the middle row of p0, and the stage stops with them there.
 task automatic test_pp_one_row();
   pp_frame_t fr;
+  int rows[PP_LIST];
+  int bits[PP_LIST];
   pp_setup();
   if (pp_load("one_row", fr)) begin
+    int middle = int'(dgn_dpi_code_get_cfg(pp_slot(fr.f[PPC_MB])) >> 8) & 31;
+    int listed = dgn_dpi_pp_case_list(rows, bits);
+    int lists_before = pp_rtl_lists;
+
+    // the model's list
     if (fr.f[PPC_PP] != 1) fail("one_row does not post-process");
+    if (listed < 2 || listed != fr.f[PPC_WEIGHT])
+      fail($sformatf("one_row: the model lists %0d checks at weight %0d", listed,
+                     fr.f[PPC_WEIGHT]));
+    for (int k = 0; k < listed && k < PP_LIST; k++) begin
+      if (rows[k] != middle)
+        fail($sformatf("one_row: listed check %0d is in row %0d, row m is %0d", k, rows[k],
+                       middle));
+    end
+    $display("tb: one_row: the model lists %0d checks, all in row m = %0d", listed, middle);
+
     pp_place(fr, -1, -1, 1'b1);
     pp_submit(fr, fr.e, fr.f[PPC_WMAX], fr.f[PPC_PPCAP]);
     wait_all();
     pp_expect(fr.e.cid, pp_case_status(fr.f), fr.f[PPC_PP], "one_row");
+
+`ifndef GATE_LEVEL
+    // the engine's list against the model's
+    if (pp_rtl_lists != lists_before + 1) begin
+      fail($sformatf("one_row: the engine took %0d lists, expected 1", pp_rtl_lists - lists_before));
+    end else begin
+      if (pp_rtl_count != listed)
+        fail($sformatf("one_row: the engine lists %0d checks, the model %0d", pp_rtl_count, listed));
+      for (int k = 0; k < listed && k < PP_LIST; k++) begin
+        if (pp_rtl_row[k] != rows[k] || pp_rtl_bit[k] != bits[k])
+          fail($sformatf("one_row: entry %0d of the engine is (%0d, %0d), the model's (%0d, %0d)",
+                         k, pp_rtl_row[k], pp_rtl_bit[k], rows[k], bits[k]));
+      end
+      $display("tb: one_row: the engine's list of %0d entries matches the model's", pp_rtl_count);
+    end
+`endif
   end
   finish_checks();
+  pp_stats_check(1, 0);
 endtask
 
 // ERRORS, ABORTS AND PP_CTRL

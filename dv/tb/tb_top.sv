@@ -784,6 +784,33 @@ module tb_top;
   int pp_expected[int];  // the model's PP for a job that a post-processor test submitted
   int pp_runs_seen = 0;
 
+  // Suspect list of the engine, taken at the first erase op after each list pass
+  int pp_rtl_lists = 0;
+  int pp_rtl_count = 0;
+  int pp_rtl_row[PP_LIST];
+  int pp_rtl_bit[PP_LIST];
+  int pp_rtl_one_row = 0;  // lists of two or more entries, all in one row
+  bit pp_rtl_armed = 1'b0;
+
+`ifndef GATE_LEVEL
+  always @(posedge clk_i) begin
+    if (u_dut.u_ms_decoder.u_datapath.u_pass.u_pp.list_i) begin
+      pp_rtl_armed <= 1'b1;
+    end else if (pp_rtl_armed && u_dut.u_ms_decoder.u_datapath.u_pass.u_pp.erase_i) begin
+      automatic bit one_row = 1'b1;
+      pp_rtl_armed <= 1'b0;
+      pp_rtl_count = int'(u_dut.u_ms_decoder.u_datapath.u_pass.u_pp.count_q);
+      for (int e = 0; e < PP_LIST; e++) begin
+        pp_rtl_row[e] = int'(u_dut.u_ms_decoder.u_datapath.u_pass.u_pp.entry_row_q[e]);
+        pp_rtl_bit[e] = int'(u_dut.u_ms_decoder.u_datapath.u_pass.u_pp.entry_bit_q[e]);
+        if (e < pp_rtl_count && pp_rtl_row[e] != pp_rtl_row[0]) one_row = 1'b0;
+      end
+      if (one_row && pp_rtl_count > 1) pp_rtl_one_row++;
+      pp_rtl_lists++;
+    end
+  end
+`endif
+
   function automatic void pp_cover(int status);
     int cid = int'({cqe_buf[1], cqe_buf[0]});
     bit pp = cqe_buf[2][6];
@@ -1142,6 +1169,10 @@ module tb_top;
   `DGN_COVER(PpWeight16_C, pp_cov[PP_COV_W16] != $past(pp_cov[PP_COV_W16]))
   `DGN_COVER(PpDataError_C, pp_cov[PP_COV_ERROR] != $past(pp_cov[PP_COV_ERROR]))
   `DGN_COVER(PpAborted_C, pp_cov[PP_COV_ABORTED] != $past(pp_cov[PP_COV_ABORTED]))
+`ifndef GATE_LEVEL
+  // The engine's list holds two or more checks, all of one row, as the erase pass begins
+  `DGN_COVER(PpListOneRow_C, pp_rtl_one_row != $past(pp_rtl_one_row))
+`endif
 
   // XOR AND WAIT-BOUND COVER POINTS
   `DGN_COVER(MsReadOvertakes_C, xor_cov[XOR_COV_MS_OVERTAKE] != $past(xor_cov[XOR_COV_MS_OVERTAKE]))
