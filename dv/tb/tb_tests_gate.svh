@@ -1,8 +1,8 @@
 // GATE-LEVEL JOB MIX
 // Encodes, bit-flipping decodes and min-sum decodes of one 512 B sector and one full sector
-// each on one slot, a checked XOR job and a five-read estimate. The run is kept short for the
-// synthesized netlist, so only slot 1 is loaded and the min-sum decodes are drawn to correct in
-// few iterations.
+// each on one slot, a checked XOR job, a five-read estimate and then a post-processed rescue.
+// The run is kept short for the synthesized netlist, so only slot 1 is loaded, the min-sum
+// decodes are drawn to correct in few iterations and the rescue is of a 512 B frame.
 
 // The XOR job types come with the XOR tests, which are included after this file
 typedef struct xor_job_t;
@@ -10,6 +10,7 @@ typedef struct xor_job_t;
 localparam int GATE_XOR_SOURCES = 4;
 localparam int GATE_XOR_PAGE_SOURCE = 2;  // list entry 1
 localparam int GATE_PAGE = 4096;
+localparam string GATE_PP_CASE = "w16";  // sixteen listed checks, rescued in 9 iterations
 
 // Source of len random bytes that starts `below` bytes under a 4 KiB boundary, so its reads
 // cross the page
@@ -35,7 +36,9 @@ task automatic test_gate_mix();
   int xor_len = xor_bytes(7, 8);
   longint unsigned crossing;
   dgn_est_record_t record;
+  int pp_cid;
   do_reset();
+  pp_reset_state();
   reg_expect(REG_VERSION, '1, VERSION_VALUE, "version");
   slot_load_default(1);
   slot_enable(1);
@@ -98,13 +101,22 @@ task automatic test_gate_mix();
   if (est_records_checked != 1)
     fail($sformatf("%0d estimate records checked at completion, expected 1", est_records_checked));
 
-  if (status_count[int'(ST_OK)] != jobs.size() + 1)
-    fail($sformatf("%0d of %0d jobs completed OK", status_count[int'(ST_OK)], jobs.size() + 1));
+  // Post-processed rescue on its own, because PP_CTRL is written with the engine idle. It
+  // leaves MS_ITER_CAP at the case's cap.
+  pp_run_case(GATE_PP_CASE, pp_cid);
+  if (pp_cid < 0 || !cpl_entry.exists(pp_cid) || cpl_status[pp_cid] != int'(ST_OK) ||
+      cpl_entry[pp_cid][22] != 1'b1)
+    fail($sformatf("case %s was not rescued by the post-processor", GATE_PP_CASE));
+  finish_checks();
+  pp_stats_check(1, 1);
+
+  if (status_count[int'(ST_OK)] != jobs.size() + 2)
+    fail($sformatf("%0d of %0d jobs completed OK", status_count[int'(ST_OK)], jobs.size() + 2));
   if (status_count[int'(ST_ESTIMATED)] != 1)
     fail($sformatf("%0d estimates completed as ESTIMATED, expected 1",
                    status_count[int'(ST_ESTIMATED)]));
-  if (stage_count[0] != 2 || stage_count[1] != 1 || stage_count[2] != 1)
-    fail($sformatf("decodes ended at stages 0, 1, 2: %0d %0d %0d, expected 2 1 1", stage_count[0],
+  if (stage_count[0] != 2 || stage_count[1] != 2 || stage_count[2] != 1)
+    fail($sformatf("decodes ended at stages 0, 1, 2: %0d %0d %0d, expected 2 2 1", stage_count[0],
                    stage_count[1], stage_count[2]));
   $display("tb: gate mix done at cycle %0d", cycle);
 endtask
