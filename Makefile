@@ -338,7 +338,7 @@ unit-tests: $(addprefix sim-,$(UNIT_TESTS))
 
 # Tests that fail and stay in the suite as known issues (README). They run with every
 # test target, and their failure is printed but does not fail it.
-KNOWN_ISSUE_TESTS := top_pp_one_row top_throughput_soft
+KNOWN_ISSUE_TESTS := top_throughput_soft
 
 top-tests: $(addprefix sim-,$(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS)))
 

@@ -287,7 +287,11 @@ error floor, which these frame counts do not reach (*Known issues*). The soft-pa
 The frames of the top-level post-processor tests come from `make pp-cases`, which writes
 `dv/tests/cases/pp_frames.txt` with a line per frame from which the testbench rebuilds the
 data, the reads and the expected result. `make test-ms-model` checks that every line still
-gives its stated result.
+gives its stated result. A line may also carry a `chain` field, a list of lanes j. For each
+lane the bit j of p0 and the bit (j - x) mod 256 of p1 to p(MB-1) are flipped in every
+image, which leaves only check j of row m unsatisfied, because every other row meets two of
+the flips at the same check. The frame of `test_pp_one_row` is built from 16 such chains
+with no channel errors, since no random frame gives a list within one row (*Known issues*).
 
 ### Min-sum defaults
 
@@ -990,8 +994,9 @@ models of the kit in `$(FLOW_HOME)` and the register file models of `rtl/macros/
   min-sum decode of a 512 B sector (hard min-sum) and of a 4 KiB + 64 B sector (soft
   min-sum from five reads), an XOR job with CHECK set over four 4 KiB + 64 B sources, one
   of them placed across a 4 KiB page at a point drawn from the seed, and a five-read
-  estimate, each checked against the C model as in RTL simulation. The same test runs at
-  RTL in `make test`.
+  estimate, each checked against the C model as in RTL simulation. After them it runs the
+  `w16` frame of `make pp-cases` alone with the post-processor, which must rescue it from a
+  list of 16 checks. The same test runs at RTL in `make test`.
 
 `make pnr-equiv` reads the layout status file (`PNR_STATUS`), which names for each routed
 unit its top module, its synthesized netlist, the stages folder of that synthesis and the
@@ -1012,8 +1017,9 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 | `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 8 jobs, 12,202 cycles | 69 s |
 
 These figures come from a run on the netlist of the current RTL by `make synth`, on the
-8-core machine while a CI run and the layout shared it. The job mix holds no
-post-processing job.
+8-core machine while a CI run and the layout shared it. They were measured before the
+mix took its post-processed rescue, which has not yet run on the netlist. At RTL the rescue
+adds about 2,400 cycles to the mix on seed 1 (`make sim-top_gate_mix`).
 
 The thirteen units laid out on the current RTL (*Layout*, *Results*) were proved by one
 call of `make pnr-equiv` over a status file that names each unit's last layout, on three
@@ -1066,9 +1072,9 @@ an x free, so the netlist had to agree whatever value it takes.
 
 ## Known issues
 
-Every test of `make test` passes but the two listed as known issues below
-(`test_pp_one_row`, and `test_throughput_soft` on seed 2 in the simulator), which
-`make test` runs and reports without failing.
+Every test of `make test` passes but the one listed as a known issue below
+(`test_throughput_soft` on seed 2 in the simulator), which `make test` runs and reports
+without failing.
 
 Features not built yet, weaknesses and open checks:
 
@@ -1079,10 +1085,12 @@ Features not built yet, weaknesses and open checks:
   further plain iterations at either channel point of `make pp-track`, with any erase
   variant tried (*Post-processor*). Its gain at the error floor, which needs far more
   frames than these runs, is not measured.
-- `test_pp_one_row` fails: `make pp-cases` found no frame whose listed checks all lie in
-  one row in 10,000 seeds, because every information column has an edge in each row group,
-  so such a list needs an error pattern along the parity chain. The test stays in and
-  fails until a frame is found or built.
+- No random frame gives a list whose checks all lie in one row, because every information
+  column has an edge in each row group, so the frame of `test_pp_one_row` is built from
+  parity chains (*Post-processor*). The post-processor does not rescue it, and the
+  re-decode fails with 16 unsatisfied checks (`make pp-cases`). The erase weakens only the
+  bits on the checks of row m, which hold the flipped p0 bit of each chain but only 2 of
+  the 240 flipped bits of p1 to p15.
 - No frame converges to a wrong codeword after the post-processor in 20,000 seeds
   (`make pp-cases`), so `test_pp_fail` checks no post-processed `CRC_MISMATCH`, and the
   testbench has no cover point for one. The min-sum unit test has one, from a wrong CRC in
