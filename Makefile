@@ -32,6 +32,8 @@ help:
 	@echo "               netlists of make pnr-syn-<unit> and make pnr-wiring in PNR_DIR=$(PNR_DIR) (outside CI)"
 	@echo "make gate-sim   reset from X and the job mix on the netlist of make synth (outside CI)"
 	@echo "make pnr-equiv  every routed unit of the layout status file against its RTL (outside CI)"
+	@echo "make pp-floor   post-processor against further iterations on frames with a parity-chain"
+	@echo "               pattern or the smallest failure sets of the plain stage (outside CI)"
 	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
 	@echo "               est-track-full runs 1,000 frames a point (outside CI)"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
@@ -229,7 +231,7 @@ MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
 .PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target \
-  est-track est-track-full test-xor-model pp-track pp-cases
+  est-track est-track-full test-xor-model pp-track pp-cases pp-floor
 
 model-tests: test-model test-bp test-ms-model test-reg-header est-track test-xor-model
 
@@ -313,6 +315,20 @@ pp-track: $(BUILD)/model/pp_track
 pp-cases: $(BUILD)/model/pp_track
 	PP_WORKERS=$(PP_WORKERS) $< cases $(PP_CASES)
 	$< check-cases $(PP_CASES)
+
+# Post-processor against further iterations on frames that carry a small pattern, at the
+# reset caps (outside CI, two workers). PP_FLOOR_FRAMES gives the frames of the five phases:
+# failures collected at raw BER 0.004 and at sigma 0.48, chain frames, frames of the
+# collected sets, and chain frames at the last cap at which the chain still stalls.
+PP_FLOOR_SRC := $(MODEL_DIR)/pp_floor.c $(MODEL_DIR)/pp_cases.c $(MS_SRC)
+PP_FLOOR_FRAMES ?= 6000 3000 4000 8000 4000
+
+$(BUILD)/model/pp_floor: $(PP_FLOOR_SRC) $(wildcard $(MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -o $@ $(PP_FLOOR_SRC) -lm
+
+pp-floor: $(BUILD)/model/pp_floor
+	PP_WORKERS=2 PP_FLOOR_FRAMES="$(PP_FLOOR_FRAMES)" $<
 
 # Read-threshold estimate on a channel whose levels drifted, against the exact best threshold.
 # CI runs a few frames a point; est-track-full runs the figures of the README.
