@@ -280,9 +280,66 @@ iterations also clear. We tried these variants of the erase in the same run:
 Erasure to 0 leaves many soft failures unrescued, because a check with two zero inputs
 sends zero to both, so we built the middle of the flat range, magnitude 3. No variant beat
 the control, and no run produced a wrong codeword. Where the iteration cap leaves room, a
-larger `MS_ITER_CAP` buys the same rescues at these points. The post-processor is for the
-error floor, which these frame counts do not reach (*Known issues*). The soft-path target
+larger `MS_ITER_CAP` buys the same rescues at these points. The soft-path target
 (`make soft-target`) is measured with the post-processor off.
+
+#### At the error floor
+
+`make pp-floor` (outside CI, two workers, fixed seeds) measures the rule where plain
+iterations should stall, on rate-0.890 frames of 4 KiB + 64 B, P = 0, that carry a small
+error pattern besides the channel errors. It runs at the reset values `MS_ITER_CAP` 30,
+`MS_OFFSET` 2 and `PP_CTRL.CAP` 30, with `PP_CTRL.WMAX` 16, because its reset value 0 turns
+the post-processor off. The control is again 30 further plain iterations from the stage's
+end state. The cells of the pattern are written inverted and then read through the
+channel, either as hard input at raw BER 1e-3 (LLR word `0xB3B98013`, hard entries +8 and
+-8, nearest to the LLR of one read) or as five reads at sigma 0.48 (`0x91B98013`).
+
+We used two kinds of pattern:
+
+- The parity chain, lane i of p0 and lane (i - 72) mod 256 of p1 to p15, 72 being the
+  shift of p0 in rows 0 and 15. These 16 bits leave exactly one unsatisfied check, in row
+  9 (the row m of p0 without a shift). The run checks this at every lane against the
+  encoder's syndrome, and draws the lane per frame.
+- The smallest error sets that the plain stage leaves when it fails at cap 30, its decided
+  image against the codeword, from 6,000 frames at raw BER 0.004 (LLR word `0xA2B98013`)
+  and 3,000 at sigma 0.48. The eight smallest sets that differ by more than a lane shift
+  hold 1, 1, 2, 2, 8, 8, 8 and 9 bits with 2 to 18 unsatisfied checks. The frames take
+  them in turn, each at a drawn lane shift, which maps the code onto itself because every
+  column is filled. The plain stage clears each set alone on noise-free hard input, so none
+  is a trapping set of this decoder.
+
+The failures of the collection runs themselves are in the table too. A stage failure is
+post-processed when its final weight w is 1 to 16.
+
+| Pattern | Input | Frames | Stage failures | Post-processed | Rule: rescues / wrong codewords | Control: rescues / wrong codewords |
+|---|---|---|---|---|---|---|
+| Parity chain | hard, raw BER 1e-3 | 4,000 | 4,000, all with w above 256 | 0 | 0 / 0 | 0 / 0 |
+| Parity chain | five reads, sigma 0.48 | 4,000 | 4,000 (16 with w 17 to 64, 31 with 65 to 256) | 89 | 0 / 0 | 0 / 0 |
+| Smallest failure sets | hard, raw BER 1e-3 | 8,000 | 0 | 0 | 0 / 0 | 0 / 0 |
+| Smallest failure sets | five reads, sigma 0.48 | 8,000 | 2,165 | 39 | 8 / 0 | 39 / 0 |
+| None (collection) | hard, raw BER 0.004 | 6,000 | 1,945 | 0 | 0 / 0 | 0 / 0 |
+| None (collection) | five reads, sigma 0.48 | 3,000 | 527 | 7 | 1 / 0 | 7 / 0 |
+| Parity chain, stage cap 4 | hard, raw BER 1e-3 | 4,000 | 4,000 | 3,999 | 0 / 0 | 0 / 0 |
+| Parity chain, stage cap 4 | five reads, sigma 0.48 | 4,000 | 4,000, 3,999 with w above 256 | 0 | 0 / 0 | 0 / 0 |
+
+The whole run took 1,138 s on two workers. Every frame that the rule rescued was also
+rescued by the control, and the control rescued 37 post-processed soft stages that the rule
+did not. Neither produced a wrong codeword.
+
+The parity chain does not stall the decoder at the reset cap. The stage keeps its one
+unsatisfied check for four iterations and then diverges. Alone, without channel errors,
+the chain ends with 1,299 unsatisfied checks at cap 5 and 361 at cap 30, while the
+floating-point BP reference keeps it at one check through 30 iterations. So at cap 30 no
+hard chain frame reaches the post-processor, and only 89 of the 4,000 soft ones do. At cap
+4, the last cap at which the chain alone still stalls, 3,999 hard chain frames are
+post-processed and neither the rule nor the control rescues one. The soft row at cap 4
+only shows that four iterations cannot clear the channel errors at sigma 0.48. The same
+run also decodes the chain alone with other APP widths of the model. At cap 30 it stays at
+one check with an 8-bit APP and diverges with 6, 7 and 9 bits, so a wider APP alone does
+not cure it.
+
+The rule does not beat the control on these frames either, and on the soft frames the
+control does better. The feature stays as specified (*Known issues*).
 
 The frames of the top-level post-processor tests come from `make pp-cases`, which writes
 `dv/tests/cases/pp_frames.txt` with a line per frame from which the testbench rebuilds the
@@ -1076,9 +1133,17 @@ Features not built yet, weaknesses and open checks:
   recovery and the error-floor post-processor is not built: two sectors interleaved in the
   min-sum pipeline and an 8 KiB codeword.
 - The post-processor rescued no more failed stages in the model than the same number of
-  further plain iterations at either channel point of `make pp-track`, with any erase
-  variant tried (*Post-processor*). Its gain at the error floor, which needs far more
-  frames than these runs, is not measured.
+  further plain iterations, neither at the points of `make pp-track` nor on the error-floor
+  frames of `make pp-floor` (*Post-processor*). On soft frames with the smallest failure
+  sets the control rescued all 39 post-processed stages and the rule 8, and on parity-chain
+  frames neither rescued any. The feature stays as specified, and it has not been shown to
+  gain over a larger `MS_ITER_CAP`.
+- The specified min-sum decoder diverges on the 16-bit parity-chain pattern, which leaves a
+  single unsatisfied check and on which the floating-point BP reference stays at that one
+  check. On the chain alone the stage holds the one check for four iterations and then
+  reaches hundreds of unsatisfied checks (`make pp-floor`), so the post-processor never
+  sees this pattern on hard input at the reset cap. In the model an 8-bit APP keeps it at one check and 6, 7 and 9 bits
+  diverge. The cause was not found.
 - `test_pp_one_row` fails: `make pp-cases` found no frame whose listed checks all lie in
   one row in 10,000 seeds, because every information column has an edge in each row group,
   so such a list needs an error pattern along the parity chain. The test stays in and
