@@ -367,23 +367,28 @@ static void alone_image(const pattern_t *pt, uint8_t *sent, uint8_t *image) {
   for (int n = 0; n < pt->weight; n++) flip(image, pt->bit[n]);
 }
 
-/* Final weight of a stage at cap on the pattern alone */
+/* Final weight of a stage at cap on the pattern alone, and its wrong information bits */
 static int weight_alone_params(const dgn_ms_params_t *par, const pattern_t *pt, const input_t *in,
-                               int cap) {
+                               int cap, int *wrong_info) {
   static uint8_t sent[DGN_IMAGE_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  static uint8_t hard[DGN_IMAGE_BYTES_MAX];
   const uint8_t *images[READS] = {image, image, image, image, image};
   dgn_ms_result_t res;
 
   alone_image(pt, sent, image);
   dgn_ms_decode_params(par, &code, SECTOR, META, 0, in->stage, nimg_of(in), images, in->llr,
-                       cap, OFFSET, out, NULL, &res);
+                       cap, OFFSET, out, hard, &res);
+  if (wrong_info) {
+    *wrong_info = 0;
+    for (int b = 0; b < info_bits; b++) *wrong_info += get(hard, b) != get(sent, b);
+  }
   return res.converged ? 0 : res.synd_weight;
 }
 
 static int weight_alone(const pattern_t *pt, const input_t *in, int cap) {
   dgn_ms_params_t par;
   dgn_ms_params_spec(&par);
-  return weight_alone_params(&par, pt, in, cap);
+  return weight_alone_params(&par, pt, in, cap, NULL);
 }
 
 /* Floating-point BP on the pattern alone at the LLR of one read at BER: final weight */
@@ -578,21 +583,26 @@ static int check_chain(void) {
            "row %d at every lane\n",
            pt.weight, code.mb - 1, code.x, code.m);
     for (int k = 0; k < 2; k++) {
-      int w = 0;
+      dgn_ms_params_t par;
+      int w = 0, wrong = 0;
+      dgn_ms_params_spec(&par);
       for (stall_cap[k] = 0; stall_cap[k] < STAGE_CAP; stall_cap[k]++) {
-        w = weight_alone(&pt, &inputs[k], stall_cap[k] + 1);
+        w = weight_alone_params(&par, &pt, &inputs[k], stall_cap[k] + 1, &wrong);
         if (w == 0 || w > PP_WMAX) break;
       }
-      printf("  %s input, chain alone: weight at most %d up to cap %d, %d at cap %d\n",
-             k ? "soft" : "hard", PP_WMAX, stall_cap[k], w, stall_cap[k] + 1);
+      printf("  %s input, chain alone: weight at most %d up to cap %d, %d at cap %d with %d of %d "
+             "information bits wrong\n", k ? "soft" : "hard", PP_WMAX, stall_cap[k], w,
+             stall_cap[k] + 1, wrong, info_bits);
       if (stall_cap[k] == 0) return 1;
     }
     printf("  chain alone at cap %d: floating-point BP at raw BER %.3g ends with weight %d",
            STAGE_CAP, BER, bp_alone(&pt, STAGE_CAP));
-    for (int bits = 6; bits <= 9; bits++) {
+    /* the model holds APP values of up to 8 bits */
+    for (int bits = 6; bits <= 8; bits++) {
       dgn_ms_params_t par;
       dgn_ms_params_init(&par, bits, DGN_MS_SCALE, 0);
-      printf(", %d-bit APP min-sum %d", bits, weight_alone_params(&par, &pt, &inputs[0], STAGE_CAP));
+      printf(", %d-bit APP min-sum %d", bits,
+             weight_alone_params(&par, &pt, &inputs[0], STAGE_CAP, NULL));
     }
     printf("\n");
   }
