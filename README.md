@@ -322,21 +322,21 @@ post-processed when its final weight w is 1 to 16.
 | Parity chain, stage cap 4 | hard, raw BER 1e-3 | 4,000 | 4,000 | 3,999 | 0 / 0 | 0 / 0 |
 | Parity chain, stage cap 4 | five reads, sigma 0.48 | 4,000 | 4,000, 3,999 with w above 256 | 0 | 0 / 0 | 0 / 0 |
 
-The whole run took 1,138 s on two workers. Every frame that the rule rescued was also
+The whole run took 1,031 s on two workers. Every frame that the rule rescued was also
 rescued by the control, and the control rescued 37 post-processed soft stages that the rule
 did not. Neither produced a wrong codeword.
 
 The parity chain does not stall the decoder at the reset cap. The stage keeps its one
 unsatisfied check for four iterations and then diverges. Alone, without channel errors,
-the chain ends with 1,299 unsatisfied checks at cap 5 and 361 at cap 30, while the
-floating-point BP reference keeps it at one check through 30 iterations. So at cap 30 no
-hard chain frame reaches the post-processor, and only 89 of the 4,000 soft ones do. At cap
-4, the last cap at which the chain alone still stalls, 3,999 hard chain frames are
-post-processed and neither the rule nor the control rescues one. The soft row at cap 4
-only shows that four iterations cannot clear the channel errors at sigma 0.48. The same
-run also decodes the chain alone with other APP widths of the model. At cap 30 it stays at
-one check with an 8-bit APP and diverges with 6, 7 and 9 bits, so a wider APP alone does
-not cure it.
+the chain ends with 1,299 unsatisfied checks at cap 5, where 33,278 of the 33,280
+information bits are decided wrong, and with 361 at cap 30. The floating-point BP
+reference keeps it at one check through 30 iterations. So at cap 30 no hard chain frame
+reaches the post-processor, and only 89 of the 4,000 soft ones do. At cap 4, the last cap
+at which the chain alone still stalls, 3,999 hard chain frames are post-processed and
+neither the rule nor the control rescues one. The soft row at cap 4 only shows that four
+iterations cannot clear the channel errors at sigma 0.48. The same run also decodes the
+chain alone with other APP widths of the model. At cap 30 it stays at one check with an
+8-bit APP, the widest the model holds, and diverges with 6 bits as with the built 7.
 
 The rule does not beat the control on these frames either, and on the soft frames the
 control does better. The feature stays as specified (*Known issues*).
@@ -1142,8 +1142,11 @@ Features not built yet, weaknesses and open checks:
   single unsatisfied check and on which the floating-point BP reference stays at that one
   check. On the chain alone the stage holds the one check for four iterations and then
   reaches hundreds of unsatisfied checks (`make pp-floor`), so the post-processor never
-  sees this pattern on hard input at the reset cap. In the model an 8-bit APP keeps it at one check and 6, 7 and 9 bits
-  diverge. The cause was not found.
+  sees this pattern on hard input at the reset cap. At cap 5 almost every information bit
+  is decided wrong. In the model an 8-bit APP keeps the chain at one check, and a 6-bit APP
+  diverges as the built 7-bit one does. This points at the saturation of the APP values
+  (at most 63, against a channel value of 8 and up to four messages of 31), which can drop
+  the channel value of a bit, but the cause was not traced further.
 - `test_pp_one_row` fails: `make pp-cases` found no frame whose listed checks all lie in
   one row in 10,000 seeds, because every information column has an edge in each row group,
   so such a list needs an error pattern along the parity chain. The test stays in and
