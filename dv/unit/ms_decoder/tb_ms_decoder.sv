@@ -557,6 +557,7 @@ module tb_ms_decoder;
   int      timed_cap;
   bit      report_only;
   string   test_name;
+  string   test_cases    [$];  // cases of +test=, empty for all
   int      timed_latency = 20;
   int      xor_timed_checks;
   int      xor_timed_planned;
@@ -576,6 +577,42 @@ module tb_ms_decoder;
   function automatic void check(input bit ok, input string msg);
     checks++;
     if (!ok) fail(msg);
+  endfunction
+
+  // CASE SELECTION
+  // +test= names one case, several separated by commas, or all. The random case plans the
+  // +random= count of random stages, which all includes too.
+  function automatic bit known_case(input string name);
+    case (name)
+      "rates", "soft", "geometry", "erased", "b2b", "bus", "faults", "release", "edges", "reset",
+          "pp", "xor", "random":
+        return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic void parse_cases(input string list);
+    int start;
+    start = 0;
+    test_cases.delete();
+    if (list == "all") return;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        test_cases.push_back(list.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    foreach (test_cases[i]) begin
+      if (!known_case(test_cases[i])) begin
+        fail($sformatf("+test=%s: no case named '%s'", list, test_cases[i]));
+      end
+    end
+  endfunction
+
+  function automatic bit selected(input string name);
+    if (test_cases.size() == 0) return 1'b1;
+    foreach (test_cases[i]) if (test_cases[i] == name) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic longint unsigned job_base(input int addr_id);
@@ -2182,19 +2219,20 @@ module tb_ms_decoder;
       plan_timed(timed_cap);
       plan_timed(3);
     end else begin
-      if (test_name == "rates" || test_name == "all") plan_rates();
-      if (test_name == "soft" || test_name == "all") plan_soft();
-      if (test_name == "geometry" || test_name == "all") plan_geometry();
-      if (test_name == "erased" || test_name == "all") plan_erased();
-      if (test_name == "b2b" || test_name == "all") plan_back_to_back();
-      if (test_name == "bus" || test_name == "all") plan_bus();
-      if (test_name == "faults" || test_name == "all") plan_faults();
-      if (test_name == "release" || test_name == "all") plan_timed(timed_cap);
-      if (test_name == "edges" || test_name == "all") plan_edges();
-      if (test_name == "reset" || test_name == "all") plan_reset();
-      if (test_name == "pp" || test_name == "all") plan_pp();
-      plan_random(random_jobs);
-      if (test_name == "xor" || test_name == "all") begin
+      parse_cases(test_name);
+      if (selected("rates")) plan_rates();
+      if (selected("soft")) plan_soft();
+      if (selected("geometry")) plan_geometry();
+      if (selected("erased")) plan_erased();
+      if (selected("b2b")) plan_back_to_back();
+      if (selected("bus")) plan_bus();
+      if (selected("faults")) plan_faults();
+      if (selected("release")) plan_timed(timed_cap);
+      if (selected("edges")) plan_edges();
+      if (selected("reset")) plan_reset();
+      if (selected("pp")) plan_pp();
+      if (selected("random")) plan_random(random_jobs);
+      if (selected("xor")) begin
         plan_xor_timed(20);
         plan_xor_timed(80);
         plan_xor();
