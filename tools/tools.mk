@@ -5,12 +5,13 @@ GATESYN ?= gatesyn
 FORMAL_SIM_CMD = $(POPPY) sim -f {files} --top {top} --seed {seed}
 
 # SIMULATION
-# One run per seed. Poppy exits 1 on $error, $fatal or a failed assertion.
+# One run per seed, of the seeds given or else the test's. Poppy exits 1 on $error, $fatal or a
+# failed assertion.
 define sim_run
 	@test -n "$($(1)_FILES)" -a -n "$($(1)_TOP)" || \
 	  { echo "test $(1): NAME_FILES and NAME_TOP must be set"; exit 1; }
 	@mkdir -p $(BUILD)/sim/$(1)
-	@for seed in $(call test_seeds,$(1)); do \
+	@for seed in $(if $(2),$(2),$(call test_seeds,$(1))); do \
 	  log=$(BUILD)/sim/$(1)/seed$$seed.log; \
 	  echo "$(POPPY) sim $(addprefix -f ,$($(1)_FILES)) $($(1)_C) --top $($(1)_TOP) --seed $$seed"; \
 	  $(POPPY) sim $(addprefix -f ,$($(1)_FILES)) $($(1)_C) --top $($(1)_TOP) --seed $$seed \
