@@ -388,11 +388,16 @@ define vl_run
 	done
 endef
 
+# Each seed of the simulator is a target of its own, so that make -j runs the seeds of a long
+# test side by side.
+sim_seeds = $(foreach s,$(call test_seeds,$(1)),sim-$(1).seed$(s))
+
 define test_rules
-.PHONY: test-$(1) sim-$(1) vl-$(1) vlbuild-$(call vl_key,$(1))
+.PHONY: test-$(1) sim-$(1) vl-$(1) vlbuild-$(call vl_key,$(1)) $(call sim_seeds,$(1))
 test-$(1): sim-$(1) vl-$(1)
-sim-$(1): $$($(1)_DEPS)
-	$$(call sim_run,$(1))
+sim-$(1): $(call sim_seeds,$(1))
+$(call sim_seeds,$(1)): sim-$(1).seed%: $$($(1)_DEPS)
+	$$(call sim_run,$(1),$$*)
 vl-$(1): vlbuild-$(call vl_key,$(1))
 	$$(call vl_run,$(1))
 endef
