@@ -538,7 +538,7 @@ formal: formal-layer_seq-mutants
 .PHONY: formal-layer_seq-mutants
 formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs $(JOBS)
 
 # Planted changes of the XOR checks of the fetch and of the job engine's XOR rules, each run until
 # its target fails
@@ -550,7 +550,7 @@ formal: formal-xor-mutants
 .PHONY: formal-xor-mutants
 formal-xor-mutants:
 	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs 2 --stop
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs $(JOBS) --stop
 
 # Planted changes of the min-sum engine's post-processed answers, each run until its target fails
 # and then in the simulator
@@ -561,7 +561,7 @@ formal: formal-pp-mutants
 .PHONY: formal-pp-mutants
 formal-pp-mutants:
 	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/pp_mutants --only $(PP_MUTANTS) --jobs 2 --stop \
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/pp_mutants --only $(PP_MUTANTS) --jobs $(JOBS) --stop \
 	  --sim-cmd "$(FORMAL_SIM_CMD)"
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
