@@ -701,9 +701,10 @@ formal-m71:
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
 MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder estimator
-# Rows of the min-sum units and the soft combiner. M39 is listed but not simulated: its
-# Verilator model runs too slowly for the script's time limit, and waivers.csv names the
-# proof that replaces the run (dv/mutants/README.rst).
+# Rows of the min-sum units and the soft combiner. Each runs only the cases of the ms_decoder
+# test named in its args column of the table, because the whole test takes minutes a seed.
+# M39 is listed but not simulated: its Verilator model runs too slowly for the script's time
+# limit, and waivers.csv names the proof that replaces the run (dv/mutants/README.rst).
 MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52 M59 M61 M62 M66 M67 M68 M70 M71 M72 M73 M75
 MUTANT_FLAGS ?=
 

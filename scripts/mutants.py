@@ -17,8 +17,11 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.csv"
 SEED = ROOT / "dv" / "mutants" / "seed"
-TABLE_NOTE = "# Deliberate test bugs. Each row is applied only to a copy of the tree by scripts/mutants.py.\n"
-FIELDS = ["id", "draw", "unit", "class", "file", "line", "operator", "test", "old", "new"]
+TABLE_NOTE = ("# Deliberate test bugs. Each row is applied only to a copy of the tree by scripts/mutants.py.\n"
+              "# args, where given, replaces the plusargs of the row's test (NAME_ARGS in the Makefile) in both\n"
+              "# simulators, so that the row runs only the cases of a long test that kill it. Empty runs the\n"
+              "# whole test.\n")
+FIELDS = ["id", "draw", "unit", "class", "file", "line", "operator", "test", "args", "old", "new"]
 CLASS_ROWS = 15
 TIMEOUT = 1200  # seconds for one test of one mutant
 
@@ -472,9 +475,9 @@ def build_check(tree, test, log):
     return result.returncode == 0, f"Verilator exit {result.returncode}, see {log}"
 
 
-def run_make(tree, target, jobs, timeout, log):
+def run_make(tree, target, jobs, timeout, log, overrides=()):
     command = ["make", "-C", str(tree), "--no-print-directory", f"BUILD={tree / 'build'}", f"JOBS={jobs}",
-               target]
+               *overrides, target]
     with open(log, "a") as fh:
         fh.write(" ".join(command) + "\n")
         fh.flush()
@@ -492,19 +495,21 @@ RAN_RE = re.compile(r"^(ERROR: |\s+Time: \d+|PASS |FAIL |\d+ passed, \d+ failed)
 COMPILE_ERROR_RE = re.compile(r"^\S+:\d+: error: ", re.M)
 
 
-def run_test(tree, test, jobs, log):
+def run_test(tree, test, jobs, log, args=""):
     """Build check in Verilator, then the simulator, then Verilator only for a survivor.
 
     The simulator compiles in about a second, so most mutants die there and the
-    Verilator build, which takes 20 s to 90 s, runs for survivors only.
+    Verilator build, which takes 20 s to 90 s, runs for survivors only. args, where
+    given, replaces the test's plusargs in both.
     """
+    overrides = [f"{test}_ARGS={args}"] if args else []
     log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text("")
     start = time.monotonic()
     if not build_check(tree, test, log.with_suffix(".build.log"))[0]:
         return "no build", "Verilator", time.monotonic() - start
     for target, simulator in ((f"sim-{test}", "simulator"), (f"vl-{test}", "Verilator")):
-        code = run_make(tree, target, jobs, max(1, TIMEOUT - (time.monotonic() - start)), log)
+        code = run_make(tree, target, jobs, max(1, TIMEOUT - (time.monotonic() - start)), log, overrides)
         seconds = time.monotonic() - start
         text = log.read_text(errors="replace")
         if code is None:
@@ -570,14 +575,21 @@ def cmd_run(args):
     parallel = max(1, args.jobs)
     jobs = max(1, (os.cpu_count() or 2) // parallel)
 
-    # Unmutated runs, so that a failing test kills nothing
+    # Unmutated runs of each test and args of the rows, so that a failing test kills nothing
     baseline = {}
 
-    def base(test):
-        copy_tree(args.work / "base" / test)
-        verdict, _, seconds = run_test(args.work / "base" / test, test, jobs, args.work / "base" / f"{test}.log")
-        print(f"baseline {test}: {'pass' if verdict == 'survived' else verdict} ({seconds:.0f} s)", flush=True)
-        return test, verdict
+    def run_of(row):
+        return row["test"], row.get("args") or ""
+
+    def base(number, run):
+        test, plusargs = run
+        name = f"{test}.{number}" if plusargs else test
+        copy_tree(args.work / "base" / name)
+        verdict, _, seconds = run_test(args.work / "base" / name, test, jobs, args.work / "base" / f"{name}.log",
+                                       plusargs)
+        print(f"baseline {test}{' ' + plusargs if plusargs else ''}: "
+              f"{'pass' if verdict == 'survived' else verdict} ({seconds:.0f} s)", flush=True)
+        return run, verdict
 
     # A row whose simulation run is replaced by its equivalence proof is listed, not run
     def proved(row):
@@ -585,25 +597,32 @@ def cmd_run(args):
 
     if not args.no_baseline:
         with ThreadPoolExecutor(parallel) as pool:
-            baseline = dict(pool.map(base, sorted({r["test"] for r in rows if not proved(r)})))
+            runs = sorted({run_of(r) for r in rows if not proved(r)})
+            baseline = dict(pool.map(base, range(len(runs)), runs))
 
     def one(row):
         if proved(row):
             return "proved", "run replaced by its proof in waivers.csv", 0
-        if baseline and baseline[row["test"]] != "survived":
-            return "no baseline", f"{row['test']} unmutated: {baseline[row['test']]}", 0
+        if baseline and baseline[run_of(row)] != "survived":
+            return "no baseline", f"{row['test']} unmutated: {baseline[run_of(row)]}", 0
         tree = args.work / row["id"] / "tree"
         copy_tree(tree)
         if apply(tree, row) is None:
             return "gone", "old text not found", 0
-        verdict, detail, seconds = run_test(tree, row["test"], jobs, args.work / row["id"] / "make.log")
+        verdict, detail, seconds = run_test(tree, row["test"], jobs, args.work / row["id"] / "make.log",
+                                            row.get("args") or "")
         if verdict == "killed":
             shutil.rmtree(tree / "build", ignore_errors=True)
         return verdict, detail, seconds
 
+    # Rows with a waiver start first, because a survivor also builds and runs in Verilator and
+    # would otherwise end the run alone.
     results = []
     with ThreadPoolExecutor(parallel) as pool:
-        for row, (verdict, detail, seconds) in zip(rows, pool.map(one, rows)):
+        futures = {row["id"]: pool.submit(one, row)
+                   for row in sorted(rows, key=lambda r: r["id"] not in waivers)}
+        for row in rows:
+            verdict, detail, seconds = futures[row["id"]].result()
             results.append((verdict, detail))
             print(f"{row['id']} {verdict} {detail} ({seconds:.0f} s)", flush=True)
 
