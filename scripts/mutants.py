@@ -499,8 +499,9 @@ def run_test(tree, test, jobs, log, args=""):
     """Build check in Verilator, then the simulator, then Verilator only for a survivor.
 
     The simulator compiles in about a second, so most mutants die there and the
-    Verilator build, which takes 20 s to 90 s, runs for survivors only. args, where
-    given, replaces the test's plusargs in both.
+    Verilator build, which takes 20 s to 90 s, runs for survivors only, and for a
+    mutant that the simulator does not compile. args, where given, replaces the
+    test's plusargs in both.
     """
     overrides = [f"{test}_ARGS={args}"] if args else []
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -508,10 +509,14 @@ def run_test(tree, test, jobs, log, args=""):
     start = time.monotonic()
     if not build_check(tree, test, log.with_suffix(".build.log"))[0]:
         return "no build", "Verilator", time.monotonic() - start
+    # make prints its own FAIL line for a failing seed, so only the rest tells that a run began
+    own_lines = re.compile(rf"^FAIL {re.escape(test)}\b.*$", re.M)
+    refused = False
     for target, simulator in ((f"sim-{test}", "simulator"), (f"vl-{test}", "Verilator")):
+        offset = len(log.read_text(errors="replace"))
         code = run_make(tree, target, jobs, max(1, TIMEOUT - (time.monotonic() - start)), log, overrides)
         seconds = time.monotonic() - start
-        text = log.read_text(errors="replace")
+        text = log.read_text(errors="replace")[offset:]
         if code is None:
             return "timeout", f"{simulator} after {seconds:.0f} s", seconds
         if code == 0:
@@ -521,16 +526,21 @@ def run_test(tree, test, jobs, log, args=""):
             return "no build", simulator, seconds
         if f"No rule to make target '{target}'" in text:
             return "no test", f"{target} is not in the Makefile", seconds
-        if simulator == "simulator" and COMPILE_ERROR_RE.search(text) and not RAN_RE.search(text):
-            return "no build", simulator, seconds
+        ran = RAN_RE.search(own_lines.sub("", text))
+        if simulator == "simulator" and COMPILE_ERROR_RE.search(text) and not ran:
+            # The simulator refuses some mutants that Verilator builds, an enum set from its
+            # complement among them, so Verilator alone decides such a row.
+            refused = True
+            continue
         # Only a failing seed kills, never a make stopped from outside or failing elsewhere
         if code < 0:
             return "error", f"{simulator}: make ended by signal {-code}", seconds
         match = re.search(rf"^FAIL {re.escape(test)} \S+ seed (\d+)", text, re.M)
         if not match:
             return "error", f"{simulator}: make failed without a failing seed, see {log}", seconds
-        return "killed", f"{simulator} seed {match.group(1)}", seconds
-    return "survived", "", time.monotonic() - start
+        note = ", not compiled by the simulator" if refused else ""
+        return "killed", f"{simulator} seed {match.group(1)}{note}", seconds
+    return "survived", "not compiled by the simulator" if refused else "", time.monotonic() - start
 
 
 # SUBCOMMANDS
