@@ -35,6 +35,7 @@ help:
 	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
 	@echo "               est-track-full runs 1,000 frames a point (outside CI)"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
+	@echo "               sim-NAME.seedN one seed in the simulator"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top tests:  $(TOP_TESTS)"
 
