@@ -37,6 +37,7 @@ help:
 	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
 	@echo "               est-track-full runs 1,000 frames a point (outside CI)"
 	@echo "make test-NAME  one test (NAME from UNIT_TESTS or TOP_TESTS); sim-NAME or vl-NAME for one simulator"
+	@echo "               sim-NAME.seedN one seed in the simulator"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top tests:  $(TOP_TESTS)"
 
@@ -404,11 +405,16 @@ define vl_run
 	done
 endef
 
+# Each seed of the simulator is a target of its own, so that make -j runs the seeds of a long
+# test side by side.
+sim_seeds = $(foreach s,$(call test_seeds,$(1)),sim-$(1).seed$(s))
+
 define test_rules
-.PHONY: test-$(1) sim-$(1) vl-$(1) vlbuild-$(call vl_key,$(1))
+.PHONY: test-$(1) sim-$(1) vl-$(1) vlbuild-$(call vl_key,$(1)) $(call sim_seeds,$(1))
 test-$(1): sim-$(1) vl-$(1)
-sim-$(1): $$($(1)_DEPS)
-	$$(call sim_run,$(1))
+sim-$(1): $(call sim_seeds,$(1))
+$(call sim_seeds,$(1)): sim-$(1).seed%: $$($(1)_DEPS)
+	$$(call sim_run,$(1),$$*)
 vl-$(1): vlbuild-$(call vl_key,$(1))
 	$$(call vl_run,$(1))
 endef
@@ -549,7 +555,7 @@ formal: formal-layer_seq-mutants
 .PHONY: formal-layer_seq-mutants
 formal-layer_seq-mutants: $(LAYER_SEQ_PKG_DIR)/dgn_pkg.sv
 	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs 2
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/layer_seq_mutants --units layer_seq --jobs $(JOBS)
 
 # Planted changes of the XOR checks of the fetch and of the job engine's XOR rules, each run until
 # its target fails
@@ -561,7 +567,7 @@ formal: formal-xor-mutants
 .PHONY: formal-xor-mutants
 formal-xor-mutants:
 	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs 2 --stop
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/xor_mutants --only $(XOR_MUTANTS) --jobs $(JOBS) --stop
 
 # Planted changes of the min-sum engine's post-processed answers, each run until its target fails
 # and then in the simulator
@@ -572,7 +578,7 @@ formal: formal-pp-mutants
 .PHONY: formal-pp-mutants
 formal-pp-mutants:
 	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/pp_mutants --only $(PP_MUTANTS) --jobs 2 --stop \
+	$(PYTHON) formal/mutants.py --out $(BUILD)/formal/pp_mutants --only $(PP_MUTANTS) --jobs $(JOBS) --stop \
 	  --sim-cmd "$(FORMAL_SIM_CMD)"
 
 # Flipping core against the copy with mutant M30 applied, lanes cut out, and a planted change
@@ -712,9 +718,10 @@ formal-m71:
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/table.csv, each applied to a copy of the tree.
 MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_writer bf_decoder estimator
-# Rows of the min-sum units and the soft combiner. M39 is listed but not simulated: its
-# Verilator model runs too slowly for the script's time limit, and waivers.csv names the
-# proof that replaces the run (dv/mutants/README.rst).
+# Rows of the min-sum units and the soft combiner. Each runs only the cases of the ms_decoder
+# test named in its args column of the table, because the whole test takes minutes a seed.
+# M39 is listed but not simulated: its Verilator model runs too slowly for the script's time
+# limit, and waivers.csv names the proof that replaces the run (dv/mutants/README.rst).
 MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52 M59 M61 M62 M66 M67 M68 M70 M71 M72 M73 M75
 MUTANT_FLAGS ?=
 
