@@ -641,43 +641,43 @@ units of the top kept as modules):
      - 34,652
      - 83
      - 15,322
-     - 46,590
+     - 46,600
    * - ``dgn_bf_decoder``
      - 65,877
      - 19,273
      - 8
      - 2,202
-     - 59,613
+     - 59,473
    * - ``dgn_axi_mgr``
      - 23,623
      - 6,963
      - 0
      - 0
-     - 5,583
+     - 5,632
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,318
+     - 3,358
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,268
+     - 4,289
    * - ``dgn_job_engine``
      - 5,055
      - 1,528
      - 16
      - 1,319
-     - 1,618
+     - 1,629
    * - ``dgn_result_writer``
      - 2,644
      - 831
      - 0
      - 0
-     - 1,221
+     - 1,223
    * - ``dgn_regs``
      - 435
      - 165
@@ -685,7 +685,7 @@ units of the top kept as modules):
      - 0
      - 150
 
-The block's cell area is 212,128 um2, 93 um2 of it in the port and fanout buffers that
+The block's cell area is 212,123 um2, 97 um2 of it in the port and fanout buffers that
 synthesis puts at the top, outside the units. The post-processor and the completion
 writer's wait counter added 602 flops (293 in the min-sum engine, 206 in the AXI manager,
 69 in the result writer's statistics, 23 in the job engine and 11 in the registers) and
