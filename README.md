@@ -74,32 +74,36 @@ each and the test, proof or check that covers it, where one does. Software uses
 
 ## Release status
 
-This tree adds the error-floor post-processor to release 1.2, and the completion writer's
-wait bound. It is not a release: after two layouts `job_engine` still misses setup by
-3.0 ps at WC (*Known issues*), so `VERSION` stays `0x0001_0000`. Release 1.2 holds the APB
-registers and interrupt, the code table with four protected slots, the job engine with 64
-tags, abort and escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the
-soft combiner, the bit-flipping decoder, the layered min-sum decoder with its check-node
-unit, APP memory, circulant network and layer sequencer, the statistics of every stage,
-the read-threshold estimate job and XOR parity recovery. No data corruption is known. Two
-sectors interleaved in the min-sum pipeline and an 8 KiB codeword are not built.
+Release 1.3 adds to release 1.2 the error-floor post-processor and the completion writer's
+wait bound, and `VERSION` reads `0x0001_0003`. Release 1.3 holds the APB registers and
+interrupt, the code table with four protected slots, the job engine with 64 tags, abort
+and escalation, the AXI4 manager, rate matching and CRC-32, the encoder, the soft
+combiner, the bit-flipping decoder, the layered min-sum decoder with its check-node unit,
+APP memory, circulant network and layer sequencer, the statistics of every stage, the
+read-threshold estimate job, XOR parity recovery and the post-processor. No data
+corruption is known. Two sectors interleaved in the min-sum pipeline and an 8 KiB
+codeword are not built. Releases 1.1 and 1.2 read `0x0001_0000`, before `VERSION` named
+the release.
 
-The release criteria on the current RTL. The figures of layout, equivalence and gate-level
-runs are of the RTL before the last change to `bf_control` (*Known issues*).
+Every check below ran on the RTL of this release. `.ci/run` ran on a clean clone of
+commit 6d6b4e3, and the later commits change only the documents. Each unit's layout came
+from the commit named in *Layout*, *Results*, and `make pnr-equiv` proves every routed
+unit equal to the final RTL. `make synth`, `make gate-sim`, `make pnr-budget`
+and `make pnr-wiring` ran on the final RTL.
 
 | Criterion | Status | Measured by |
 |---|---|---|
-| Self-checking unit and top-level tests, the model's checks | pass, but for the test listed as a known issue | `make test` |
-| Line and branch coverage of 90% and every cover point | lines and branches pass; see *Known issues* for the cover points | `make coverage` |
+| Self-checking unit and top-level tests, the model's checks | pass, with no test listed as a known issue | `make test` |
+| Line and branch coverage of 90% and every cover point | pass: 99.9% of lines and 99.7% of branches after the listed exclusions, 245 of 245 cover points | `make coverage` |
 | Formal proofs | pass | `make formal` |
-| Mutants, every row killed or proved equivalent, at most two waived | pass: the ten new rows killed but M71, proved equivalent | `make mutants`, `make formal-m71` |
+| Mutants, every row killed or proved equivalent, at most two waived | pass: 68 of 75 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,058 bits, clock met with 278 ps to spare | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | miss: twelve units meet every criterion, `job_engine` misses setup by 3.0 ps at WC (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass: all thirteen routed units proved on the current RTL, the planted change caught | `make pnr-equiv` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,058 bits, clock met with 298 ps to spare | `make synth` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | pass: all thirteen routed units proved against the final RTL, the planted change caught | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass: 19,006 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
-| The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass | `make gate-sim` |
+| The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass: the job mix with its post-processed rescue on seeds 1 and 2, every control output known after reset | `make gate-sim` |
 
 | Target of the requirements | Figure | Measured by |
 |---|---|---|
@@ -112,7 +116,7 @@ runs are of the RTL before the last change to `bf_control` (*Known issues*).
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 278 ps to spare, and by 12 of the 13 laid-out units at WC and at BC; `job_engine` misses setup by 3.0 ps at WC on `rd_beat_ready_o` (*Layout*, *Known issues*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 298 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -126,11 +130,12 @@ and `make coverage` runs the same tests and seeds in Verilator, which measures l
 branch coverage of the RTL and its cover points.
 
 CI runs `.ci/run`. On a clean clone of the current tree with an empty home folder it took
-30 min from start to end on an otherwise idle 8-core machine, `make mutants` included. The
-XOR and wait-bound tests added about 10 minutes to the 20 of the tree before them, most of
-it in their Verilator coverage runs. Most of it goes to the Verilator coverage runs of the top-level tests and the
-layer sequencer's proofs, which run beside them. The tools behind each step, with their versions, are listed in
-`tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
+39 min (2,321 s) from start to end on the 8-core machine, `make mutants` included, while
+the equivalence checks and two syntheses of the block shared it. Each mutant row of the
+min-sum engine runs the cases of the unit test named in its `args` column, not the whole
+test (`dv/mutants/README.rst`), and each seed of a simulator test is a target of its own,
+so the two seeds of the min-sum unit test run side by side. The tools behind each step,
+with their versions, are listed in `tools/README.rst`. `scripts/check_reg_header.py` checks that the register header
 agrees with the RTL package.
 
 ## Measured results
@@ -151,15 +156,15 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 278 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | +14.5 ps, no negative slack, from the intake's last-column register in the min-sum shell (`last_info_q`) to the read-region register of the APP memory (see *Known issues*) | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 298 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | miss: -34.7 ps, from the intake's last-column register in the min-sum shell (`last_info_q`) to the read-region register of the APP memory, through a gate of fanout 40 left unbuffered for the layout (see *Known issues*) | `make synth` |
 | Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,058 bits (236,562 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 212,128 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine | `make synth` |
+| Cell area of dgn_top | least | 212,123 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine | `make synth` |
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
-| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | twelve of the thirteen units meet every criterion on the current RTL; `job_engine` misses setup by 3.0 ps at WC after two layouts (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | all thirteen routed units proved on the current RTL, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
-| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (8 jobs with a checked XOR job and an estimate, 12,835 cycles on seed 1); all 8 control outputs known from reset on (netlist of the current RTL) | `make gate-sim` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | all thirteen units meet every criterion on the final RTL, the least setup slack +5.8 ps at WC (`code_table`) and the least hold slack +6.6 ps at BC (`ms_shell`) (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | all thirteen routed units proved against the final RTL, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (9 jobs with a checked XOR job, an estimate and a post-processed rescue, 15,130 cycles on seed 1); all 8 control outputs known from reset on (netlist of the final RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,946 cycles against a bound of 26,607 (15,822 alone); the loads at 6.83 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
 | XOR engine time, from acceptance to response, at a fixed read latency and no other client | within the bound of the interface specification, *Engine time* | 64 sources of 4 KiB + 64 B: 11,242 cycles at a 21-cycle latency (bound 27,144) and 29,015 at 81 (bound 62,904); 1 source of 512 B: 90 and 150 cycles (bounds 276 and 516) (seed 1) | `make test-ms_decoder` |
@@ -169,7 +174,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 75 rows: 68 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 241 of 244 cover points in the run before the last change to the testbench's post-processor and wait-bound cover points, which was not run again in Verilator before the stop (see *Known issues*) | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 245 of 245 cover points | `make coverage` |
 
 ### Read-threshold estimate
 
@@ -753,38 +758,40 @@ them than metal spacing.
 
 ### Results
 
-The post-processor and the completion writer's wait bound changed the RTL of `ms_pass`,
-`ms_seq`, `ms_shell`, `job_engine`, `regs`, `result_writer` and `axi_mgr`, so all thirteen
-units were laid out again on the current RTL. The first call of `make pnr` (`PNR_JOBS=2`,
-`PNR_CORES=4`) ran out of disk after five units had met every criterion (`ms_cnu`,
-`bf_core`, `ms_pass`, `bf_control`, `axi_mgr`), and a second call took the other eight
-(`PNR_JOBS=3`, `PNR_CORES=3`, 280 s). In it `job_engine` missed: its min-sum command took
-`PP_CTRL` straight from the register unit, a path through the unit 57 ps over its port
-budget. The command register now holds those 11 bits again, and the third call, on
-`job_engine` alone, missed setup by 3.0 ps at WC on `rd_beat_ready_o`, a path the post-processor did
-not touch, which met with +3.2 ps at the last release. After two layouts of the unit it
-stays a known issue. Between the calls only `dgn_ms_pp` and `dgn_job_dispatch` changed:
-the first with the same logic written as a generate loop, the second as above. The table
-comes from `scripts/pnr_table.py` over the thirteen units' reports:
+The thirteen units were laid out by four calls of `make pnr`, each on a tree whose RTL of
+that unit equals the final RTL, which `make pnr-equiv` proves:
+
+- ten units (`ms_cnu`, `bf_core`, `ms_pass`, `bf_flip_plane`, `ms_seq`, `ms_shell`,
+  `code_table`, `encoder`, `result_writer` and a `bf_control` since replaced) in one call
+  on commit c2884d9 (`PNR_JOBS=2`, `PNR_CORES=2`, 2,872 s), and `axi_mgr` alone on the
+  same commit;
+- `regs` on commit d3dcf2a, after `VERSION` named the release;
+- `job_engine` on commit 22856e9, after the ring fetch took the second beat of an entry
+  only while a check stage is empty, so that `rd_beat_ready_o`, which had missed setup by
+  3.0 ps at WC in two layouts, leaves from flops and meets with +460.3 ps;
+- `bf_control` on commit d5f3672, after the loader lookahead took in a decode's last pass.
+
+Every unit meets every criterion. The table comes from `scripts/pnr_table.py` over the
+reports of those calls, while other jobs shared the machine:
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ms_cnu | 479,019 | 16 | 131,760 | 71,462 | 54 | 214.6 | 0.0 | 21.9 | 703.4 | 39.9 | 643/370 | 166-655 | 0 | 0 | 0 | 1154 | met |
-| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 1378 | met |
-| ms_pass | 88,323 | 67 | 44,512 | 22,141 | 50 | 43.9 | 0.0 | 12.8 | 258.6 | 21.5 | 490/258 | 124-514 | 0 | 0 | 0 | 321 | met |
-| bf_control | 57,813 | 8 | 19,282 | 10,474 | 54 | 52.1 | 0.0 | 11.5 | 155.5 | 41.7 | 335/177 | 85-347 | 0 | 0 | 0 | 121 | met |
-| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 254 | met |
-| axi_mgr | 102,754 | 0 | 26,437 | 14,508 | 55 | 168.1 | 0.0 | 10.0 | 309.3 | 61.5 | 244/129 | 127-251 | 0 | 0 | 0 | 195 | met |
-| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 83 | met |
-| ms_shell | 48,450 | 0 | 9,723 | 5,504 | 57 | 46.8 | 0.0 | 6.6 | 152.4 | 46.8 | 139/75 | 73-144 | 0 | 0 | 0 | 94 | met |
-| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 107 | met |
-| encoder | 52,977 | 0 | 13,069 | 7,031 | 54 | 57.2 | 0.0 | 13.1 | 157.6 | 63.7 | 194/106 | 102-199 | 0 | 0 | 0 | 105 | met |
-| job_engine | 27,122 | 16 | 9,622 | 5,274 | 55 | -3.0 | -3.0 | 9.4 | 125.9 | 48.8 | 269/138 | 64-278 | 0 | 0 | 0 | 123 | miss |
-| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 46 | met |
-| regs | 3,276 | 0 | 624 | 421 | 68 | 247.7 | 0.0 | 9.8 | 356.6 | 48.3 | 83/42 | 41-84 | 0 | 0 | 0 | 33 | met |
+| ms_cnu | 479,019 | 16 | 131,760 | 71,462 | 54 | 214.6 | 0.0 | 21.9 | 703.4 | 39.9 | 643/370 | 166-655 | 0 | 0 | 0 | 1007 | met |
+| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 1535 | met |
+| ms_pass | 86,019 | 67 | 44,500 | 21,960 | 49 | 33.5 | 0.0 | 8.9 | 263.9 | 18.8 | 522/280 | 136-532 | 0 | 0 | 0 | 573 | met |
+| bf_control | 57,716 | 8 | 19,282 | 10,475 | 54 | 47.8 | 0.0 | 13.5 | 153.3 | 54.4 | 342/179 | 85-347 | 0 | 0 | 0 | 99 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 936 | met |
+| axi_mgr | 102,754 | 0 | 26,437 | 14,508 | 55 | 168.1 | 0.0 | 10.0 | 309.3 | 61.5 | 244/129 | 127-251 | 0 | 0 | 0 | 143 | met |
+| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 277 | met |
+| ms_shell | 48,450 | 0 | 9,723 | 5,504 | 57 | 46.8 | 0.0 | 6.6 | 152.4 | 46.8 | 139/75 | 73-144 | 0 | 0 | 0 | 331 | met |
+| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 311 | met |
+| encoder | 52,977 | 0 | 13,069 | 7,031 | 54 | 57.2 | 0.0 | 13.1 | 157.6 | 63.7 | 194/106 | 102-199 | 0 | 0 | 0 | 326 | met |
+| job_engine | 27,277 | 16 | 9,622 | 5,267 | 55 | 17.4 | 0.0 | 12.3 | 133.8 | 58.5 | 275/143 | 70-283 | 0 | 0 | 0 | 66 | met |
+| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 125 | met |
+| regs | 3,271 | 0 | 625 | 420 | 67 | 247.8 | 0.0 | 9.9 | 358.7 | 51.2 | 84/43 | 41-84 | 0 | 0 | 0 | 83 | met |
 
-Total: 1,607,694 cells, 235,020 um2 of cells and macros. Times are synthesis and layout
-of each unit while a CI run shared the machine.
+Total: 1,605,443 cells and 234,832 um2 of cells and macros. Times are synthesis and layout
+of each unit, 5,812 s together.
 
 The earlier layouts below are kept for reference.
 
@@ -1069,60 +1076,35 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 10 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 8 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 8 jobs checked against the model (7 `OK`, 1 `ESTIMATED`), 12,835 cycles | 147 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 8 jobs, 12,202 cycles | 69 s |
+| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 2 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 3 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 9 jobs checked against the model (8 `OK`, one of them the post-processed rescue of `w16`, and 1 `ESTIMATED`), 15,130 cycles | 75 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 9 jobs as on seed 1, 14,502 cycles | 58 s |
 
-These figures come from a run on the netlist of the current RTL by `make synth`, on the
-8-core machine while a CI run and the layout shared it. They were measured before the
-mix took its post-processed rescue, which has not yet run on the netlist. At RTL the rescue
-adds about 2,400 cycles to the mix on seed 1 (`make sim-top_gate_mix`).
+These figures come from a run on the netlist of the final RTL by `make synth`, on the
+8-core machine while the equivalence checks shared it.
 
-The thirteen units laid out on the current RTL (*Layout*, *Results*) were proved by one
-call of `make pnr-equiv` over a status file that names each unit's last layout, on three
-threads, and the checker found the planted change in a copy of `regs`. The routed
-`ms_pass` came from the text of `dgn_ms_pp` before its mask was written as a generate
-loop, and it was proved against the current text.
+The thirteen units of *Layout*, *Results* were proved against the final RTL by one call of
+`make pnr-equiv` on three threads, over a status file that names each unit's layout, and
+the checker found the planted change in a copy of `regs`. Times are those of
+`build/pnr-equiv/summary.txt`.
 
-| Unit | Top | Result | Proof time |
+| Unit | Top | Result | Time |
 |---|---|---|---|
-| ms_cnu | `dgn_ms_cnu` | proved | 304 s |
-| bf_core | `dgn_bf_core` | proved (reference findings: x) | 275 s |
-| ms_pass | `dgn_ms_pass` | proved | 30 s |
-| bf_control | `dgn_bf_control` | proved (reference findings: x) | 22 s |
-| axi_mgr | `dgn_axi_mgr` | proved | 28 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | proved | 64 s |
-| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 26 s |
-| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 26 s |
-| code_table | `dgn_code_table` | proved | 22 s |
-| job_engine | `dgn_job_engine` | proved | 11 s |
-| encoder | `dgn_encoder` | proved (reference findings: x) | 41 s |
-| result_writer | `dgn_result_writer` | proved (reference findings: x) | 17 s |
+| ms_cnu | `dgn_ms_cnu` | proved | 141 s |
+| bf_core | `dgn_bf_core` | proved (reference findings: x) | 142 s |
+| ms_pass | `dgn_ms_pass` | proved | 16 s |
+| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 13 s |
+| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 16 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | proved | 46 s |
+| code_table | `dgn_code_table` | proved | 12 s |
+| encoder | `dgn_encoder` | proved (reference findings: x) | 27 s |
+| result_writer | `dgn_result_writer` | proved (reference findings: x) | 10 s |
+| axi_mgr | `dgn_axi_mgr` | proved | 23 s |
 | regs | `dgn_regs` | proved | 2 s |
-| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 9 s |
-
-Equivalence of the routed units of the earlier call of all thirteen (`make pnr-equiv` over
-the status file of that call of `make pnr`). All thirteen units were proved in one call of `make
-pnr-equiv` on three threads, and the checker found the planted change in the copy of
-`regs`. Cells are those of the routed unit, and proof time is the checker's alone.
-
-| Unit | Top | Routed cells (macros) | Result | Proof time |
-|---|---|---|---|---|
-| ms_cnu | `dgn_ms_cnu` | 479,019 (16) | proved | 124 s |
-| ms_pass | `dgn_ms_pass` | 79,511 (67) | proved | 16 s |
-| bf_core | `dgn_bf_core` | 404,448 | proved (reference findings: x) | 127 s |
-| bf_control | `dgn_bf_control` | 57,813 (8) | proved (reference findings: x) | 21 s |
-| axi_mgr | `dgn_axi_mgr` | 101,134 | proved | 33 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | 219,755 | proved | 39 s |
-| ms_seq | `dgn_layer_seq` | 52,913 | proved (reference findings: x) | 19 s |
-| ms_shell | `dgn_ms_shell` | 48,822 | proved (reference findings: x) | 18 s |
-| code_table | `dgn_code_table` | 54,129 (16) | proved | 11 s |
-| encoder | `dgn_encoder` | 52,690 | proved (reference findings: x) | 15 s |
-| job_engine | `dgn_job_engine` | 27,162 (16) | proved | 5 s |
-| result_writer | `dgn_result_writer` | 16,467 | proved (reference findings: x) | 6 s |
-| regs | `dgn_regs` | 3,132 | proved | 1 s |
-| planted change in a copy of regs | `dgn_regs` | | caught, exit 1 | 4 s |
+| bf_control | `dgn_bf_control` | proved (reference findings: x) | 15 s |
+| job_engine | `dgn_job_engine` | proved | 8 s |
+| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 5 s |
 
 The references of `dgn_bf_core`, `dgn_bf_control`, `dgn_layer_seq`, `dgn_ms_shell`,
 `dgn_encoder` and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such
@@ -1169,16 +1151,6 @@ Features not built yet, weaknesses and open checks:
 - The frame of `test_pp_bound` runs all 63 iterations of its re-decode only because it
   sets `MS_OFFSET` to 15, which zeroes every message. With the working offset no such frame
   was found in 4,000 seeds at rate 0.867.
-- The loader lookahead of `bf_control` now also covers the last pass of a decode, with
-  one flop more. `make synth` ran on it, but the layout, equivalence and the gate-level
-  runs did not, so their figures (the layout of `bf_control`, `make pnr-equiv`, `make
-  gate-sim`) are of the RTL before it. A new layout of `bf_control` is needed before `make
-  pnr-equiv` can pass on the current RTL.
-- `job_engine` misses setup by 3.0 ps at WC in its second layout on the current RTL, on
-  its output `rd_beat_ready_o`, a path that met with +3.2 ps at the last release. The
-  other twelve units meet every criterion, so the tree is not a release (*Layout*,
-  *Results*). The thirteen layouts came from three calls of `make pnr`, because the first
-  ran out of disk and `job_engine` needed a change between the calls.
 - The layout is checked unit by unit. The rules for assembling the units (the clock at
   every unit's reference register within 50 ps at WC and at BC, wires between units
   within 200 ps, and the block's own ports counted from the references) are not checked
@@ -1189,14 +1161,20 @@ Features not built yet, weaknesses and open checks:
   The budget of the memory word was split for it.
 - `ms_cnu` (479,019 routed cells) and `bf_core` (404,448) stay above the size we aim at
   for one layout. A split into lane slices is not done for either.
-- The worst slack of `make synth` before placement moves with the nets of high fanout that
-  synthesis leaves unbuffered for the layout. It is +14.5 ps now, into the read-region
-  register of the APP memory. Into a flip register of the flipping core it was +90.2 and
-  +123.9 ps in two runs on the RTL before the last-pass lookahead of the loader, and +16.1
-  ps on the RTL before XOR jobs. It was +147.8 ps on the RTL before the flipping core's new
-  weight count, and -111.1 ps in the job engine on the RTL before the flipping core kept
-  its set register copy apart. The synthesis estimate of the layout, which counts those buffers, meets the
-  clock with 278 ps to spare.
+- The worst slack of `make synth` before placement misses its aim of 0 or more: it is
+  -34.7 ps on the final RTL, the same in two runs on 3 and on 8 threads, from the intake's
+  last-column register (`last_info_q`) in the min-sum shell to the read-region register
+  of the APP memory, through a gate that drives 40 loads unbuffered (1,371 ps on that one
+  gate). The figure moves with the nets of high fanout that synthesis leaves for the
+  layout: it was +14.5 ps on the same path on the RTL before the ring fetch's change, and
+  +16.1 ps on the RTL before XOR jobs. The synthesis estimate of the layout, which counts
+  those buffers, meets the clock with 298 ps to spare, and the path crosses from `ms_shell` to `ms_pass`, both of which meet their port
+  budgets and every criterion of the layout. Splitting the read-region decode so that no
+  gate drives all the macros is not done.
+- `syn/pnr/unit.sdc` still budgets the `rd_beat_ready_o` output of `job_engine` as a
+  feedthrough (valid by 950 ps), although it now leaves from flops at 757 ps. The budget is
+  looser than the unit needs and was kept so that `job_engine` and `axi_mgr` were laid out
+  under the constraints that `make pnr-budget` checked.
 - The fast path keeps its cycles beside min-sum jobs only as far as the AXI arbitration
   foresees its needs. A min-sum burst issued just before the fast path needs a channel
   again can still delay it, by at most two min-sum read bursts or one write burst: after a
@@ -1295,14 +1273,9 @@ Features not built yet, weaknesses and open checks:
 - The XOR fetch checks are proved assuming no read error on the entry's beats
   (`make formal-sq_fetch`). The list sequencing and beat routing of the min-sum engine, and
   its per-entry list check, are checked in simulation only.
-- The last coverage run before the stop (`make coverage` within `.ci/run`) missed three
-  testbench cover points: a post-processed wrong codeword, for which no frame exists (the
-  point is removed); an aborted post-processing job, whose completion carries PP = 0 by the
-  specification, so the point now keys on the descriptor's PP flag; and a min-sum read
-  granted by the wait bound, which the testbench inferred from the XOR job's bus gaps
-  alone, where Verilator's timing left no gap of `MS_WAIT` although the read channel's own
-  wait grant fired 13 times in the top-level runs (the point now reads that grant). The
-  changed points were checked in the simulator only before the stop.
+- Mutant M37 (the min-sum view's MB) is killed only by the view's own assertion
+  `MbSupported_A` right after reset. No check of the min-sum unit test sees it in any of
+  its cases (`dv/mutants/README.rst`).
 - The proof of the min-sum response cuts out the sequencer and the datapath, so the list
   pass, the re-read, the erase pass and the post-processor's release bound are checked by
   the min-sum unit test and the top-level tests only (`formal/README.rst`).
