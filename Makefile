@@ -281,7 +281,7 @@ $(BUILD)/model/ms_sweep: $(MODEL_DIR)/ms_sweep.c $(MS_SRC) $(wildcard $(MODEL_DI
 	@mkdir -p $(dir $@)
 	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_sweep.c $(MS_SRC) -lm
 
-PP_SRC := $(MODEL_DIR)/pp_track.c $(MODEL_DIR)/pp_cases.c $(MS_SRC)
+PP_SRC := $(MODEL_DIR)/pp_track.c $(MODEL_DIR)/pp_cases.c $(MODEL_DIR)/workers.c $(MS_SRC)
 PP_CASES := dv/tests/cases/pp_frames.txt
 
 $(BUILD)/model/pp_track: $(PP_SRC) $(wildcard $(MODEL_DIR)/*.h)
@@ -321,7 +321,7 @@ pp-cases: $(BUILD)/model/pp_track
 # reset caps (outside CI, two workers). PP_FLOOR_FRAMES gives the frames of the five phases:
 # failures collected at raw BER 0.004 and at sigma 0.48, chain frames, frames of the
 # collected sets, and chain frames at the last cap at which the chain still stalls.
-PP_FLOOR_SRC := $(MODEL_DIR)/pp_floor.c $(MODEL_DIR)/pp_cases.c $(MS_SRC)
+PP_FLOOR_SRC := $(MODEL_DIR)/pp_floor.c $(MODEL_DIR)/pp_cases.c $(MODEL_DIR)/workers.c $(MS_SRC)
 PP_FLOOR_FRAMES ?= 6000 3000 4000 8000 4000
 
 $(BUILD)/model/pp_floor: $(PP_FLOOR_SRC) $(wildcard $(MODEL_DIR)/*.h)

@@ -5,15 +5,14 @@
 #include <stdlib.h>
 #include <string.h>
 #include <sys/mman.h>
-#include <sys/wait.h>
 #include <time.h>
-#include <unistd.h>
 
 #include "dgn_bp.h"
 #include "dgn_channel.h"
 #include "dgn_model.h"
 #include "dgn_ms_model.h"
 #include "pp_cases.h"
+#include "workers.h"
 
 #define MB 16 /* rate 0.890 */
 #define SECTOR 4096
@@ -52,38 +51,6 @@ static double seconds_since(const struct timespec *start) {
   return (double)(now.tv_sec - start->tv_sec) + 1e-9 * (double)(now.tv_nsec - start->tv_nsec);
 }
 
-static void *shared(size_t bytes) {
-  void *p = mmap(NULL, bytes, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
-  if (p == MAP_FAILED) {
-    perror("mmap");
-    exit(2);
-  }
-  memset(p, 0, bytes);
-  return p;
-}
-
-static void fork_workers(void (*body)(int, void *), void *arg) {
-  fflush(stdout);
-  fflush(stderr);
-  for (int id = 0; id < workers; id++) {
-    pid_t pid = fork();
-    if (pid < 0) {
-      perror("fork");
-      exit(2);
-    }
-    if (pid == 0) {
-      body(id, arg);
-      _exit(0);
-    }
-  }
-  for (int id = 0; id < workers; id++) {
-    int status;
-    if (wait(&status) < 0 || !WIFEXITED(status) || WEXITSTATUS(status) != 0) {
-      fprintf(stderr, "a worker failed\n");
-      exit(2);
-    }
-  }
-}
 
 /* CHANNEL */
 typedef struct {
@@ -417,8 +384,8 @@ static void collect(void) {
     long frames = 0, failures = 0, judged[COUNTS] = {0};
     int kept = 0;
     runs[k].first = k ? collect_hard : 0;
-    pools = shared(sizeof(pool_t) * WORKERS_MAX);
-    fork_workers(collect_worker, &runs[k]);
+    pools = shared_zeroed(sizeof(pool_t) * WORKERS_MAX);
+    fork_workers(workers, collect_worker, &runs[k]);
     for (int id = 0; id < workers; id++) {
       frames += pools[id].frames;
       failures += pools[id].failures;
@@ -530,8 +497,8 @@ static void measure(const input_t *in, int chain, int cap, long frames, uint64_t
 
   if (frames <= 0 || (!chain && chosen_count == 0)) return;
   clock_gettime(CLOCK_MONOTONIC, &start);
-  tallies = shared(sizeof(tally_t) * WORKERS_MAX);
-  fork_workers(measure_worker, &ms);
+  tallies = shared_zeroed(sizeof(tally_t) * WORKERS_MAX);
+  fork_workers(workers, measure_worker, &ms);
   memset(sum, 0, sizeof(sum));
   for (int id = 0; id < workers; id++)
     for (int s = 0; s <= PATTERNS; s++)

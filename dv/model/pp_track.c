@@ -5,14 +5,13 @@
 #include <stdlib.h>
 #include <string.h>
 #include <sys/mman.h>
-#include <sys/wait.h>
 #include <time.h>
-#include <unistd.h>
 
 #include "dgn_channel.h"
 #include "dgn_model.h"
 #include "dgn_ms_model.h"
 #include "pp_cases.h"
+#include "workers.h"
 
 #define MB 16 /* rate 0.890 */
 #define SECTOR 4096
@@ -114,39 +113,6 @@ typedef struct {
 static tally_t *tallies;
 static int workers = WORKERS_MAX;
 
-static void *shared(size_t bytes) {
-  void *p = mmap(NULL, bytes, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
-  if (p == MAP_FAILED) {
-    perror("mmap");
-    exit(2);
-  }
-  memset(p, 0, bytes);
-  return p;
-}
-
-/* Runs body(id) in each worker and waits for them all */
-static void fork_workers(void (*body)(int, void *), void *arg) {
-  fflush(stdout);
-  fflush(stderr);
-  for (int id = 0; id < workers; id++) {
-    pid_t pid = fork();
-    if (pid < 0) {
-      perror("fork");
-      exit(2);
-    }
-    if (pid == 0) {
-      body(id, arg);
-      _exit(0);
-    }
-  }
-  for (int id = 0; id < workers; id++) {
-    int status;
-    if (wait(&status) < 0 || !WIFEXITED(status) || WEXITSTATUS(status) != 0) {
-      fprintf(stderr, "a worker failed\n");
-      exit(2);
-    }
-  }
-}
 
 static double seconds_since(const struct timespec *start) {
   struct timespec now;
@@ -220,11 +186,11 @@ static void track_point(const point_t *pt, long round_frames, long frames_max) {
   clock_gettime(CLOCK_MONOTONIC, &start);
   memset(&sum, 0, sizeof(sum));
   memset(counts, 0, sizeof(counts));
-  tallies = shared(sizeof(tally_t) * WORKERS_MAX);
+  tallies = shared_zeroed(sizeof(tally_t) * WORKERS_MAX);
 
   /* whole rounds until enough small-weight failures, so the frame count follows the seed */
   while (sum.records < WANTED && round.first < frames_max) {
-    fork_workers(track_worker, &round);
+    fork_workers(workers, track_worker, &round);
     round.first += round.count;
     memset(&sum, 0, sizeof(sum));
     for (int id = 0; id < workers; id++) {
@@ -459,7 +425,7 @@ static void search_worker(int id, void *arg) {
 
 static int write_cases(const char *path) {
   struct timespec start;
-  long *best = shared(sizeof(long));
+  long *best = shared_zeroed(sizeof(long));
   FILE *file = fopen(path, "w");
   int missing = 0;
 
@@ -476,7 +442,7 @@ static int write_cases(const char *path) {
     char line[512];
 
     *best = cs->bound;
-    fork_workers(search_worker, &sr);
+    fork_workers(workers, search_worker, &sr);
     if (*best >= cs->bound) {
       fprintf(file, "# %s: no frame within %ld seeds\n", cs->name, cs->bound);
       printf("%-18s none within %ld seeds%s\n", cs->name, cs->bound, cs->required ? " (required)" : "");
@@ -545,8 +511,8 @@ static void scan(int stage, double from, double to, int points, int cap, long fr
     else
       pt.sigma = x;
     round = (round_t){pt, 0, frames};
-    tallies = shared(sizeof(tally_t) * WORKERS_MAX);
-    fork_workers(track_worker, &round);
+    tallies = shared_zeroed(sizeof(tally_t) * WORKERS_MAX);
+    fork_workers(workers, track_worker, &round);
     for (int id = 0; id < workers; id++) {
       n += tallies[id].frames;
       failures += tallies[id].failures;
