@@ -86,7 +86,7 @@ codeword are not built. Releases 1.1 and 1.2 read `0x0001_0000`, before `VERSION
 the release.
 
 Every check below ran on the RTL of this release. `.ci/run` ran on a clean clone of
-commit 6d6b4e3, and the later commits change only the documents. Each unit's layout came
+commit b60f93b, and the later commits change only the documents. Each unit's layout came
 from the commit named in *Layout*, *Results*, and `make pnr-equiv` proves every routed
 unit equal to the final RTL. `make synth`, `make gate-sim`, `make pnr-budget`
 and `make pnr-wiring` ran on the final RTL.
@@ -130,8 +130,9 @@ and `make coverage` runs the same tests and seeds in Verilator, which measures l
 branch coverage of the RTL and its cover points.
 
 CI runs `.ci/run`. On a clean clone of the current tree with an empty home folder it took
-39 min (2,321 s) from start to end on the 8-core machine, `make mutants` included, while
-the equivalence checks and two syntheses of the block shared it. Each mutant row of the
+37 min (2,235 s) from start to end on an otherwise idle 8-core machine, `make mutants`
+included, against 65 min before the changes below. Most of what remains goes to the
+Verilator coverage runs of the top-level tests. Each mutant row of the
 min-sum engine runs the cases of the unit test named in its `args` column, not the whole
 test (`dv/mutants/README.rst`), and each seed of a simulator test is a target of its own,
 so the two seeds of the min-sum unit test run side by side. The tools behind each step,
