@@ -114,12 +114,6 @@ static tally_t *tallies;
 static int workers = WORKERS_MAX;
 
 
-static double seconds_since(const struct timespec *start) {
-  struct timespec now;
-  clock_gettime(CLOCK_MONOTONIC, &now);
-  return (double)(now.tv_sec - start->tv_sec) + 1e-9 * (double)(now.tv_nsec - start->tv_nsec);
-}
-
 /* TRACKING */
 typedef struct {
   point_t point;

@@ -1,3 +1,5 @@
+#define _POSIX_C_SOURCE 200809L
+
 #include "workers.h"
 
 #include <stdio.h>
@@ -38,4 +40,10 @@ void fork_workers(int count, void (*body)(int, void *), void *arg) {
       exit(2);
     }
   }
+}
+
+double seconds_since(const struct timespec *start) {
+  struct timespec now;
+  clock_gettime(CLOCK_MONOTONIC, &now);
+  return (double)(now.tv_sec - start->tv_sec) + 1e-9 * (double)(now.tv_nsec - start->tv_nsec);
 }
