@@ -232,6 +232,7 @@ MODEL_FRAMES ?= 40
 BP_AGREE_FRAMES ?= 40
 
 .PHONY: model-tests test-model test-bp test-reg-header bp-table test-ms-model ms-sweep soft-target \
+  ms-trace ms-candidates \
   est-track est-track-full test-xor-model pp-track pp-cases pp-floor
 
 model-tests: test-model test-bp test-ms-model test-reg-header est-track test-xor-model
@@ -277,9 +278,9 @@ $(BUILD)/model/ms_selftest: $(MODEL_DIR)/ms_selftest.c $(MS_SRC) $(wildcard $(MO
 	@mkdir -p $(dir $@)
 	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_selftest.c $(MS_SRC) -lm
 
-$(BUILD)/model/ms_sweep: $(MODEL_DIR)/ms_sweep.c $(MS_SRC) $(wildcard $(MODEL_DIR)/*.h)
+$(BUILD)/model/ms_sweep: $(MODEL_DIR)/ms_sweep.c $(MODEL_DIR)/workers.c $(MS_SRC) $(wildcard $(MODEL_DIR)/*.h)
 	@mkdir -p $(dir $@)
-	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_sweep.c $(MS_SRC) -lm
+	$(CC) $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/ms_sweep.c $(MODEL_DIR)/workers.c $(MS_SRC) -lm
 
 PP_SRC := $(MODEL_DIR)/pp_track.c $(MODEL_DIR)/pp_cases.c $(MODEL_DIR)/workers.c $(MS_SRC)
 PP_CASES := dv/tests/cases/pp_frames.txt
@@ -323,13 +324,30 @@ pp-cases: $(BUILD)/model/pp_track
 # collected sets, and chain frames at the last cap at which the chain still stalls.
 PP_FLOOR_SRC := $(MODEL_DIR)/pp_floor.c $(MODEL_DIR)/pp_cases.c $(MODEL_DIR)/workers.c $(MS_SRC)
 PP_FLOOR_FRAMES ?= 6000 3000 4000 8000 4000
+PP_FLOOR_WORKERS ?= 2
+MS_RULE ?=
 
 $(BUILD)/model/pp_floor: $(PP_FLOOR_SRC) $(wildcard $(MODEL_DIR)/*.h)
 	@mkdir -p $(dir $@)
 	$(CC) $(MODEL_CFLAGS) -o $@ $(PP_FLOOR_SRC) -lm
 
+# Saturation trace: the parity chain alone, iteration by iteration, under each candidate rule
+# (MS_RULE for one), with MS_TRACE_WATCH="COLUMN BIT" printing every update of one bit
+MS_TRACE_LANE ?= 0
+MS_TRACE_CAP ?= 30
+MS_TRACE_WATCH ?=
+
+ms-trace: $(BUILD)/model/pp_floor
+	$< trace $(MS_TRACE_LANE) $(MS_TRACE_CAP) $(if $(MS_RULE),$(MS_RULE),all) $(MS_TRACE_WATCH)
+
+# The soft-path target and the gain and offset window of each candidate rule
+MS_CANDIDATES ?= clip wide hold limit15 limit13 limit11 limit9
+
+ms-candidates: $(BUILD)/model/ms_sweep
+	$< candidates 3000 $(MS_SWEEP_FRAMES) $(MS_CANDIDATES)
+
 pp-floor: $(BUILD)/model/pp_floor
-	PP_WORKERS=2 PP_FLOOR_FRAMES="$(PP_FLOOR_FRAMES)" $<
+	PP_WORKERS=$(PP_FLOOR_WORKERS) PP_FLOOR_RULE=$(MS_RULE) PP_FLOOR_FRAMES="$(PP_FLOOR_FRAMES)" $<
 
 # Read-threshold estimate on a channel whose levels drifted, against the exact best threshold.
 # CI runs a few frames a point; est-track-full runs the figures of the README.

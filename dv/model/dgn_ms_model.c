@@ -1,6 +1,7 @@
 #include "dgn_ms_model.h"
 
 #include <math.h>
+#include <stdio.h>
 #include <string.h>
 
 #define ROWS_MAX DGN_MB_MAX
@@ -40,6 +41,27 @@ void dgn_ms_params_init(dgn_ms_params_t *par, int app_bits, double scale, int li
 
 void dgn_ms_params_spec(dgn_ms_params_t *par) {
   dgn_ms_params_init(par, DGN_MS_APP_BITS, DGN_MS_SCALE, 0);
+}
+
+void dgn_ms_params_limit(dgn_ms_params_t *par, int limit) {
+  for (int i = 0; i < DGN_MS_CODES; i++) par->dequant[i] = clip_max(par->dequant[i], limit);
+}
+
+int dgn_ms_params_candidate(dgn_ms_params_t *par, const char *name) {
+  int limit;
+  dgn_ms_params_spec(par);
+  if (strcmp(name, "clip") == 0) {
+    par->sat_rule = DGN_MS_SAT_CLIP;
+  } else if (strcmp(name, "wide") == 0) {
+    par->sat_rule = DGN_MS_SAT_WIDE;
+  } else if (strcmp(name, "hold") == 0) {
+    par->sat_rule = DGN_MS_SAT_HOLD;
+  } else if (sscanf(name, "limit%d", &limit) == 1 && limit > 0) {
+    dgn_ms_params_limit(par, limit);
+  } else {
+    return -1;
+  }
+  return 0;
 }
 
 int dgn_ms_code(const dgn_ms_params_t *par, int magnitude) {
@@ -155,6 +177,7 @@ typedef struct {
 
 static state_t st;
 static long last_ties;
+static int trace_info_bits, trace_parity_bits;
 
 /* unsatisfied checks of the latest check pass, and of the last decode's stage */
 static int pass_count, pass_row[DGN_MS_PP_LIST_MAX], pass_bit[DGN_MS_PP_LIST_MAX];
@@ -173,20 +196,40 @@ static int message_magnitude(int r, int k, int i) {
   return magnitude < 0 ? 0 : magnitude;
 }
 
-/* sat(Q[c] + R_w) in the writer's rotation, with the writer's edge sign read from Q */
-static void column_posterior(int c, int8_t *out) {
-  int r = st.writer[c], k = st.writer_pos[c], max = st.par->app_max;
+/* Signed message of column c's last writer at lane i, with the writer's edge sign read from Q */
+static int writer_message(int c, int i) {
+  int r = st.writer[c], magnitude;
+  if (r < 0) return 0;
+  magnitude = message_magnitude(r, st.writer_pos[c], i);
+  return st.sign[r][i] ^ (st.q[c][i] < 0) ? -magnitude : magnitude;
+}
 
-  if (r < 0) {
-    memcpy(out, st.q[c], DGN_Z);
-    return;
-  }
-  for (int i = 0; i < DGN_Z; i++) {
-    int q = st.q[c][i];
-    int magnitude = message_magnitude(r, k, i);
-    int negative = st.sign[r][i] ^ (q < 0);
-    out[i] = (int8_t)sat(q + (negative ? -magnitude : magnitude), max);
-  }
+/* Q[c] + R_w in the writer's rotation, saturated at the APP limit, or one bit wider under
+   DGN_MS_SAT_WIDE */
+static void column_posterior(int c, int8_t *out) {
+  int max = st.par->sat_rule == DGN_MS_SAT_WIDE ? 2 * st.par->app_max + 1 : st.par->app_max;
+  for (int i = 0; i < DGN_Z; i++) out[i] = (int8_t)sat(st.q[c][i] + writer_message(c, i), max);
+}
+
+/* TRACE */
+static struct {
+  FILE *out;
+  const uint8_t *sent;
+  int shadow[DGN_NB_MAX][DGN_Z]; /* Q without saturation, in the rotation of st.q */
+  int iteration;
+  long posterior_clips, q_clips, turns, turns_total;
+  int first_iteration, first_row, first_col, first_lane, first_real, first_shadow;
+  int watch_col, watch_lane;
+} trace = {.watch_col = -1};
+
+void dgn_ms_trace_watch(int col, int lane) {
+  trace.watch_col = col;
+  trace.watch_lane = lane;
+}
+
+void dgn_ms_trace(void *out, const uint8_t *sent) {
+  trace.out = (FILE *)out;
+  trace.sent = sent;
 }
 
 static void shuffle(int *list, int n) {
@@ -202,6 +245,7 @@ static void shuffle(int *list, int n) {
 static int row_update(int r) {
   static dgn_ms_fold_t fold[DGN_Z];
   int8_t posterior[DGN_Z];
+  static int shadow_post[DGN_Z], q_before[DGN_Z], w_before[DGN_Z];
   uint8_t check[DGN_Z];
   int order[ROW_EDGES_MAX];
   int n = st.view.row_edges[r], max = st.par->app_max, any = 0;
@@ -217,6 +261,15 @@ static int row_update(int r) {
     int d = (s - st.writer_shift[c]) & MASK;
 
     column_posterior(c, posterior);
+    if (trace.out) {
+      for (int i = 0; i < DGN_Z; i++) {
+        int w = writer_message(c, i);
+        shadow_post[i] = trace.shadow[c][i] + w;
+        q_before[i] = st.q[c][i];
+        w_before[i] = w;
+        trace.posterior_clips += sat(st.q[c][i] + w, max) != st.q[c][i] + w;
+      }
+    }
     for (int i = 0; i < DGN_Z; i++) {
       int l = posterior[(i + d) & MASK];
       int old = 0, updated, negative;
@@ -225,7 +278,30 @@ static int row_update(int r) {
         old = message_magnitude(r, k, i);
         if (st.sign[r][i] ^ st.edge_sign[r][k][i]) old = -old;
       }
-      updated = sat(l - old, max);
+      if (st.par->sat_rule == DGN_MS_SAT_HOLD && (l >= max || l <= -max))
+        updated = l;
+      else
+        updated = sat(l - old, max);
+      if (trace.out) {
+        int exact = shadow_post[(i + d) & MASK] - old;
+        trace.q_clips += updated != l - old;
+        trace.shadow[c][i] = exact;
+        if (c == trace.watch_col && ((i + s) & MASK) == trace.watch_lane)
+          fprintf(trace.out, "  iteration %d row %2d: Q %4d + writer %4d = posterior %4d, old %4d, "
+                  "stored %4d; unsaturated %4d\n", trace.iteration, r, q_before[(i + d) & MASK],
+                  w_before[(i + d) & MASK], l, old, updated, exact);
+        if (updated != 0 && exact != 0 && (updated < 0) != (exact < 0)) {
+          if (trace.turns_total++ == 0) {
+            trace.first_iteration = trace.iteration;
+            trace.first_row = r;
+            trace.first_col = c;
+            trace.first_lane = (i + s) & MASK;
+            trace.first_real = updated;
+            trace.first_shadow = exact;
+          }
+          trace.turns++;
+        }
+      }
       negative = updated < 0;
       st.q[c][i] = (int8_t)updated;
       st.edge_sign[r][k][i] = (uint8_t)negative;
@@ -309,8 +385,39 @@ static void load_channel(const int8_t *channel, int info_bits, int parity_bits) 
         v = bit < parity_bits ? channel[info_bits + bit] : 0;
       }
       st.q[c][j] = (int8_t)v;
+      trace.shadow[c][j] = v;
     }
   }
+}
+
+/* Weight, wrong bits of the stored image and the counts of one iteration */
+static void trace_iteration(int t) {
+  int8_t posterior[DGN_Z];
+  int weight = check_pass(), wrong = 0, wrong_info = 0;
+
+  for (int c = 0; c < DGN_KB + st.view.mb; c++) {
+    if (!column_active(&st.view, c)) continue;
+    column_posterior(c, posterior);
+    for (int j = 0; j < DGN_Z; j++) {
+      int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
+      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j, index;
+      if (c < DGN_KB) {
+        if (bit >= trace_info_bits) continue;
+        index = bit;
+      } else {
+        if (bit >= trace_parity_bits) continue;
+        index = trace_info_bits + bit;
+      }
+      if (decision != ((trace.sent[index / 8] >> (index % 8)) & 1)) {
+        wrong++;
+        wrong_info += c < DGN_KB;
+      }
+    }
+  }
+  fprintf(trace.out, "iteration %2d: weight %5d, wrong bits %5d (%5d information), posterior clips %6ld, "
+          "Q clips %6ld, sign turns %5ld\n", t, weight, wrong, wrong_info, trace.posterior_clips,
+          trace.q_clips, trace.turns);
+  trace.posterior_clips = trace.q_clips = trace.turns = 0;
 }
 
 /* ITERATIONS */
@@ -324,11 +431,13 @@ static int iterate(int cap, int group_rows[DGN_GROUPS][ROWS_MAX / DGN_GROUPS], i
   if (cap < 1) cap = 1;
   for (t = 1; t <= cap; t++) {
     int unsatisfied = 0;
+    trace.iteration = t;
     for (int g = 0; g < DGN_GROUPS; g++) {
       int n = st.view.rows / DGN_GROUPS;
       if (st.par->order_seed) shuffle(group_rows[g], n);
       for (int k = 0; k < n; k++) unsatisfied |= row_update(group_rows[g][k]);
     }
+    if (trace.out) trace_iteration(t);
     if (unsatisfied && t < cap) continue;
     (*passes)++;
     *weight = check_pass();
@@ -420,6 +529,10 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
   memset(res, 0, sizeof(*res));
   res->edges = st.view.edges;
 
+  trace_info_bits = info_bits;
+  trace_parity_bits = parity_bits;
+  trace.turns_total = trace.posterior_clips = trace.q_clips = trace.turns = 0;
+
   /* stage */
   dgn_ms_channel(par, len, stage, nimg, images, llr, channel);
   load_channel(channel, info_bits, parity_bits);
@@ -485,6 +598,10 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
   res->iterations = t;
   res->synd_weight = converged ? 0 : weight;
   last_ties = st.ties;
+  if (trace.out && trace.turns_total)
+    fprintf(trace.out, "first sign turn: iteration %d, row %d, column %d, bit %d: Q %d where the "
+            "unsaturated value is %d; %ld turns in all\n", trace.first_iteration, trace.first_row,
+            trace.first_col, trace.first_lane, trace.first_real, trace.first_shadow, trace.turns_total);
 }
 
 void dgn_ms_decode_params(const dgn_ms_params_t *par, const dgn_code_t *code, int s, int m,

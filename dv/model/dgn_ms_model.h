@@ -54,13 +54,38 @@ typedef struct {
   int dequant[DGN_MS_CODES];             /* value of minima code i */
   int quant_edge[DGN_MS_CODES];          /* smallest magnitude of minima code i */
   uint64_t order_seed;                   /* 0: natural order, else shuffled rows and edges */
+  int sat_rule;                          /* DGN_MS_SAT_* */
 } dgn_ms_params_t;
+
+/* Saturation rules of a pass. CLIP saturates the posterior sat(Q + R_writer) and then
+   sat(posterior - R_old). WIDE keeps the posterior one bit wider, so only the stored Q
+   saturates. HOLD saturates as CLIP, but a posterior that reached the limit is stored as it
+   is, without the old message subtracted. */
+#define DGN_MS_SAT_CLIP 0
+#define DGN_MS_SAT_WIDE 1
+#define DGN_MS_SAT_HOLD 2
 
 /* Tables from the formulas of the specification, rounded half up and clipped at app_max */
 void dgn_ms_params_init(dgn_ms_params_t *par, int app_bits, double scale, int linear_minima);
 
 /* The specified instance */
 void dgn_ms_params_spec(dgn_ms_params_t *par);
+
+/* Dequantized minima limited to at most limit */
+void dgn_ms_params_limit(dgn_ms_params_t *par, int limit);
+
+/* The specified instance changed to a candidate of the saturation study: "clip", "wide",
+   "hold" or "limitN" (dequantized minima at most N). Returns 0, or -1 for another name. */
+int dgn_ms_params_candidate(dgn_ms_params_t *par, const char *name);
+
+/* TRACE */
+/* Per-iteration trace of the next decodes against the sent stored image, printed to out, or
+   off with out NULL. Beside the decoder it keeps every column's Q without saturation, built
+   from the same messages, and counts the updates whose sign differs from it. */
+void dgn_ms_trace(void *out, const uint8_t *sent);
+
+/* Every update of one bit (column, natural lane) printed by the trace, or none with col -1 */
+void dgn_ms_trace_watch(int col, int lane);
 
 /* Magnitude code: the largest i with quant_edge[i] <= magnitude */
 int dgn_ms_code(const dgn_ms_params_t *par, int magnitude);

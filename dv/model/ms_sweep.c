@@ -4,8 +4,6 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
-#include <sys/mman.h>
-#include <sys/wait.h>
 #include <time.h>
 #include <unistd.h>
 
@@ -13,6 +11,7 @@
 #include "dgn_channel.h"
 #include "dgn_model.h"
 #include "dgn_ms_model.h"
+#include "workers.h"
 
 #define SLOT 1
 #define SECTOR 4096
@@ -21,7 +20,7 @@
 #define CAP 30
 #define TARGET_FER 1e-2
 #define POINTS_MAX 16
-#define CONFIGS_MAX 64
+#define CONFIGS_MAX 160
 #define WORKERS_MAX 64
 #define RUN_MS 1
 #define RUN_BP 2
@@ -55,6 +54,20 @@ static void config_add(int app_bits, double scale, int linear, double gain, int 
   c->spec = spec;
   snprintf(c->name, sizeof(c->name), "APP %d, scale %.0f, %s, gain %.2f, offset %d",
            app_bits, scale, linear ? "linear" : "soft-bit", gain, offset);
+}
+
+/* The specified widths under a candidate rule of the saturation study */
+static void config_add_candidate(const char *rule, double gain, int offset) {
+  config_t *c = &configs[n_configs];
+  if (n_configs == CONFIGS_MAX || dgn_ms_params_candidate(&c->par, rule) != 0) {
+    fprintf(stderr, "candidate %s: unknown or too many configurations\n", rule);
+    exit(2);
+  }
+  n_configs++;
+  c->gain = gain;
+  c->offset = offset;
+  c->spec = 0;
+  snprintf(c->name, sizeof(c->name), "%s, gain %.2f, offset %d", rule, gain, offset);
 }
 
 /* FRAMES */
@@ -104,7 +117,17 @@ static int bp_frame(frame_t *f, const dgn_vt_t *vt, long *iterations) {
    of workers. Each worker adds into its own slice of a shared map. */
 static tally_t (*tallies)[POINTS_MAX][CONFIGS_MAX + 1];
 
-static void worker(int id, int workers, const double *sigma, const int *what, int points, int frames) {
+typedef struct {
+  int workers, points, frames;
+  const double *sigma;
+  const int *what;
+} run_t;
+
+static void worker(int id, void *arg) {
+  const run_t *r = arg;
+  const double *sigma = r->sigma;
+  const int *what = r->what;
+  int workers = r->workers, points = r->points, frames = r->frames;
   frame_t f;
   frame_init(&f);
   for (int p = 0; p < points; p++) {
@@ -127,37 +150,19 @@ static void worker(int id, int workers, const double *sigma, const int *what, in
       }
     }
   }
-  exit(0);
 }
 
 static void run(const double *sigma, const int *what, int points, int frames) {
   long cores = sysconf(_SC_NPROCESSORS_ONLN);
   int workers = cores < 1 ? 1 : cores > WORKERS_MAX ? WORKERS_MAX : (int)cores;
-  size_t bytes = sizeof(*tallies) * (size_t)workers;
+  const char *env = getenv("MS_WORKERS");
+  run_t r = {0, points, frames, sigma, what};
 
-  tallies = mmap(NULL, bytes, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
-  if (tallies == MAP_FAILED) {
-    perror("mmap");
-    exit(2);
-  }
-  memset(tallies, 0, bytes);
+  if (env && atoi(env) > 0 && atoi(env) < workers) workers = atoi(env);
+  r.workers = workers;
+  tallies = shared_zeroed(sizeof(*tallies) * (size_t)workers);
   printf("%d workers\n", workers);
-  fflush(stdout);
-  for (int id = 0; id < workers; id++) {
-    pid_t pid = fork();
-    if (pid < 0) {
-      perror("fork");
-      exit(2);
-    }
-    if (pid == 0) worker(id, workers, sigma, what, points, frames);
-  }
-  for (int id = 0; id < workers; id++) {
-    int status;
-    if (wait(&status) < 0 || !WIFEXITED(status) || WEXITSTATUS(status) != 0) {
-      fprintf(stderr, "a worker failed\n");
-      exit(2);
-    }
-  }
+  fork_workers(workers, worker, &r);
   for (int id = 1; id < workers; id++)
     for (int p = 0; p < points; p++)
       for (int c = 0; c <= n_configs; c++) {
@@ -270,7 +275,7 @@ static int target(int frames, int check) {
   const double *sigma = check ? quick : full;
   const int *what = check ? quick_what : full_what;
   int points = check ? 2 : (int)(sizeof(full) / sizeof(full[0]));
-  struct timespec start, end;
+  struct timespec start;
   double seconds, bp, ms;
   int failures = 0;
 
@@ -292,8 +297,7 @@ static int target(int frames, int check) {
     print_fer(&tallies[0][p][1]);
     printf("\n");
   }
-  clock_gettime(CLOCK_MONOTONIC, &end);
-  seconds = (double)(end.tv_sec - start.tv_sec) + 1e-9 * (double)(end.tv_nsec - start.tv_nsec);
+  seconds = seconds_since(&start);
 
   if (check) {
     /* both converge at low noise, and the min-sum curve does not lie below BP */
@@ -326,6 +330,64 @@ static int target(int frames, int check) {
   return 0;
 }
 
+/* SATURATION CANDIDATES */
+/* The soft-path target of each candidate at the points of target(), with BP beside them, then
+   its FER by channel gain and offset at the two points of the sweep's table */
+static int candidates(int frames, int window_frames, int n, char **names) {
+  const double full[] = {0.4700, 0.4725, 0.4750, 0.4775, 0.4800, 0.4850};
+  const double window[] = {0.450, 0.460, 0.470, 0.480, 0.490};
+  const double gains[] = {0.5, 1.0, 2.0, 4.0, 8.0};
+  int what[POINTS_MAX];
+  double bp;
+  struct timespec start;
+
+  clock_gettime(CLOCK_MONOTONIC, &start);
+  for (int k = 0; k < n; k++) config_add_candidate(names[k], DEFAULT_GAIN, DEFAULT_OFFSET);
+  printf("Saturation candidates, soft path: offset %d, channel at %g units per LLR, rate %.4f, "
+         "S = %d B, M = %d B, %d reads, cap %d, %d frames a point\n",
+         DEFAULT_OFFSET, DEFAULT_GAIN, rate(), SECTOR, META, READS, CAP, frames);
+  for (int p = 0; p < 6; p++) what[p] = RUN_MS | (p >= 4 ? RUN_BP : 0);
+  run(full, what, 6, frames);
+  print_table(full, 6, 1);
+  bp = crossing(full, 6, n_configs);
+  for (int k = 0; k < n; k++) {
+    double x = crossing(full, 6, k);
+    printf("candidate %-10s FER 1e-2 at ", names[k]);
+    print_crossing(x);
+    printf(" dB, BP ");
+    print_crossing(bp);
+    if (isnan(x) || isnan(bp))
+      printf(", gap not bracketed\n");
+    else
+      printf(", gap %.3f dB (target 0.25 dB: %s)\n", x - bp, x - bp <= 0.25 ? "met" : "missed");
+  }
+  printf("run time %.0f s\n", seconds_since(&start));
+
+  if (window_frames <= 0) return 0;
+  n_configs = 0;
+  for (int k = 0; k < n; k++)
+    for (int g = 0; g < 5; g++)
+      for (int offset = 0; offset <= 4; offset++) config_add_candidate(names[k], gains[g], offset);
+  printf("\nGain and offset window at %.3f dB and %.3f dB, %d frames a point\n",
+         dgn_vt_ebn0(window[0], rate()), dgn_vt_ebn0(window[2], rate()), window_frames);
+  for (int p = 0; p < 5; p++) what[p] = p == 0 || p == 2 ? RUN_MS : 0;
+  run(window, what, 5, window_frames);
+  for (int k = 0; k < n; k++) {
+    printf("\ncandidate %s: FER at the two points by gain (rows) and offset 0 to 4\n", names[k]);
+    for (int g = 0; g < 5; g++) {
+      printf("gain %4.1f", gains[g]);
+      for (int offset = 0; offset <= 4; offset++) {
+        const tally_t *a = &tallies[0][0][25 * k + 5 * g + offset];
+        const tally_t *b = &tallies[0][2][25 * k + 5 * g + offset];
+        printf("  %.3f, %.3f", (double)a->errors / a->frames, (double)b->errors / b->frames);
+      }
+      printf("\n");
+    }
+  }
+  printf("run time %.0f s\n", seconds_since(&start));
+  return 0;
+}
+
 int main(int argc, char **argv) {
   const char *mode = argc > 1 ? argv[1] : "sweep";
   int frames = argc > 2 ? atoi(argv[2]) : 0;
@@ -333,6 +395,9 @@ int main(int argc, char **argv) {
   if (strcmp(mode, "sweep") == 0) return sweep(frames > 0 ? frames : 300);
   if (strcmp(mode, "target") == 0) return target(frames > 0 ? frames : 3000, 0);
   if (strcmp(mode, "check") == 0) return target(frames > 0 ? frames : 4, 1);
-  fprintf(stderr, "usage: %s sweep|target|check [frames]\n", argv[0]);
+  if (strcmp(mode, "candidates") == 0 && argc > 4)
+    return candidates(frames > 0 ? frames : 3000, atoi(argv[3]), argc - 4, argv + 4);
+  fprintf(stderr, "usage: %s sweep|target|check [frames]\n"
+          "       %s candidates FRAMES WINDOW_FRAMES RULE...\n", argv[0], argv[0]);
   return 2;
 }

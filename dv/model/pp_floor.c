@@ -25,7 +25,7 @@
 #define BER 0.001
 #define COLLECT_BER 0.004
 #define SIGMA 0.48
-#define WORKERS_MAX 2
+#define WORKERS_MAX 8
 #define BITS_MAX 256                    /* largest error set kept from a failure */
 #define CANDIDATES_MAX 1024
 #define PATTERNS 8
@@ -37,7 +37,8 @@
 static long collect_hard = 6000, collect_soft = 3000, chain_frames = 4000, failure_frames = 8000,
             stall_frames = 4000;
 
-static int workers = WORKERS_MAX;
+static int workers = 2;
+static const char *candidate; /* saturation rule of the study, NULL for the specified one */
 static dgn_code_t code;
 static int len, info_bits;
 
@@ -45,12 +46,16 @@ static int len, info_bits;
 static const dgn_ms_pp_t rule = {PP_WMAX, PP_CAP, DGN_MS_PP_ERASE, DGN_MS_PP_ERASE_MAG, 0};
 static const dgn_ms_pp_t control = {PP_WMAX, PP_CAP, DGN_MS_PP_CONTINUE, 0, 0};
 
-static double seconds_since(const struct timespec *start) {
-  struct timespec now;
-  clock_gettime(CLOCK_MONOTONIC, &now);
-  return (double)(now.tv_sec - start->tv_sec) + 1e-9 * (double)(now.tv_nsec - start->tv_nsec);
-}
 
+/* The specified decoder, or the candidate of PP_FLOOR_RULE */
+static void floor_params(dgn_ms_params_t *par) {
+  if (candidate == NULL)
+    dgn_ms_params_spec(par);
+  else if (dgn_ms_params_candidate(par, candidate) != 0) {
+    fprintf(stderr, "PP_FLOOR_RULE: unknown rule %s\n", candidate);
+    exit(2);
+  }
+}
 
 /* CHANNEL */
 typedef struct {
@@ -267,7 +272,7 @@ static void collect_worker(int id, void *arg) {
   pool_t *pool = &pools[id];
   dgn_ms_params_t par;
 
-  dgn_ms_params_spec(&par);
+  floor_params(&par);
   for (int k = 0; k < READS; k++) images[k] = store[k];
   for (long f = cl->first + id; f < cl->first + cl->count; f += workers) {
     frame_t fr = {cl->in, COLLECT_SEED + (uint64_t)f, NULL, cl->ber, cl->sigma};
@@ -354,7 +359,7 @@ static int weight_alone_params(const dgn_ms_params_t *par, const pattern_t *pt, 
 
 static int weight_alone(const pattern_t *pt, const input_t *in, int cap) {
   dgn_ms_params_t par;
-  dgn_ms_params_spec(&par);
+  floor_params(&par);
   return weight_alone_params(&par, pt, in, cap, NULL);
 }
 
@@ -458,7 +463,7 @@ static void measure_worker(int id, void *arg) {
   uint8_t *images[READS];
   dgn_ms_params_t par;
 
-  dgn_ms_params_spec(&par);
+  floor_params(&par);
   for (int k = 0; k < READS; k++) images[k] = store[k];
   for (long f = id; f < ms->frames; f += workers) {
     int set = ms->chain ? 0 : (int)(f % chosen_count);
@@ -552,7 +557,7 @@ static int check_chain(void) {
     for (int k = 0; k < 2; k++) {
       dgn_ms_params_t par;
       int w = 0, wrong = 0;
-      dgn_ms_params_spec(&par);
+      floor_params(&par);
       for (stall_cap[k] = 0; stall_cap[k] < STAGE_CAP; stall_cap[k]++) {
         w = weight_alone_params(&par, &pt, &inputs[k], stall_cap[k] + 1, &wrong);
         if (w == 0 || w > PP_WMAX) break;
@@ -576,11 +581,44 @@ static int check_chain(void) {
   return 0;
 }
 
-int main(void) {
+/* SATURATION TRACE */
+/* The chain alone at one lane, iteration by iteration, under each candidate rule */
+static int trace_chain(int argc, char **argv) {
+  static uint8_t sent[DGN_IMAGE_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  const uint8_t *images[READS] = {image, image, image, image, image};
+  int lane = argc > 2 ? atoi(argv[2]) : 0, cap = argc > 3 ? atoi(argv[3]) : STAGE_CAP;
+  const char *rules[] = {"clip", "wide", "hold", "limit15", "limit13", "limit11", "limit9"};
+  pattern_t pt;
+
+  chain_pattern(lane, &pt);
+  alone_image(&pt, sent, image);
+  for (int k = 0; k < 2; k++) {
+    for (unsigned n = 0; n < sizeof(rules) / sizeof(rules[0]); n++) {
+      dgn_ms_params_t par;
+      dgn_ms_result_t res;
+      if (argc > 4 && strcmp(argv[4], "all") != 0 && strcmp(argv[4], rules[n]) != 0) continue;
+      dgn_ms_params_candidate(&par, rules[n]);
+      printf("\nChain at lane %d alone, %s input, rule %s, cap %d\n", lane, k ? "soft" : "hard",
+             rules[n], cap);
+      dgn_ms_trace(stdout, sent);
+      if (argc > 6) dgn_ms_trace_watch(atoi(argv[5]), atoi(argv[6]));
+      dgn_ms_decode_params(&par, &code, SECTOR, META, 0, inputs[k].stage, nimg_of(&inputs[k]),
+                           images, inputs[k].llr, cap, OFFSET, out, NULL, &res);
+      dgn_ms_trace(NULL, NULL);
+      printf("converged %d, iterations %d, weight %d\n", res.converged, res.iterations,
+             res.synd_weight);
+    }
+  }
+  return 0;
+}
+
+int main(int argc, char **argv) {
   struct timespec start;
   const char *env = getenv("PP_WORKERS");
 
   if (env && atoi(env) > 0 && atoi(env) <= WORKERS_MAX) workers = atoi(env);
+  candidate = getenv("PP_FLOOR_RULE");
+  if (candidate && *candidate == '\0') candidate = NULL;
   env = getenv("PP_FLOOR_FRAMES");
   if (env && sscanf(env, "%ld %ld %ld %ld %ld", &collect_hard, &collect_soft, &chain_frames,
                     &failure_frames, &stall_frames) != 5) {
@@ -596,8 +634,10 @@ int main(void) {
     return 1;
   }
   inputs_init();
+  if (argc > 1 && strcmp(argv[1], "trace") == 0) return trace_chain(argc, argv);
   printf("Rate 0.890, %d + %d B, P = 0, MS cap %d, offset %d, PP_CTRL.WMAX %d, PP_CTRL.CAP %d, "
-         "%d workers\n", SECTOR, META, STAGE_CAP, OFFSET, PP_WMAX, PP_CAP, workers);
+         "%d workers, saturation rule %s\n", SECTOR, META, STAGE_CAP, OFFSET, PP_WMAX, PP_CAP,
+         workers, candidate ? candidate : "of the specification");
   if (check_chain()) return 1;
   collect();
 
