@@ -119,8 +119,7 @@ int dgn_pp_slot(int mb) {
   return -1;
 }
 
-/* Flips the chain of lane j in a stored image. Returns -1 when one of its bits is punctured. */
-static int flip_chain(const dgn_code_t *code, int s, int m, int p, int lane, uint8_t *image) {
+int dgn_pp_chain_flip(const dgn_code_t *code, int s, int m, int p, int lane, uint8_t *image) {
   int stored = DGN_Z * code->mb - p;
   int shifted = ((lane - code->x) % DGN_Z + DGN_Z) % DGN_Z;
 
@@ -162,7 +161,7 @@ int dgn_pp_case_frame(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
 
   for (int k = 0; k < (pc->stage == DGN_MS_STAGE_HARD ? 1 : pc->nimg); k++)
     for (int n = 0; n < pc->chain_lanes; n++)
-      if (flip_chain(code, pc->s, pc->m, pc->p, pc->chain[n], images[k]) < 0) return -1;
+      if (dgn_pp_chain_flip(code, pc->s, pc->m, pc->p, pc->chain[n], images[k]) < 0) return -1;
   return len;
 }
 
@@ -176,6 +175,31 @@ int dgn_pp_case_run(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
   if (!res->pp) return DGN_PP_NONE;
   if (!res->converged) return DGN_PP_FAIL;
   return memcmp(out, info, (size_t)(pc->s + pc->m)) == 0 ? DGN_PP_RESCUE : DGN_PP_WRONG;
+}
+
+/* The specified stage again, with its final decisions */
+int dgn_pp_case_wrong_bits(const dgn_pp_case_t *pc) {
+  static uint8_t info[DGN_INFO_BYTES], out[DGN_INFO_BYTES], hard[DGN_IMAGE_BYTES_MAX];
+  static uint8_t store[DGN_READS_MAX][DGN_IMAGE_BYTES_MAX];
+  uint8_t *images[DGN_READS_MAX];
+  dgn_ms_pp_t rule = {pc->pp_wmax, pc->pp_cap, DGN_MS_PP_ERASE, DGN_MS_PP_ERASE_MAG, 0};
+  dgn_ms_params_t par;
+  dgn_ms_result_t res, again;
+  dgn_code_t code;
+  int nimg = pc->stage == DGN_MS_STAGE_HARD ? 1 : pc->nimg, wrong = 0;
+
+  memset(&res, 0, sizeof(res));
+  memset(&again, 0, sizeof(again));
+  for (int k = 0; k < DGN_READS_MAX; k++) images[k] = store[k];
+  if (dgn_pp_case_run(pc, &code, info, images, out, &res) < 0) return -1;
+  dgn_ms_params_spec(&par);
+  dgn_ms_decode_pp_params(&par, pc->pp_wmax > 0 ? &rule : NULL, &code, pc->s, pc->m, pc->p,
+                          pc->stage, nimg, (const uint8_t *const *)images, pc->llr, pc->cap,
+                          pc->offset, out, hard, &again);
+  if (memcmp(&res, &again, sizeof(res)) != 0) return -1;
+  for (int b = 0; b < 8 * (pc->s + pc->m); b++)
+    wrong += ((hard[b / 8] ^ info[b / 8]) >> (b % 8)) & 1;
+  return wrong;
 }
 
 /* FLAT FORM */

@@ -67,6 +67,14 @@ int dgn_pp_case_frame(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
 int dgn_pp_case_run(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
                     uint8_t *const images[], uint8_t *out, dgn_ms_result_t *res);
 
+/* Information bits that the case's stage decides wrong at its end, converged or not, or -1
+   when the frame does not build or the decode disagrees with dgn_pp_case_run */
+int dgn_pp_case_wrong_bits(const dgn_pp_case_t *pc);
+
+/* Flips the chain of lane j in a stored image of s + m information bytes and p punctured
+   bits. Returns -1, with the image untouched, when one of its bits is punctured. */
+int dgn_pp_chain_flip(const dgn_code_t *code, int s, int m, int p, int lane, uint8_t *image);
+
 /* FLAT FORM FOR DPI-C */
 /* Indices of the params array of dgn_pp_case_build */
 enum {

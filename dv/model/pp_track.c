@@ -308,6 +308,7 @@ static int two_rows(const dgn_ms_result_t *res, int o, const geometry_t *g) { re
 static int partial(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->partial_short; }
 static int punctured(const dgn_ms_result_t *res, int o, const geometry_t *g) { return ran(res, o, g) && g->punctured; }
 static int at_most(const dgn_ms_result_t *res, int o, const geometry_t *g) { return failed(res, o, g) && res->iterations == 126; }
+static int plain(const dgn_ms_result_t *res, int o, const geometry_t *g) { (void)o; (void)g; return !res->pp; }
 
 typedef struct {
   const char *name;
@@ -319,10 +320,13 @@ typedef struct {
   long bound;
   int offset; /* MS_OFFSET, 0 for the usual one */
   int chain_lanes; /* lanes of a parity chain drawn from the seed, with no channel errors */
+  const int *lanes; /* the chain lanes themselves, in place of drawn ones */
 } case_spec_t;
 
 #define HARD DGN_MS_STAGE_HARD
 #define SOFT DGN_MS_STAGE_SOFT
+
+static const int chain_lane[] = {0};
 
 /* Cases not marked required may find no frame within their bound. A list within one row
    needs a pattern along the parity chain, because every information column has one edge
@@ -330,30 +334,35 @@ typedef struct {
    list lies in row m. Its stage stops at cap 5, because at caps 2 to 4 the list had moved
    to row m + 1 in every chained frame we tried. */
 static const case_spec_t case_specs[] = {
-    {"rescue_hard", 16, 4096, 64, 0, HARD, 0.0035, 10, 16, 30, rescued, 1, 2000, 0, 0},
-    {"rescue_soft", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, rescued, 1, 2000, 0, 0},
-    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 4, failed, 1, 2000, 0, 0},
-    {"wrong_codeword", 12, 512, 0, 0, HARD, 0.04, 3, 16, 30, wrong, 0, 20000, 0, 0},
-    {"w16", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w16, 1, 20000, 0, 0},
-    {"w17", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w17, 1, 20000, 0, 0},
-    {"w5_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w5, 1, 20000, 0, 0},
-    {"w6_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w6, 1, 20000, 0, 0},
-    {"w1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, w1, 0, 5000, 0, 0},
-    {"one_row", 16, 512, 8, 0, HARD, 0.03, 5, 16, 30, one_row, 1, 1000, 0, 16},
-    {"all_groups", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, all_groups, 1, 20000, 0, 0},
-    {"two_rows_col", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, two_rows, 1, 20000, 0, 0},
-    {"short_partial", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, partial, 1, 20000, 0, 0},
-    {"heavy_short_r867", 20, 512, 0, 0, HARD, 0.02, 3, 16, 30, ran, 1, 20000, 0, 0},
-    {"heavy_short_r890", 16, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0, 0},
-    {"heavy_short_r915", 12, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0, 0},
-    {"punct_r867", 20, 512, 8, 256, HARD, 0.02, 3, 16, 30, punctured, 1, 20000, 0, 0},
-    {"punct_r890", 16, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0, 0},
-    {"punct_r915", 12, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0, 0},
-    {"pp_cap1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 1, ran, 1, 20000, 0, 0},
-    {"iterations_126", 16, 512, 8, 0, HARD, 0.045, 63, 16, 63, at_most, 0, 2000, 0, 0},
+    {"rescue_hard", 16, 4096, 64, 0, HARD, 0.0035, 10, 16, 30, rescued, 1, 2000, 0, 0, NULL},
+    {"rescue_soft", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 30, rescued, 1, 2000, 0, 0, NULL},
+    {"no_rescue", 16, 4096, 64, 0, SOFT, 0.48, 10, 16, 4, failed, 1, 2000, 0, 0, NULL},
+    {"wrong_codeword", 12, 512, 0, 0, HARD, 0.04, 3, 16, 30, wrong, 0, 20000, 0, 0, NULL},
+    {"w16", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w16, 1, 20000, 0, 0, NULL},
+    {"w17", 16, 512, 8, 0, HARD, 0.035, 3, 16, 30, w17, 1, 20000, 0, 0, NULL},
+    {"w5_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w5, 1, 20000, 0, 0, NULL},
+    {"w6_wmax5", 16, 512, 8, 0, HARD, 0.03, 3, 5, 30, w6, 1, 20000, 0, 0, NULL},
+    {"w1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, w1, 0, 5000, 0, 0, NULL},
+    {"one_row", 16, 512, 8, 0, HARD, 0.03, 5, 16, 30, one_row, 1, 1000, 0, 16, NULL},
+    {"all_groups", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, all_groups, 1, 20000, 0, 0, NULL},
+    {"two_rows_col", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, two_rows, 1, 20000, 0, 0, NULL},
+    {"short_partial", 16, 512, 8, 0, HARD, 0.03, 3, 16, 30, partial, 1, 20000, 0, 0, NULL},
+    {"heavy_short_r867", 20, 512, 0, 0, HARD, 0.02, 3, 16, 30, ran, 1, 20000, 0, 0, NULL},
+    {"heavy_short_r890", 16, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0, 0, NULL},
+    {"heavy_short_r915", 12, 512, 0, 0, HARD, 0.03, 3, 16, 30, ran, 1, 20000, 0, 0, NULL},
+    {"punct_r867", 20, 512, 8, 256, HARD, 0.02, 3, 16, 30, punctured, 1, 20000, 0, 0, NULL},
+    {"punct_r890", 16, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0, 0, NULL},
+    {"punct_r915", 12, 512, 8, 256, HARD, 0.03, 3, 16, 30, punctured, 1, 20000, 0, 0, NULL},
+    {"pp_cap1", 16, 512, 8, 0, HARD, 0.03, 3, 16, 1, ran, 1, 20000, 0, 0, NULL},
+    {"iterations_126", 16, 512, 8, 0, HARD, 0.045, 63, 16, 63, at_most, 0, 2000, 0, 0, NULL},
     /* A re-decode that fails at PP_CAP 63 is rare with the working offset, so the frame of
        the release bound takes MS_OFFSET 15, which zeroes every message of the hard stage. */
-    {"bound_r867", 20, 4096, 64, 0, HARD, 0.0001, 3, 16, 63, failed, 1, 4000, 15, 0},
+    {"bound_r867", 20, 4096, 64, 0, HARD, 0.0001, 3, 16, 63, failed, 1, 4000, 15, 0, NULL},
+    /* One chain at a fixed lane on clean hard input, at the reset cap and at cap 5, with the
+       post-processor off and the LLR word of raw BER 1e-3 (hard entries +8 and -8). The
+       seed is the first, because any outcome is the model's to give. */
+    {"chain", 16, 4096, 64, 0, HARD, 0.001, DGN_MS_CAP_RESET, 0, 30, plain, 1, 1, 0, 1, chain_lane},
+    {"chain_cap5", 16, 4096, 64, 0, HARD, 0.001, 5, 0, 30, plain, 1, 1, 0, 1, chain_lane},
 };
 #define CASES ((int)(sizeof(case_specs) / sizeof(case_specs[0])))
 #define CASE_SEED_BASE 0xC45E0000ull
@@ -375,6 +384,10 @@ static void spec_case(const case_spec_t *cs, int index, long k, dgn_pp_case_t *p
     dgn_rng_t rng;
     dgn_rng_seed(&rng, pc->seed ^ 0x5DEECE66Dull);
     pc->ber = 0;
+    if (cs->lanes) {
+      memcpy(pc->chain, cs->lanes, sizeof(int) * (size_t)cs->chain_lanes);
+      pc->chain_lanes = cs->chain_lanes;
+    }
     while (pc->chain_lanes < cs->chain_lanes) {
       int lane = (int)(dgn_rng_next(&rng) % DGN_Z), fresh = 1;
       for (int n = 0; n < pc->chain_lanes; n++) fresh &= pc->chain[n] != lane;
@@ -464,6 +477,9 @@ static int write_cases(const char *path) {
     }
     fprintf(file, "%s\n", line);
     printf("%-18s seed offset %6ld: %s\n", cs->name, *best, line);
+    if (pc.chain_lanes)
+      printf("%-18s %d of %d information bits decided wrong\n", "", dgn_pp_case_wrong_bits(&pc),
+             8 * (pc.s + pc.m));
     fflush(stdout);
   }
   fclose(file);
