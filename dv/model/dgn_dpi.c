@@ -497,6 +497,13 @@ int dgn_dpi_pp_case_list(const svOpenArrayHandle rows, const svOpenArrayHandle b
   }
   return pp_list_count;
 }
+
+/* Information bits that the stage of the case last loaded decides wrong, or -1 */
+int dgn_dpi_pp_case_wrong_bits(void) {
+  dgn_pp_case_t pc;
+  if (dgn_pp_case_parse(pp_line, &pc) != 1) return -1;
+  return dgn_pp_case_wrong_bits(&pc);
+}
 int dgn_dpi_tlm_errors(void) { return dgn_tlm_errors(); }
 
 #ifdef __cplusplus

@@ -244,6 +244,7 @@ package tb_dpi_pkg;
     output int rows[],
     output int bits[]
   );
+  import "DPI-C" function int dgn_dpi_pp_case_wrong_bits();
 
   localparam int unsigned IMAGE_MAX = 4800;
   localparam int unsigned READS_MAX = 5;

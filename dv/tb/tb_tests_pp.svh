@@ -583,6 +583,93 @@ task automatic test_pp_one_row();
   pp_stats_check(1, 0);
 endtask
 
+// PARITY CHAIN ON HARD INPUT
+// A chain at one lane leaves a single unsatisfied check, in row m, of an otherwise clean frame.
+// The jobs decode it with PP clear, and every expected figure comes from the model.
+localparam logic [31:0] CHAIN_LLR = 32'hB3B9_8013;  // hard entries +8 and -8
+localparam int CHAIN_BITS = 16;
+
+task automatic chain_run(string name, int first, int cap, string what);
+  pp_frame_t fr;
+  byte unsigned clean[IMAGE_MAX];
+  int stage;
+  int iterations;
+  int pp;
+  int weight;
+  int syndrome;
+  int status;
+  int flips = 0;
+  int slot;
+  int unsatisfied;
+  int wrong;
+  dgn_status_e outcome;
+  if (!pp_load(name, fr)) return;
+
+  // the frame: one chain on a clean 4 KiB + 64 B rate-0.890 image, hard input, PP off
+  if (fr.f[PPC_MB] != 16 || fr.f[PPC_S] != 4096 || fr.f[PPC_M] != 64 || fr.f[PPC_P] != 0 ||
+      fr.f[PPC_STAGE] != 1 || fr.f[PPC_CAP] != cap || fr.f[PPC_OFFSET] != int'(MS_OFFSET_RESET) ||
+      fr.f[PPC_WMAX] != 0 || fr.f[PPC_PP] != 0 || 32'(fr.f[PPC_LLR]) != CHAIN_LLR)
+    fail($sformatf("%s: the line is not a hard rate-0.890 4 KiB + 64 B frame with cap %0d, offset %0d, PP_WMAX 0 and LLR word %h",
+                   name, cap, MS_OFFSET_RESET, CHAIN_LLR));
+  slot = pp_slot(fr.f[PPC_MB]);
+  dgn_dpi_pp_case_info(info_buf);
+  dgn_dpi_pp_case_image(0, image_buf);
+  dgn_dpi_encode(slot, fr.f[PPC_S], fr.f[PPC_M], fr.f[PPC_P], info_buf, clean);
+  for (int b = 0; b < fr.f[PPC_LEN]; b++) flips += $countones(image_buf[b] ^ clean[b]);
+  unsatisfied = dgn_dpi_syndrome_weight(slot, fr.f[PPC_S], fr.f[PPC_M], fr.f[PPC_P], image_buf);
+  if (flips != CHAIN_BITS || unsatisfied != 1)
+    fail($sformatf("%s: the image differs from the codeword in %0d bits with %0d unsatisfied checks, expected %0d and 1",
+                   name, flips, unsatisfied, CHAIN_BITS));
+
+  // The model's outcome from memory must be the case's own, after a failed bit-flipping stage
+  // too, because the hard stage reads the same image afresh.
+  pp_place(fr, first, 1, 1'b0);
+  pp_config(fr, fr.f[PPC_WMAX], fr.f[PPC_PPCAP]);
+  if (first == 0) begin
+    sqe_t bf = pp_again(fr.e, 0, 0, 1'b0);
+    status = pp_predict(bf, stage, iterations, pp, weight, syndrome);
+    $display("tb: %s: the model ends bit flipping alone with status %0d after %0d iterations, syndrome weight %0d",
+             what, status, iterations, syndrome);
+  end
+  status = pp_predict(fr.e, stage, iterations, pp, weight, syndrome);
+  if (stage != 1)
+    fail($sformatf("%s: the model ends the job at stage %0d, so the hard stage does not run",
+                   what, stage));
+  if (status != pp_case_status(fr.f) || iterations != fr.f[PPC_ITERATIONS] ||
+      syndrome != fr.f[PPC_SYNDROME] || pp != 0)
+    fail($sformatf("%s: the model predicts status %0d iterations %0d syndrome %0d PP %0d from memory, the case's rebuild status %0d iterations %0d syndrome %0d",
+                   what, status, iterations, syndrome, pp, pp_case_status(fr.f),
+                   fr.f[PPC_ITERATIONS], fr.f[PPC_SYNDROME]));
+  outcome = dgn_status_e'(status);
+  wrong = dgn_dpi_pp_case_wrong_bits();
+  if (wrong < 0) fail($sformatf("%s: the model's decisions do not rebuild", name));
+  $display("tb: %s: the model ends the hard stage at cap %0d with %s after %0d iterations, syndrome weight %0d, %0d corrected, %0d of %0d information bits decided wrong",
+           what, fr.f[PPC_CAP], outcome.name(), iterations, syndrome,
+           fr.f[PPC_CORRECTED], wrong, 8 * (fr.f[PPC_S] + fr.f[PPC_M]));
+
+  // the completion and the destination against the model
+  pp_submit(fr, fr.e, fr.f[PPC_WMAX], fr.f[PPC_PPCAP]);
+  wait_all();
+  pp_expect(fr.e.cid, pp_case_status(fr.f), 0, what, 1);
+  if (cpl_entry.exists(fr.e.cid)) begin
+    logic [127:0] c = cpl_entry[fr.e.cid];
+    if (int'(c[119:112]) != fr.f[PPC_ITERATIONS] || int'(c[60:48]) != fr.f[PPC_SYNDROME] ||
+        (fr.f[PPC_CONVERGED] != 0 && int'(c[47:32]) != fr.f[PPC_CORRECTED]))
+      fail($sformatf("%s: iterations %0d syndrome %0d corrected %0d, the model %0d %0d %0d", what,
+                     c[119:112], c[60:48], c[47:32], fr.f[PPC_ITERATIONS],
+                     fr.f[PPC_SYNDROME], fr.f[PPC_CORRECTED]));
+  end
+endtask
+
+task automatic test_ms_chain();
+  pp_setup();
+  chain_run("chain", 1, int'(MS_ITER_CAP_RESET), "chain, hard min-sum");
+  chain_run("chain", 0, int'(MS_ITER_CAP_RESET), "chain, bit flipping then hard min-sum");
+  chain_run("chain_cap5", 1, 5, "chain at cap 5, hard min-sum");
+  pp_ms(int'(MS_ITER_CAP_RESET), int'(MS_OFFSET_RESET));
+  finish_checks();
+endtask
+
 // ERRORS, ABORTS AND PP_CTRL
 // An error response on one beat of image k, armed once the stage's first reads have passed, so
 // that only the re-read meets it
