@@ -126,7 +126,7 @@ UNIT_TESTS += ms_decoder
 ms_decoder_FILES := dv/unit/ms_decoder/tb_ms_decoder.f
 ms_decoder_TOP := tb_ms_decoder
 ms_decoder_C := dv/model/dgn_ms_model.c dv/model/dgn_model.c dv/model/dgn_channel.c \
-  dv/unit/ms_decoder/tb_ms_decoder_dpi.c
+  dv/model/pp_cases.c dv/unit/ms_decoder/tb_ms_decoder_dpi.c
 ms_decoder_DUT := dgn_ms_decoder
 ms_decoder_SEEDS := 1 2
 ms_decoder_ARGS := +test=all +random=60

@@ -95,6 +95,7 @@ module tb_ms_decoder;
   localparam int KindHard = 0;
   localparam int KindVt = 1;
   localparam int KindErased = 2;
+  localparam int KindChain = 3;  // noise gives the chain's lane
 
   localparam int ExpConverged = 0;
   localparam int ExpIterations = 1;
@@ -107,6 +108,7 @@ module tb_ms_decoder;
   localparam int ExpPp = 8;
   localparam int ExpPpWeight = 9;
   localparam int ExpPpIterations = 10;
+  localparam int ExpInputWeight = 11;
 
   // Frames searched for by the post-processor cases
   localparam int WantRescued = 0;
@@ -585,7 +587,7 @@ module tb_ms_decoder;
   function automatic bit known_case(input string name);
     case (name)
       "rates", "soft", "geometry", "erased", "b2b", "bus", "faults", "release", "edges", "reset",
-          "pp", "xor", "random":
+          "pp", "xor", "random", "chain":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -1016,6 +1018,33 @@ module tb_ms_decoder;
     jobs[id].timed = 1'b1;
     plan[plan.size()-1].timed = 1'b1;
     pp_timed_planned++;
+  endtask
+
+  // PARITY CHAIN
+  // One chain on a clean rate-0.890 sector leaves a single unsatisfied check. The model gives
+  // the outcome, and a stage that it expects to fail is held to the release bound.
+  localparam int ChainLane = 0;
+
+  function automatic void add_chain_job(input string name, input int lane, input int cap);
+    int id;
+    id = add_job(name, 1, 4096, 64, 0, 1, 1, KindChain, lane, cap);
+    check(jobs[id].len > 0 && tb_ms_expect(id, ExpInputWeight) == 1,
+          $sformatf("job %0d (%s): the chain at lane %0d gives image length %0d and %0d unsatisfied checks",
+                    id, name, lane, jobs[id].len, tb_ms_expect(id, ExpInputWeight)));
+    $display("job %0d %s: lane %0d cap %0d, the model expects converged %0d after %0d iterations, syndrome weight %0d",
+             id, name, lane, cap, tb_ms_expect(id, ExpConverged), tb_ms_expect(id, ExpIterations),
+             tb_ms_expect(id, ExpWeight));
+    if (tb_ms_expect(id, ExpConverged) == 0) begin
+      jobs[id].timed = 1'b1;
+      plan[plan.size()-1].timed = 1'b1;
+      timed_planned++;
+    end
+  endfunction
+
+  task automatic plan_chain();
+    add_chain_job("chain", ChainLane, int'(MS_ITER_CAP_RESET));
+    add_chain_job("chain cap 5", ChainLane, 5);
+    add_chain_job("chain drawn lane", rand_range(0, 255), int'(MS_ITER_CAP_RESET));
   endtask
 
   // XOR JOBS
@@ -2238,6 +2267,7 @@ module tb_ms_decoder;
         plan_xor();
         plan_xor_random(xor_random_jobs);
       end
+      if (selected("chain")) plan_chain();
     end
     if (planned == 0) fail($sformatf("test %s plans no job", test_name));
 

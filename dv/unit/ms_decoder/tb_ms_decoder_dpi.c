@@ -5,6 +5,7 @@
 #include "../../model/dgn_channel.h"
 #include "../../model/dgn_ms_model.h"
 #include "../../model/dgn_model.h"
+#include "../../model/pp_cases.h"
 
 /* Verilator builds this file as C++, and the DPI names must stay unmangled */
 #ifdef __cplusplus
@@ -16,6 +17,7 @@ extern "C" {
 #define TB_KIND_HARD 0
 #define TB_KIND_VT 1
 #define TB_KIND_ERASED 2
+#define TB_KIND_CHAIN 3
 
 typedef struct {
   int slot, s, m, p, nimg, len;
@@ -24,6 +26,7 @@ typedef struct {
   uint32_t crc_out;
   uint8_t image[TB_IMAGES][DGN_IMAGE_BYTES_MAX + DGN_COL_BYTES];
   uint8_t out[DGN_INFO_BYTES];
+  int input_weight; /* syndrome weight of image 0 */
   dgn_ms_result_t res;
 } tb_job_t;
 
@@ -77,8 +80,9 @@ static uint32_t llr_table_hard(int reads, dgn_rng_t *rng) {
 }
 
 /* Builds job id and runs the model on it. kind 0: images with independent hard errors at
-   noise ppm; 1: threshold-voltage reads at sigma = noise / 1e6; 2: erased sector. llr_mode 1
-   replaces the table by a random one. Returns the stored image length. */
+   noise ppm; 1: threshold-voltage reads at sigma = noise / 1e6; 2: erased sector; 3: clean
+   images with the parity chain of lane noise flipped. llr_mode 1 replaces the table by a
+   random one. Returns the stored image length, or -1 when a chain bit is punctured. */
 int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, int kind, int noise,
                   int llr_mode, int cap, int offset, int seed) {
   static uint8_t info[DGN_INFO_BYTES];
@@ -119,12 +123,17 @@ int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, in
   } else if (kind == TB_KIND_ERASED) {
     for (int k = 0; k < nimg; k++) dgn_channel_erased(job->image[k], job->len);
     job->llr = llr_table_hard(nimg, &rng);
+  } else if (kind == TB_KIND_CHAIN) {
+    for (int k = 0; k < nimg; k++)
+      if (dgn_pp_chain_flip(&code, s, m, p, noise, job->image[k]) < 0) return -1;
+    job->llr = llr_table_hard(nimg, &rng);
   } else {
     for (int k = 0; k < nimg; k++)
       if (level > 0) dgn_channel_hard(job->image[k], job->len, level, &rng);
     job->llr = llr_table_hard(nimg, &rng);
   }
   if (llr_mode == 1) job->llr = (uint32_t)dgn_rng_next(&rng);
+  job->input_weight = dgn_syndrome_weight(&code, s, m, p, job->image[0]);
 
   run_model(job, &code, stage, cap, offset);
   return job->len;
@@ -200,7 +209,7 @@ int tb_ms_llr(int id) { return (int)jobs[id % TB_JOBS].llr; }
 
 /* what: 0 converged, 1 iterations, 2 corrected, 3 syndrome weight, 4 edges, 5 check
    passes, 6 CRC of the decoded bytes, 7 CRC of the encoded information, 8 the post-processor
-   ran, 9 its starting weight, 10 its iterations */
+   ran, 9 its starting weight, 10 its iterations, 11 syndrome weight of image 0 */
 int tb_ms_expect(int id, int what) {
   const tb_job_t *job = &jobs[id % TB_JOBS];
   switch (what) {
@@ -214,6 +223,7 @@ int tb_ms_expect(int id, int what) {
     case 8: return job->res.pp;
     case 9: return job->res.pp_weight;
     case 10: return job->res.pp_iterations;
+    case 11: return job->input_weight;
     default: return (int)job->crc_info;
   }
 }
