@@ -356,6 +356,10 @@ lane the bit j of p0 and the bit (j - x) mod 256 of p1 to p(MB-1) are flipped in
 image, which leaves only check j of row m unsatisfied, because every other row meets two of
 the flips at the same check. The frame of `test_pp_one_row` is built from 16 such chains
 with no channel errors, since no random frame gives a list within one row (*Known issues*).
+The frames `chain` and `chain_cap5` carry a single chain at lane 0 on clean hard input, and
+`test_ms_chain` decodes them with PP clear against the model at the reset cap, also after a
+failed bit-flipping stage, and at cap 5, and prints the model's outcome with its count of
+wrong information bits. The case `chain` of the min-sum unit test decodes the same pattern.
 
 ### Min-sum defaults
 
