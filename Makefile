@@ -126,7 +126,7 @@ UNIT_TESTS += ms_decoder
 ms_decoder_FILES := dv/unit/ms_decoder/tb_ms_decoder.f
 ms_decoder_TOP := tb_ms_decoder
 ms_decoder_C := dv/model/dgn_ms_model.c dv/model/dgn_model.c dv/model/dgn_channel.c \
-  dv/unit/ms_decoder/tb_ms_decoder_dpi.c
+  dv/model/pp_cases.c dv/unit/ms_decoder/tb_ms_decoder_dpi.c
 ms_decoder_DUT := dgn_ms_decoder
 ms_decoder_SEEDS := 1 2
 ms_decoder_ARGS := +test=all +random=60
@@ -169,7 +169,7 @@ TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full
   est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
   est_throughput xor_stripe xor_mismatch xor_sizes xor_errors xor_abort xor_bad xor_reorder ms_wait \
   xor_random xor_reset pp_rescue pp_fail pp_off pp_limits pp_one_row pp_errors pp_random pp_reset pp_bound \
-  pp_escalate
+  pp_escalate ms_chain
 
 define top_test
 TOP_TESTS += top_$(1)
