@@ -643,7 +643,7 @@ Tables in APP units, 8 units per unit of LLR (index 0 first):
    * - ``LLR_MAG[j]``
      - 1, 3, 5, 8, 10, 13, 18, 27
    * - ``DEQUANT[i]``
-     - 1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 14, 17, 20, 24, 33
+     - 1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 14, 15, 15, 15, 15
    * - ``QUANT_EDGE[i]``
      - 0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 13, 16, 18, 22, 27
 
@@ -653,6 +653,15 @@ bin values and bin edges of the soft-bit quantizer of S. L. Howard, V. C. Gaudet
 C. Schlegel, "Soft-Bit Decoding of Regular Low-Density Parity-Check Codes", section IV,
 with 4-bit sign-magnitude channel codes and 4-bit magnitude codes for the minima. The
 code of a magnitude a (0 to 63) is the largest i with ``QUANT_EDGE[i]`` <= a.
+
+``DEQUANT`` is limited to 15 (``MS_MSG_LIMIT``), so codes 12 to 15 all stand for 15 in
+place of 17, 20, 24 and 33. A message is then at most 13 at ``MS_OFFSET`` = 2, and a
+weight-4 column whose channel value is at most 11 keeps its posterior within -63..63, so
+neither ``sat`` below ever clips it. Without the limit the posterior saturated on most
+edges once the messages grew, and the old message was then subtracted from a posterior
+that had lost it. The pass can still saturate, by the same rules, at ``MS_OFFSET`` 0
+(channel values above 3) or 1 (above 7), with channel values above 11, and on the
+shortened bits of the partial column, which start at +63.
 
 The scale of 8 units per LLR belongs to these formulas only. Software programs the LLR
 table, and the decoder does best with each entry at the code whose ``LLR_MAG`` value is

@@ -504,6 +504,13 @@ int dgn_dpi_pp_case_wrong_bits(void) {
   if (dgn_pp_case_parse(pp_line, &pc) != 1) return -1;
   return dgn_pp_case_wrong_bits(&pc);
 }
+/* Posteriors of that stage that the minima without their limit would have clipped, or -1 */
+int dgn_dpi_pp_case_limit_kept(void) {
+  dgn_pp_case_t pc;
+  if (dgn_pp_case_parse(pp_line, &pc) != 1 || dgn_pp_case_wrong_bits(&pc) < 0) return -1;
+  return (int)dgn_ms_last_limit_kept();
+}
+
 int dgn_dpi_tlm_errors(void) { return dgn_tlm_errors(); }
 
 #ifdef __cplusplus

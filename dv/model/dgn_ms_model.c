@@ -36,11 +36,13 @@ void dgn_ms_params_init(dgn_ms_params_t *par, int app_bits, double scale, int li
     }
     par->quant_edge[i] = round_half_up(scale * edge);
     par->dequant[i] = clip_max(round_half_up(scale * value), par->app_max);
+    par->dequant_full[i] = par->dequant[i];
   }
 }
 
 void dgn_ms_params_spec(dgn_ms_params_t *par) {
   dgn_ms_params_init(par, DGN_MS_APP_BITS, DGN_MS_SCALE, 0);
+  dgn_ms_params_limit(par, DGN_MS_MSG_LIMIT);
 }
 
 void dgn_ms_params_limit(dgn_ms_params_t *par, int limit) {
@@ -48,18 +50,23 @@ void dgn_ms_params_limit(dgn_ms_params_t *par, int limit) {
 }
 
 int dgn_ms_params_candidate(dgn_ms_params_t *par, const char *name) {
+  char rule[64];
   int limit;
-  dgn_ms_params_spec(par);
-  if (strcmp(name, "clip") == 0) {
-    par->sat_rule = DGN_MS_SAT_CLIP;
-  } else if (strcmp(name, "wide") == 0) {
-    par->sat_rule = DGN_MS_SAT_WIDE;
-  } else if (strcmp(name, "hold") == 0) {
-    par->sat_rule = DGN_MS_SAT_HOLD;
-  } else if (sscanf(name, "limit%d", &limit) == 1 && limit > 0) {
-    dgn_ms_params_limit(par, limit);
-  } else {
-    return -1;
+
+  dgn_ms_params_init(par, DGN_MS_APP_BITS, DGN_MS_SCALE, 0);
+  if (strlen(name) >= sizeof(rule)) return -1;
+  strcpy(rule, name);
+  for (char *part = strtok(rule, "+"); part; part = strtok(NULL, "+")) {
+    if (strcmp(part, "clip") == 0)
+      par->sat_rule = DGN_MS_SAT_CLIP;
+    else if (strcmp(part, "wide") == 0)
+      par->sat_rule = DGN_MS_SAT_WIDE;
+    else if (strcmp(part, "hold") == 0)
+      par->sat_rule = DGN_MS_SAT_HOLD;
+    else if (sscanf(part, "limit%d", &limit) == 1 && limit > 0)
+      dgn_ms_params_limit(par, limit);
+    else
+      return -1;
   }
   return 0;
 }
@@ -171,12 +178,12 @@ typedef struct {
   uint8_t min1[ROWS_MAX][DGN_Z], min2[ROWS_MAX][DGN_Z], pos[ROWS_MAX][DGN_Z], sign[ROWS_MAX][DGN_Z];
   uint8_t edge_sign[ROWS_MAX][ROW_EDGES_MAX][DGN_Z];
   int fresh[ROWS_MAX];
-  long ties;
+  long ties, limit_kept;
   dgn_rng_t order_rng;
 } state_t;
 
 static state_t st;
-static long last_ties;
+static long last_ties, last_limit_kept;
 static int trace_info_bits, trace_parity_bits;
 
 /* unsatisfied checks of the latest check pass, and of the last decode's stage */
@@ -186,6 +193,8 @@ static int pp_input_valid;
 static int8_t pp_input[DGN_NB_MAX][DGN_Z];
 
 long dgn_ms_last_ties(void) { return last_ties; }
+
+long dgn_ms_last_limit_kept(void) { return last_limit_kept; }
 
 static int sat(int v, int max) { return v > max ? max : v < -max ? -max : v; }
 
@@ -209,6 +218,19 @@ static int writer_message(int c, int i) {
 static void column_posterior(int c, int8_t *out) {
   int max = st.par->sat_rule == DGN_MS_SAT_WIDE ? 2 * st.par->app_max + 1 : st.par->app_max;
   for (int i = 0; i < DGN_Z; i++) out[i] = (int8_t)sat(st.q[c][i] + writer_message(c, i), max);
+}
+
+/* Posteriors of column c that the writer's minimum without its limit would have clipped */
+static void count_limit_kept(int c) {
+  int r = st.writer[c], k = st.writer_pos[c], max = st.par->app_max;
+  if (r < 0) return;
+  for (int i = 0; i < DGN_Z; i++) {
+    int code = st.pos[r][i] == k ? st.min2[r][i] : st.min1[r][i];
+    int full = st.par->dequant_full[code] - st.offset, q = st.q[c][i], w = writer_message(c, i);
+    if (full < 0) full = 0;
+    if (w < 0) full = -full;
+    st.limit_kept += (q + full > max || q + full < -max) && q + w <= max && q + w >= -max;
+  }
 }
 
 /* TRACE */
@@ -261,6 +283,7 @@ static int row_update(int r) {
     int d = (s - st.writer_shift[c]) & MASK;
 
     column_posterior(c, posterior);
+    count_limit_kept(c);
     if (trace.out) {
       for (int i = 0; i < DGN_Z; i++) {
         int w = writer_message(c, i);
@@ -522,6 +545,7 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
   st.par = par;
   st.offset = offset;
   st.ties = 0;
+  st.limit_kept = 0;
   pp_input_valid = 0;
   dgn_rng_seed(&st.order_rng, par->order_seed);
   for (int a = 0; a <= par->app_max; a++) st.code_of[a] = (int8_t)dgn_ms_code(par, a);
@@ -598,6 +622,7 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
   res->iterations = t;
   res->synd_weight = converged ? 0 : weight;
   last_ties = st.ties;
+  last_limit_kept = st.limit_kept;
   if (trace.out && trace.turns_total)
     fprintf(trace.out, "first sign turn: iteration %d, row %d, column %d, bit %d: Q %d where the "
             "unsaturated value is %d; %ld turns in all\n", trace.first_iteration, trace.first_row,

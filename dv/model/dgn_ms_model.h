@@ -19,6 +19,7 @@ extern "C" {
 #define DGN_MS_SCALE 8.0
 #define DGN_MS_OFFSET_RESET 2
 #define DGN_MS_CAP_RESET 30
+#define DGN_MS_MSG_LIMIT 15 /* largest dequantized minimum */
 
 typedef struct {
   int converged;   /* 1 when the check pass found a zero syndrome */
@@ -52,6 +53,7 @@ typedef struct {
   int app_max;
   int llr_mag[DGN_MS_LLR_ENTRIES];       /* channel magnitude of index j */
   int dequant[DGN_MS_CODES];             /* value of minima code i */
+  int dequant_full[DGN_MS_CODES];        /* the same before any limit */
   int quant_edge[DGN_MS_CODES];          /* smallest magnitude of minima code i */
   uint64_t order_seed;                   /* 0: natural order, else shuffled rows and edges */
   int sat_rule;                          /* DGN_MS_SAT_* */
@@ -68,14 +70,17 @@ typedef struct {
 /* Tables from the formulas of the specification, rounded half up and clipped at app_max */
 void dgn_ms_params_init(dgn_ms_params_t *par, int app_bits, double scale, int linear_minima);
 
-/* The specified instance */
+/* The specified instance: the tables at 7 bits and scale 8, minima limited to
+   DGN_MS_MSG_LIMIT */
 void dgn_ms_params_spec(dgn_ms_params_t *par);
 
 /* Dequantized minima limited to at most limit */
 void dgn_ms_params_limit(dgn_ms_params_t *par, int limit);
 
-/* The specified instance changed to a candidate of the saturation study: "clip", "wide",
-   "hold" or "limitN" (dequantized minima at most N). Returns 0, or -1 for another name. */
+/* A candidate of the saturation study, from the decoder of release 1.3 (soft-bit minima
+   without a limit, saturated twice a pass): "clip" is that decoder, "wide" and "hold" change
+   its rule, "limitN" limits its dequantized minima to N, and a limit and a rule may be joined
+   by "+". "limit15" is the specified instance. Returns 0, or -1 for another name. */
 int dgn_ms_params_candidate(dgn_ms_params_t *par, const char *name);
 
 /* TRACE */
@@ -160,6 +165,10 @@ void dgn_ms_fold_edge(dgn_ms_fold_t *fold, int code, int position, int sign);
 
 /* Row states with MIN1 equal to MIN2 seen by the last decode, over all commits */
 long dgn_ms_last_ties(void);
+
+/* Posteriors of the last decode's iterations that the minima without their limit would have
+   driven past the APP limit, where the limited minima kept them within it */
+long dgn_ms_last_limit_kept(void);
 
 #ifdef __cplusplus
 }

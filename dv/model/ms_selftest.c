@@ -19,7 +19,7 @@
 
 /* TABLES TYPED FROM THE SPECIFICATION */
 static const int spec_llr_mag[8] = {1, 3, 5, 8, 10, 13, 18, 27};
-static const int spec_dequant[16] = {1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 14, 17, 20, 24, 33};
+static const int spec_dequant[16] = {1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 14, 15, 15, 15, 15};
 static const int spec_quant_edge[16] = {0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 13, 16, 18, 22, 27};
 
 /* FRAMES */

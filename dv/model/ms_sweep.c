@@ -20,7 +20,7 @@
 #define CAP 30
 #define TARGET_FER 1e-2
 #define POINTS_MAX 16
-#define CONFIGS_MAX 160
+#define CONFIGS_MAX 200
 #define WORKERS_MAX 64
 #define RUN_MS 1
 #define RUN_BP 2
@@ -331,17 +331,15 @@ static int target(int frames, int check) {
 }
 
 /* SATURATION CANDIDATES */
-/* The soft-path target of each candidate at the points of target(), with BP beside them, then
-   its FER by channel gain and offset at the two points of the sweep's table */
-static int candidates(int frames, int window_frames, int n, char **names) {
+/* The soft-path target of each candidate at the points of target(), with BP beside them */
+static void candidates_target(int frames, int n, char **names) {
   const double full[] = {0.4700, 0.4725, 0.4750, 0.4775, 0.4800, 0.4850};
-  const double window[] = {0.450, 0.460, 0.470, 0.480, 0.490};
-  const double gains[] = {0.5, 1.0, 2.0, 4.0, 8.0};
   int what[POINTS_MAX];
   double bp;
   struct timespec start;
 
   clock_gettime(CLOCK_MONOTONIC, &start);
+  n_configs = 0;
   for (int k = 0; k < n; k++) config_add_candidate(names[k], DEFAULT_GAIN, DEFAULT_OFFSET);
   printf("Saturation candidates, soft path: offset %d, channel at %g units per LLR, rate %.4f, "
          "S = %d B, M = %d B, %d reads, cap %d, %d frames a point\n",
@@ -362,16 +360,24 @@ static int candidates(int frames, int window_frames, int n, char **names) {
       printf(", gap %.3f dB (target 0.25 dB: %s)\n", x - bp, x - bp <= 0.25 ? "met" : "missed");
   }
   printf("run time %.0f s\n", seconds_since(&start));
+}
 
-  if (window_frames <= 0) return 0;
+/* FER of each candidate by channel gain and offset at the two points of the sweep's table */
+static void candidates_window(int frames, int n, char **names) {
+  const double window[] = {0.450, 0.460, 0.470, 0.480, 0.490};
+  const double gains[] = {0.5, 1.0, 2.0, 4.0, 8.0};
+  int what[POINTS_MAX];
+  struct timespec start;
+
+  clock_gettime(CLOCK_MONOTONIC, &start);
   n_configs = 0;
   for (int k = 0; k < n; k++)
     for (int g = 0; g < 5; g++)
       for (int offset = 0; offset <= 4; offset++) config_add_candidate(names[k], gains[g], offset);
   printf("\nGain and offset window at %.3f dB and %.3f dB, %d frames a point\n",
-         dgn_vt_ebn0(window[0], rate()), dgn_vt_ebn0(window[2], rate()), window_frames);
+         dgn_vt_ebn0(window[0], rate()), dgn_vt_ebn0(window[2], rate()), frames);
   for (int p = 0; p < 5; p++) what[p] = p == 0 || p == 2 ? RUN_MS : 0;
-  run(window, what, 5, window_frames);
+  run(window, what, 5, frames);
   for (int k = 0; k < n; k++) {
     printf("\ncandidate %s: FER at the two points by gain (rows) and offset 0 to 4\n", names[k]);
     for (int g = 0; g < 5; g++) {
@@ -385,6 +391,16 @@ static int candidates(int frames, int window_frames, int n, char **names) {
     }
   }
   printf("run time %.0f s\n", seconds_since(&start));
+}
+
+/* FRAMES 0 skips the target, WINDOW_FRAMES 0 the window */
+static int candidates(int frames, int window_frames, int n, char **names) {
+  if (n * 25 > CONFIGS_MAX) {
+    fprintf(stderr, "at most %d candidates\n", CONFIGS_MAX / 25);
+    return 2;
+  }
+  if (frames > 0) candidates_target(frames, n, names);
+  if (window_frames > 0) candidates_window(window_frames, n, names);
   return 0;
 }
 
@@ -396,8 +412,8 @@ int main(int argc, char **argv) {
   if (strcmp(mode, "target") == 0) return target(frames > 0 ? frames : 3000, 0);
   if (strcmp(mode, "check") == 0) return target(frames > 0 ? frames : 4, 1);
   if (strcmp(mode, "candidates") == 0 && argc > 4)
-    return candidates(frames > 0 ? frames : 3000, atoi(argv[3]), argc - 4, argv + 4);
+    return candidates(frames, atoi(argv[3]), argc - 4, argv + 4);
   fprintf(stderr, "usage: %s sweep|target|check [frames]\n"
-          "       %s candidates FRAMES WINDOW_FRAMES RULE...\n", argv[0], argv[0]);
+          "       %s candidates FRAMES WINDOW_FRAMES RULE... (0 frames skip a part)\n", argv[0], argv[0]);
   return 2;
 }
