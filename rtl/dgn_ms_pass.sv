@@ -225,6 +225,17 @@ module dgn_ms_pass
   assign upd_edge_o   = edge_q[WriteStage];
   assign upd_q_o      = update_q;
 
+  // MESSAGE LIMIT
+  logic [Z-1:0] writer_limited;
+  logic [Z-1:0] old_limited;
+
+  always_comb begin
+    for (int i = 0; i < Z; i++) begin
+      writer_limited[i] = int'(wr_mag_i[i]) <= MS_MSG_LIMIT;
+      old_limited[i]    = int'(old_mag_i[i]) <= MS_MSG_LIMIT;
+    end
+  end
+
   // WRITER MESSAGE
   // The writer's edge sign is the sign of the stored Q itself.
   logic [Z-1:0][APP_W-1:0] posterior_q;
@@ -458,6 +469,8 @@ module dgn_ms_pass
   `DGN_ASSERT_NEVER(AppReadWhileBusy_A, app_re_i && (op_valid_i || !idle_o))
   `DGN_ASSERT_NEVER(AppWriteWhileBusy_A, app_we_i && (op_valid_i || !idle_o))
   `DGN_ASSERT(OffsetStableInFlight_A, !idle_o |-> $stable(offset_i))
+  `DGN_ASSERT(WriterMessageLimited_A, valid_q[1] |-> (&writer_limited))
+  `DGN_ASSERT(OldMessageLimited_A, valid_q[3] |-> (&old_limited))
   `DGN_ASSERT(ShifterInStep_A, rotated_valid == valid_q[3])
   `DGN_ASSERT_NEVER(RowDoneCollision_A, (iter_done || erase_done) && weight_valid_q)
   `DGN_ASSERT(EraseOpPlain_A, (op_valid_i && (op_i.kind == MS_OP_ERASE)) |-> !op_i.writer.valid)

@@ -87,10 +87,14 @@ package dgn_pkg;
   localparam int unsigned PP_ERASE_MAG = 3;  // magnitude of an erased bit, with its channel sign
 
   // Soft-bit tables in APP units (8 units per unit of LLR). Message code i stands for
-  // 2 atanh((2i + 1) / 32), and |Q| takes code i when it reaches MS_QUANT_EDGE[i], the
-  // rounded 2 atanh(i / 16). Channel magnitude j stands for 2 atanh((2j + 1) / 16).
+  // 2 atanh((2i + 1) / 32), at most MS_MSG_LIMIT, and |Q| takes code i when it reaches
+  // MS_QUANT_EDGE[i], the rounded 2 atanh(i / 16). Channel magnitude j stands for
+  // 2 atanh((2j + 1) / 16).
+  // The limit keeps a weight-4 column and a channel value of up to 11 within +-63 at offset 2.
+  // A clipped posterior would lose part of a message that the next pass still subtracts.
+  localparam int unsigned MS_MSG_LIMIT = 15;
   localparam logic [MSG_CODES-1:0][APP_MAG_W-1:0] MS_DEQUANT = {
-    6'd33, 6'd24, 6'd20, 6'd17, 6'd14, 6'd13, 6'd11, 6'd9,
+    6'd15, 6'd15, 6'd15, 6'd15, 6'd14, 6'd13, 6'd11, 6'd9,
     6'd8, 6'd7, 6'd6, 6'd5, 6'd4, 6'd3, 6'd2, 6'd1
   };
   localparam logic [MSG_CODES-1:0][APP_MAG_W-1:0] MS_QUANT_EDGE = {

@@ -4,7 +4,7 @@ module tb_ms_datapath;
 
   // MODEL TABLES
   // Written out from the interface so that the check does not share the package constants.
-  localparam int Dequant[16] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 14, 17, 20, 24, 33};
+  localparam int Dequant[16] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 14, 15, 15, 15, 15};
   localparam int QuantEdge[16] = '{0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 13, 16, 18, 22, 27};
   localparam int Lanes = 256;
   localparam int Columns = 150;
