@@ -9,7 +9,7 @@ from pathlib import Path
 
 FILELIST = "rtl/dgn_top.f"
 # Testbench files whose DGN_COVER points count with the RTL's
-TB_COVER_FILES = ["dv/tb/tb_top.sv"]
+TB_COVER_FILES = ["dv/tb/tb_top.sv", "dv/tb/tb_tests_pp.svh"]
 BRANCH_LINE_KINDS = {"case", "elsif", "if", "else"}
 POINT_KINDS = {"line": BRANCH_LINE_KINDS | {"block"}, "branch": {"if", "else", "cond_then", "cond_else"}}
 OTHER_TYPES = {"user", "toggle", "expr", "fsm_state", "fsm_arc"}

@@ -245,6 +245,7 @@ package tb_dpi_pkg;
     output int bits[]
   );
   import "DPI-C" function int dgn_dpi_pp_case_wrong_bits();
+  import "DPI-C" function int dgn_dpi_pp_case_limit_kept();
 
   localparam int unsigned IMAGE_MAX = 4800;
   localparam int unsigned READS_MAX = 5;

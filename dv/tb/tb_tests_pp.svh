@@ -589,6 +589,11 @@ endtask
 localparam logic [31:0] CHAIN_LLR = 32'hB3B9_8013;  // hard entries +8 and -8
 localparam int CHAIN_BITS = 16;
 
+// A stage that ran bit-exact with the model through passes in which minima without their
+// limit would have driven a posterior past +-63 and the limited table kept it within range
+int unsigned chain_limit_kept = 0;
+`DGN_COVER(MsLimitKeptPosterior_C, chain_limit_kept != $past(chain_limit_kept))
+
 task automatic chain_run(string name, int first, int cap, string what);
   pp_frame_t fr;
   byte unsigned clean[IMAGE_MAX];
@@ -602,6 +607,8 @@ task automatic chain_run(string name, int first, int cap, string what);
   int slot;
   int unsatisfied;
   int wrong;
+  int limit_kept;
+  int unsigned errors_before = errors;
   dgn_status_e outcome;
   if (!pp_load(name, fr)) return;
 
@@ -643,6 +650,8 @@ task automatic chain_run(string name, int first, int cap, string what);
   outcome = dgn_status_e'(status);
   wrong = dgn_dpi_pp_case_wrong_bits();
   if (wrong < 0) fail($sformatf("%s: the model's decisions do not rebuild", name));
+  limit_kept = dgn_dpi_pp_case_limit_kept();
+  if (limit_kept < 0) fail($sformatf("%s: the model's stage does not rebuild", name));
   $display("tb: %s: the model ends the hard stage at cap %0d with %s after %0d iterations, syndrome weight %0d, %0d corrected, %0d of %0d information bits decided wrong",
            what, fr.f[PPC_CAP], outcome.name(), iterations, syndrome,
            fr.f[PPC_CORRECTED], wrong, 8 * (fr.f[PPC_S] + fr.f[PPC_M]));
@@ -659,7 +668,13 @@ task automatic chain_run(string name, int first, int cap, string what);
                      c[119:112], c[60:48], c[47:32], fr.f[PPC_ITERATIONS],
                      fr.f[PPC_SYNDROME], fr.f[PPC_CORRECTED]));
   end
+
+  // a stage that matched the model and whose minima limit kept posteriors within +-63
+  $display("tb: %s: %0d posteriors that minima without their limit would have clipped", what,
+           limit_kept);
+  if (errors == errors_before && limit_kept > 0) chain_limit_kept++;
 endtask
+
 
 task automatic test_ms_chain();
   pp_setup();
