@@ -750,10 +750,11 @@ The three tables (``LLR_MAG``, ``MS_DEQUANT`` and ``MS_QUANT_EDGE`` in ``dgn_pkg
 constants. The precision sweep in the README chose the widths.
 
 The minima's values are limited to ``MS_MSG_LIMIT`` = 15, so a message is at most 13 at the
-reset offset and a weight-4 column with the working channel values never reaches +-63. The
-pass therefore never clips a posterior from which it later subtracts a message. With the
-soft-bit values up to 33 the posterior clipped on most edges, and each clip dropped part
-of a message that the next pass of the column still took away. On a near-codeword with one
+reset offset and a weight-4 column with the working channel values never reaches +-63.
+Where a posterior still clips, at least 63 - 4 x 13 = 11 of it is left for the channel
+value, so no bit turns without a message of the other sign. With the soft-bit values up to
+33 the posterior clipped on most edges, and each clip dropped part of a message that the
+next pass of the column still took away. On a near-codeword with one
 unsatisfied check the stored Q of error-free bits eroded that way until one turned sign,
 and the turn spread through the sign products to nearly every bit of the frame (README,
 *Min-sum saturation*). The limit is a change of the constant table only. The pass

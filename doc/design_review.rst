@@ -20,7 +20,12 @@ conditions, and found no fault there. Rows 56 to 60 come from a review of the er
 post-processor. That reviewer also worked the policy exclusions, punctured bits, the
 scoreboard between the erase pass and the re-decode, the reporting fields, abort, errors
 and reset, the paths of the list extraction and the mask, the fast path and the
-soft-path measurement, and found no fault there.
+soft-path measurement, and found no fault there. Row 61 was found in the bit-exact model
+on a near-codeword, and rows 62 to 66 come from a review of the rule that fixed it, the
+minima's values limited to 15. That reviewer also recomputed the quantizer edges and the
+bounds of the parity columns, and worked fresh rows, columns without a last writer, writers
+two groups back, the check and output passes, escalation from the hard to the soft stage,
+punctured bits and the tie rule, and found no fault there.
 
 .. list-table::
    :header-rows: 1
@@ -549,3 +554,60 @@ soft-path measurement, and found no fault there.
      - The list holds 16 entries, a weight above 16 never starts the post-processor, and a
        WMAX above 16 fails with PSLVERR.
      - test_pp_limits (w = 16 runs, w = 17 does not), test_pp_errors (the PSLVERR write)
+   * - 61
+     - The 16-bit parity chain, one unsatisfied check on clean hard input, turns into
+       hundreds of unsatisfied checks with nearly every information bit wrong after four
+       iterations. The posterior clipped at +-63 on most edges, and each clip dropped part
+       of a message that the next pass still subtracted, until error-free bits turned sign
+       on messages of their own sign alone
+     - Serious
+     - The minima's values are limited to 15 (``MS_MSG_LIMIT``), so a clipped posterior
+       keeps at least 63 - 4 x (15 - ``MS_OFFSET``) for the channel value, and a weight-4
+       column with the working channel values never clips. The chain now stays at its one
+       check, as floating-point BP does.
+     - test_ms_chain (the chain at caps 30 and 5, and after a bit-flipping stage,
+       bit-exact), the min-sum unit test's case chain, the cover point
+       MsLimitKeptPosterior_C, the assertions WriterMessageLimited_A and
+       OldMessageLimited_A in ``dgn_ms_pass``, ``make ms-trace``
+   * - 62
+     - A shortened bit of the partial column starts at +63 and still clips once its rows
+       send +13 each, which leaves 11 for its known value. Four later messages of -13
+       would then decide it as 1
+     - Minor
+     - Not fixed. The syndrome and CRC rules keep such a decision from completing as
+       ``OK``, and it needs every row of the bit to turn against it. Pinning shortened
+       lanes at +63 in the write-back is listed in the README's known issues.
+     - None (README, *Known issues*)
+   * - 63
+     - The rule was stated as "channel values up to 11 at offset 2 never clip", which a
+       table whose hard entries follow the soft-bit bins (an LLR of 6.9 at code 7, 27)
+       breaks, and which says nothing at offsets 0 and 1
+     - Minor
+     - The specification states the invariant that holds at every offset and channel
+       value: a clipped posterior keeps at least 63 - 4 x (15 - ``MS_OFFSET``) for the
+       channel value, so a bit turns only through a message of the other sign.
+     - *Dungun-LDPC interface specification*, section *Min-sum path*; test_ms_chain and
+       the min-sum unit test, bit-exact with the model that follows it
+   * - 64
+     - At ``MS_OFFSET`` 13 to 15 every message is at most 2, 1 or 0, where the old table
+       still gave up to 20, so a job with errors runs to its cap
+     - Minor
+     - Not changed. The working offset is 2, offset 3 already misses the soft-path target
+       at gain 1, and the specification states what offsets 13 to 15 do.
+     - The min-sum unit test's stage at offset 15 and test_pp_bound, which relies on
+       offset 15 giving message 0, both bit-exact
+   * - 65
+     - The post-processor's re-decode would start from stored posteriors above the bound
+       and from last writers of rows that are fresh again
+     - Not a fault
+     - The re-decode reads every image of the stage again and runs the input passes, which
+       write the channel values and leave no column with a last writer, before the erase
+       pass.
+     - test_pp_rescue, test_pp_fail and the post-processor cases of the min-sum unit
+       test, bit-exact
+   * - 66
+     - The rejected wider posterior was described as clipping only the stored Q, but at
+       +-127 it also clips past 8 + 4 x 31 = 132
+     - Minor
+     - The README's *Min-sum saturation* says so. The choice stands.
+     - ``make ms-trace`` (the wider posterior still diverges on the chain)

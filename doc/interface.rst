@@ -655,13 +655,16 @@ with 4-bit sign-magnitude channel codes and 4-bit magnitude codes for the minima
 code of a magnitude a (0 to 63) is the largest i with ``QUANT_EDGE[i]`` <= a.
 
 ``DEQUANT`` is limited to 15 (``MS_MSG_LIMIT``), so codes 12 to 15 all stand for 15 in
-place of 17, 20, 24 and 33. A message is then at most 13 at ``MS_OFFSET`` = 2, and a
-weight-4 column whose channel value is at most 11 keeps its posterior within -63..63, so
-neither ``sat`` below ever clips it. Without the limit the posterior saturated on most
-edges once the messages grew, and the old message was then subtracted from a posterior
-that had lost it. The pass can still saturate, by the same rules, at ``MS_OFFSET`` 0
-(channel values above 3) or 1 (above 7), with channel values above 11, and on the
-shortened bits of the partial column, which start at +63.
+place of 17, 20, 24 and 33, and a message is at most 15 - ``MS_OFFSET``. A posterior holds
+the column's channel value and at most four messages. When ``sat`` clips it at +-63, the
+part left for the channel value is therefore at least 63 - 4 x (15 - ``MS_OFFSET``), which
+is 11 at the reset offset 2 and 3 at offset 0. A bit can then change sign only through a
+message of the other sign. Without the limit that part could fall below zero, and a bit
+could turn on shrinking messages of its own sign alone. At offset 2 a weight-4 column whose
+channel value is at most 11 is never clipped at all. Larger channel values, smaller
+offsets and the shortened bits of the partial column, which start at +63, still clip by the
+same rules. At ``MS_OFFSET`` 13, 14 and 15 every message is at most 2, 1 and 0, so these
+values leave the decoder with almost no correction.
 
 The scale of 8 units per LLR belongs to these formulas only. Software programs the LLR
 table, and the decoder does best with each entry at the code whose ``LLR_MAG`` value is
