@@ -244,15 +244,33 @@ module dgn_ms_shell
   logic             out_read;
   logic             out_push_q;
   logic [COL_W-1:0] out_col_q;
+  logic [COL_W-1:0] out_col_d;
+  logic             out_left_q;  // XOR output pass with columns left to read
+  logic             out_left_d;
 
   assign xor_enter = (state_q == MS_INPUT) && job.xor_job && inputs_done && !reads_stopped;
-  assign out_read  = (state_q == MS_OUTPUT) && job.xor_job && (out_col_q <= last_info) && dec_room;
+  assign out_read  = out_left_q && dec_room;
+
+  always_comb begin
+    out_col_d = out_col_q;
+    if (accept) begin
+      out_col_d = '0;
+    end else if (out_read) begin
+      out_col_d = out_col_q + COL_W'(1);
+    end
+  end
+
+  // The column compare is made a cycle ahead, so that the read enable and address of the
+  // APP memory leave the shell a few gates after registers. The job and last_info hold while
+  // the next state is MS_OUTPUT, because a command is accepted only in MS_IDLE.
+  assign out_left_d = (state_d == MS_OUTPUT) && job.xor_job && (out_col_d <= last_info);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= 1'b0;
       out_push_q  <= 1'b0;
       out_col_q   <= '0;
+      out_left_q  <= 1'b0;
     end else begin
       if (accept) begin
         committed_q <= 1'b0;
@@ -260,11 +278,8 @@ module dgn_ms_shell
         committed_q <= 1'b1;
       end
       out_push_q <= out_read;
-      if (accept) begin
-        out_col_q <= '0;
-      end else if (out_read) begin
-        out_col_q <= out_col_q + COL_W'(1);
-      end
+      out_col_q  <= out_col_d;
+      out_left_q <= out_left_d;
     end
   end
 
@@ -493,6 +508,8 @@ module dgn_ms_shell
 `endif
 
   // XOR jobs
+  `DGN_ASSERT(XorColumnsLeft_A,
+              out_left_q == ((state_q == MS_OUTPUT) && job.xor_job && (out_col_q <= last_info)))
   `DGN_ASSERT_NEVER(XorAppReadClash_A, out_read && app_re)
   `DGN_ASSERT(XorCommitOnce_A, xor_commit_o |-> !committed_q)
   `DGN_ASSERT(XorNoSequencer_A, job.xor_job |-> !(seq_decode_o || seq_out_pass_o || seq_out_free_o))
