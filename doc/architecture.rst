@@ -552,8 +552,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 767,058 bits (236,562 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 942 under the limit. The stores as built:
+``make synth`` counts 767,059 bits (236,563 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 941 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -574,7 +574,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
    * - Other min-sum flops
      - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell with
        its XOR source reader, and decision FIFO
-     - 28,745
+     - 28,746
    * - Post-processor
      - suspect list 16 x 13 with its count and extraction state, erase shift along the pass
        pipeline (4 x 8), shell phase, WMAX, CAP and weight, sequencer pass flags, response
@@ -607,7 +607,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 15,565
    * - Total
      - 
-     - 767,058
+     - 767,059
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -615,7 +615,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 942 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 941 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -637,47 +637,47 @@ units of the top kept as modules):
      - Macros um2
      - Logic um2
    * - ``dgn_ms_decoder``
-     - 118,382
-     - 34,652
+     - 118,383
+     - 34,653
      - 83
      - 15,322
-     - 46,600
+     - 46,631
    * - ``dgn_bf_decoder``
      - 65,877
      - 19,273
      - 8
      - 2,202
-     - 59,473
+     - 59,547
    * - ``dgn_axi_mgr``
      - 23,623
      - 6,963
      - 0
      - 0
-     - 5,632
+     - 5,624
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,358
+     - 3,325
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,289
+     - 4,270
    * - ``dgn_job_engine``
      - 5,055
      - 1,528
      - 16
      - 1,319
-     - 1,629
+     - 1,621
    * - ``dgn_result_writer``
      - 2,644
      - 831
      - 0
      - 0
-     - 1,223
+     - 1,217
    * - ``dgn_regs``
      - 435
      - 165
@@ -685,9 +685,12 @@ units of the top kept as modules):
      - 0
      - 150
 
-The block's cell area is 212,123 um2, 97 um2 of it in the port and fanout buffers that
-synthesis puts at the top, outside the units. The post-processor and the completion
-writer's wait counter added 602 flops (293 in the min-sum engine, 206 in the AXI manager,
+The block's cell area is 212,142 um2, 84 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. The registered column compare of the XOR
+output reader (*XOR jobs*) added one flop to the min-sum engine and 19 um2 to the block's
+212,123 um2 before it. The logic of units whose RTL did not change moved by up to 74 um2
+in that run, because synthesis trades spare time for area across the whole block. The
+post-processor and the completion writer's wait counter added 602 flops (293 in the min-sum engine, 206 in the AXI manager,
 69 in the result writer's statistics, 23 in the job engine and 11 in the registers) and
 about 1,250 um2 to the 211,015 um2 before them. XOR jobs and the wait bound added 89 flops
 (46 in the min-sum engine, 15 in the job engine, 28 in the AXI manager) and about 190 um2
@@ -715,10 +718,13 @@ stages:
 
 ``make synth`` (the units of the top kept as modules) aims at nine tenths of the period,
 so that a tenth stays free for what the layout adds beyond the estimate. It meets the
-2.5 ns clock by the synthesis estimate of the layout with 269 ps to spare. The worst
-slack before placement is +148 ps, in the code table, on nets of high fanout that
-synthesis leaves for the layout to buffer, so it moves with that buffering (-111 ps in
-the job engine on the RTL before the change below). The estimate's latest path runs from
+2.5 ns clock by the synthesis estimate of the layout with 258 ps to spare. The worst
+slack before placement is +76.3 ps, from the source counter of the min-sum intake
+(``img_req_q``) through the list step of an XOR job into the image 0 address. Synthesis
+leaves nets of high fanout for the layout to buffer, so this figure moves with that
+buffering: it was -34.7 ps into the read-region register of the APP memory before the XOR
+output reader registered its column compare (*XOR jobs*), and -111 ps in the job engine
+on the RTL before the change below. The estimate's latest path runs from
 the code table's information-column flag of a lane (``bf_info_q``) through its circulant
 select and that lane of ``dgn_bf_core`` (select, rotate, count, compare) to its flip
 register, and the next from the core's set register through
@@ -729,7 +735,8 @@ subtraction of the shift sits ahead of the rotator. Before the syndrome sets mov
 the core, the latest path ran from the core's copy of the circulants in
 ``dgn_code_table`` through a lane, and with the aim at the full period that RTL met the
 clock with 34 to 71 ps to spare, because synthesis then trades every spare picosecond for
-area. No min-sum path is among the latest.
+area. The third of the four paths that the estimate reports is a min-sum one, from the
+intake's last-column register through the column compare of the output pass into the CRC.
 
 Min-sum engine
 ==============
@@ -823,7 +830,11 @@ region count of the soft combiner already reads back.
   stored bit, reading a column in the cycle it arrives and writing it the next.
 * Output pass. The shell reads columns 0 to n_info - 1 from the APP memory through its
   own port and pushes bit 0 of each lane into the decision FIFO of ``dgn_ms_output`` while
-  two entries are free. CRC-32 and the write to DST take the decode's output path. The
+  two entries are free. Whether a column is left is decided a cycle ahead into
+  ``out_left_q``, so the read enable and address leave the shell a few gates after
+  registers. The read enables of the 39 tail register files and the memory's read-region
+  register hang on one gate that synthesis leaves unbuffered, and with the compare in front
+  of that gate the path missed the clock before placement. CRC-32 and the write to DST take the decode's output path. The
   cycle the pass begins raises ``xor_commit_o``, and from then on the shell ignores aborts.
 * Response. ``OK`` when CHECK is clear or the CRC matches, ``CRC_MISMATCH`` otherwise
   (``XorCheckedOnlyMatch_A``, proved by ``make formal-ms_decoder``), with ``rsp_xor_o``
@@ -832,8 +843,9 @@ region count of the soft combiner already reads back.
 The XOR path, the start settle and the held sequencer start added 46 flops to the engine
 by ``make synth``: wider source counters, the job fields of an XOR job and the held slot,
 the routing state and list marks of ``dgn_ms_sources``, the shell's output reader and
-commit flag, and the settle counter. The engine's reads are capped at two bursts of 16 beats, so an XOR job reads
-at most 32 beats ahead of the fast path, as a soft decode does. The min-sum unit test
+commit flag, and the settle counter. The registered column compare added one more. The
+engine's reads are capped at two bursts of 16 beats, so an XOR job reads at most 32 beats
+ahead of the fast path, as a soft decode does. The min-sum unit test
 measured a 64-source 4 KiB + 64 B job at 11,239 cycles with a 21-cycle read latency and
 29,012 cycles at 81, against the specification's bounds of 27,144 and 62,904 cycles
 (``make test-ms_decoder``).

@@ -85,11 +85,18 @@ corruption is known. Two sectors interleaved in the min-sum pipeline and an 8 Ki
 codeword are not built. Releases 1.1 and 1.2 read `0x0001_0000`, before `VERSION` named
 the release.
 
-Every check below ran on the RTL of this release. `.ci/run` ran on a clean clone of
-commit b60f93b, and the later commits change only the documents. Each unit's layout came
-from the commit named in *Layout*, *Results*, and `make pnr-equiv` proves every routed
-unit equal to the final RTL. `make synth`, `make gate-sim`, `make pnr-budget`
-and `make pnr-wiring` ran on the final RTL.
+Every check below ran on the RTL of this release, with the exceptions named here.
+`.ci/run` ran on a clean clone of commit b60f93b. The later commits change the documents
+and, in one of them, the XOR output reader of the min-sum shell, which now decides a
+cycle ahead whether a column is left to read (*Known issues*). After that change `make
+lint`, `make elab`, `make synth`, `make gate-sim`, `make formal-ms_decoder` and the tests
+of the min-sum engine and its XOR jobs (`make test-ms_decoder test-ms_datapath
+test-top_ms_hard test-top_ms_soft test-top_xor_sizes test-top_ms_short`) ran again, and
+`.ci/run` did not. Each unit's layout came from the commit named in *Layout*,
+*Results*. The layout of `ms_shell` predates that change, so `make pnr-equiv` no longer
+proves that unit, and it proves the other twelve, whose RTL did not change. `make
+pnr-budget` and `make pnr-wiring` ran on the RTL before the change, and the change keeps
+every port of `ms_shell`.
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -98,9 +105,9 @@ and `make pnr-wiring` ran on the final RTL.
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: 68 of 75 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,058 bits, clock met with 298 ps to spare | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass: all thirteen routed units proved against the final RTL, the planted change caught | `make pnr-equiv` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,059 bits, clock met with 258 ps to spare | `make synth` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass on the RTL of each layout: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` (*Layout*); the layout of `ms_shell` predates the final RTL of its XOR output reader | `make pnr` |
+| Every routed unit equal to its RTL | open: twelve of the thirteen routed units proved against the final RTL, the planted change caught; the layout of `ms_shell` predates the final RTL of its XOR output reader, and `make pnr-equiv` no longer proves it | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass: 19,006 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass: the job mix with its post-processed rescue on seeds 1 and 2, every control output known after reset | `make gate-sim` |
@@ -110,13 +117,13 @@ and `make pnr-wiring` ran on the final RTL.
 | Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,058 bits, 19.98 per bit | `make synth` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,059 bits, 19.98 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 298 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 258 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*), `ms_shell` on its RTL before the last change | `make synth`, `make pnr` |
 
 ## Running
 
@@ -157,14 +164,14 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
 | Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 298 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | miss: -34.7 ps, from the intake's last-column register in the min-sum shell (`last_info_q`) to the read-region register of the APP memory, through a gate of fanout 40 left unbuffered for the layout (see *Known issues*) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,058 bits (236,562 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 212,123 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 258 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +76.3 ps, from the source counter of the min-sum intake (`img_req_q`) through the list step of an XOR job into the image 0 address (`cmd_q.img0`); the path into the read-region register of the APP memory, -34.7 ps before, now starts at the registered column compare of the XOR output reader (see *Known issues*) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,059 bits (236,563 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 212,142 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine, and the registered column compare of the XOR output reader one flop and 19 um2 | `make synth` |
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
-| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | all thirteen units meet every criterion on the final RTL, the least setup slack +5.8 ps at WC (`code_table`) and the least hold slack +6.6 ps at BC (`ms_shell`) (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | all thirteen routed units proved against the final RTL, and a planted change caught (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | all thirteen units meet every criterion on the RTL of their layouts, the least setup slack +5.8 ps at WC (`code_table`) and the least hold slack +6.6 ps at BC (`ms_shell`); twelve of them on the final RTL, and `ms_shell` on its RTL before the registered column compare of the XOR output reader (see *Layout*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | twelve of the thirteen routed units proved against the final RTL, and a planted change caught; `ms_shell` was proved against its RTL before the registered column compare of the XOR output reader, and its layout is no longer proved (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (9 jobs with a checked XOR job, an estimate and a post-processed rescue, 15,130 cycles on seed 1); all 8 control outputs known from reset on (netlist of the final RTL) | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,946 cycles against a bound of 26,607 (15,822 alone); the loads at 6.83 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
@@ -760,7 +767,11 @@ them than metal spacing.
 ### Results
 
 The thirteen units were laid out by four calls of `make pnr`, each on a tree whose RTL of
-that unit equals the final RTL, which `make pnr-equiv` proves:
+that unit equalled the RTL of release 1.3, which `make pnr-equiv` proved. Since then the
+XOR output reader of `ms_shell` registers its column compare a cycle ahead (*Known
+issues*). The layout of `ms_shell` predates that RTL and was not made again, so `make
+pnr-equiv` no longer proves it, and its row below is that of the older RTL. The RTL of the
+other twelve units did not change:
 
 - ten units (`ms_cnu`, `bf_core`, `ms_pass`, `bf_flip_plane`, `ms_seq`, `ms_shell`,
   `code_table`, `encoder`, `result_writer` and a `bf_control` since replaced) in one call
@@ -1077,18 +1088,22 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 2 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 3 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 9 jobs checked against the model (8 `OK`, one of them the post-processed rescue of `w16`, and 1 `ESTIMATED`), 15,130 cycles | 75 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 9 jobs as on seed 1, 14,502 cycles | 58 s |
+| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 7 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 5 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 9 jobs checked against the model (8 `OK`, one of them the post-processed rescue of `w16`, and 1 `ESTIMATED`), 15,130 cycles | 73 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 9 jobs as on seed 1, 14,502 cycles | 81 s |
 
 These figures come from a run on the netlist of the final RTL by `make synth`, on the
-8-core machine while the equivalence checks shared it.
+8-core machine while other work kept it at a load of about 12. The run before the
+registered column compare of the XOR output reader gave the same results and cycles.
 
-The thirteen units of *Layout*, *Results* were proved against the final RTL by one call of
-`make pnr-equiv` on three threads, over a status file that names each unit's layout, and
-the checker found the planted change in a copy of `regs`. Times are those of
-`build/pnr-equiv/summary.txt`.
+The thirteen units of *Layout*, *Results* were proved against the RTL of release 1.3 by
+one call of `make pnr-equiv` on three threads, over a status file that names each unit's
+layout, and the checker found the planted change in a copy of `regs`. The RTL of
+`ms_shell` has changed since (its XOR output reader registers its column compare a cycle
+ahead), and its layout was not made again, so `make pnr-equiv` no longer proves that unit.
+The other twelve units are unchanged, and their proofs hold for the final RTL. Times are
+those of `build/pnr-equiv/summary.txt`.
 
 | Unit | Top | Result | Time |
 |---|---|---|---|
@@ -1162,16 +1177,23 @@ Features not built yet, weaknesses and open checks:
   The budget of the memory word was split for it.
 - `ms_cnu` (479,019 routed cells) and `bf_core` (404,448) stay above the size we aim at
   for one layout. A split into lane slices is not done for either.
-- The worst slack of `make synth` before placement misses its aim of 0 or more: it is
-  -34.7 ps on the final RTL, the same in two runs on 3 and on 8 threads, from the intake's
-  last-column register (`last_info_q`) in the min-sum shell to the read-region register
-  of the APP memory, through a gate that drives 40 loads unbuffered (1,371 ps on that one
-  gate). The figure moves with the nets of high fanout that synthesis leaves for the
-  layout: it was +14.5 ps on the same path on the RTL before the ring fetch's change, and
-  +16.1 ps on the RTL before XOR jobs. The synthesis estimate of the layout, which counts
-  those buffers, meets the clock with 298 ps to spare, and the path crosses from `ms_shell` to `ms_pass`, both of which meet their port
-  budgets and every criterion of the layout. Splitting the read-region decode so that no
-  gate drives all the macros is not done.
+- The layout of `ms_shell` predates the final RTL, and `make pnr-equiv` no longer proves
+  that unit. Its XOR output reader now decides a cycle ahead whether a column is left to
+  read (`out_left_q`), and the shell's read enable and address of the APP memory
+  (`app_re_o`, `app_raddr_o`) leave it a few gates after registers instead of after the
+  compare of `out_col_q` with the intake's last-column register (`last_info_q`). That
+  path, through a gate that drives the read enables of the 39 tail register files and the
+  read-region register of the APP memory (40 loads, unbuffered before placement, 1,371 ps
+  on that one gate), missed by 34.7 ps before placement. `make synth` now gives +76.3 ps
+  before placement on another path, and the read-region register is no longer among the
+  ten worst endpoints (the tenth at +138.8 ps). The figure before placement still moves
+  with what synthesis makes of unchanged logic: the paths from the intake's source counter
+  into the image 0 address had +192.6 ps at worst in the run before the change. The
+  cycles are the same: the simulator's log of the min-sum unit test on seed 1, with the
+  cycles of every job, equals that of the RTL before, and so does that of `test_xor_sizes`.
+  The crossing from `ms_shell` to `ms_pass` keeps its ports and its default budget, and
+  only the logic ahead of it in `ms_shell` is shorter. The 40-load gate is still left to
+  the layout's buffering, and `ms_shell` has not been laid out again.
 - `syn/pnr/unit.sdc` still budgets the `rd_beat_ready_o` output of `job_engine` as a
   feedthrough (valid by 950 ps), although it now leaves from flops at 757 ps. The budget is
   looser than the unit needs and was kept so that `job_engine` and `axi_mgr` were laid out
@@ -1192,7 +1214,7 @@ Features not built yet, weaknesses and open checks:
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
   takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
-- The storage count is 767,058 bits, 942 under the limit, so no store can move from
+- The storage count is 767,059 bits, 941 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
