@@ -413,6 +413,13 @@ static void load_channel(const int8_t *channel, int info_bits, int parity_bits) 
   }
 }
 
+/* Index in the stored image of bit j of column c, or -1 for a shortened or punctured bit */
+static int stored_index(int c, int j, int info_bits, int parity_bits) {
+  int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
+  if (c < DGN_KB) return bit < info_bits ? bit : -1;
+  return bit < parity_bits ? info_bits + bit : -1;
+}
+
 /* Weight, wrong bits of the stored image and the counts of one iteration */
 static void trace_iteration(int t) {
   int8_t posterior[DGN_Z];
@@ -423,14 +430,8 @@ static void trace_iteration(int t) {
     column_posterior(c, posterior);
     for (int j = 0; j < DGN_Z; j++) {
       int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j, index;
-      if (c < DGN_KB) {
-        if (bit >= trace_info_bits) continue;
-        index = bit;
-      } else {
-        if (bit >= trace_parity_bits) continue;
-        index = trace_info_bits + bit;
-      }
+      int index = stored_index(c, j, trace_info_bits, trace_parity_bits);
+      if (index < 0) continue;
       if (decision != ((trace.sent[index / 8] >> (index % 8)) & 1)) {
         wrong++;
         wrong_info += c < DGN_KB;
@@ -598,15 +599,8 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
     column_posterior(c, posterior);
     for (int j = 0; j < DGN_Z; j++) {
       int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
-      int index;
-      if (c < DGN_KB) {
-        if (bit >= info_bits) continue;
-        index = bit;
-      } else {
-        if (bit >= parity_bits) continue;
-        index = info_bits + bit;
-      }
+      int index = stored_index(c, j, info_bits, parity_bits);
+      if (index < 0) continue;
       if (hard && decision) hard[index / 8] |= (uint8_t)(1u << (index % 8));
       if (converged && decision != ((images[0][index / 8] >> (index % 8)) & 1)) res->corrected++;
       if (converged && c < DGN_KB) {
