@@ -413,29 +413,34 @@ static void load_channel(const int8_t *channel, int info_bits, int parity_bits) 
   }
 }
 
-/* Index in the stored image of bit j of column c, or -1 for a shortened or punctured bit */
-static int stored_index(int c, int j, int info_bits, int parity_bits) {
-  int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
-  if (c < DGN_KB) return bit < info_bits ? bit : -1;
-  return bit < parity_bits ? info_bits + bit : -1;
-}
-
-/* Weight, wrong bits of the stored image and the counts of one iteration */
-static void trace_iteration(int t) {
+/* Hard decisions of every stored bit, in stored-image order (8 len bits) */
+static void decisions(uint8_t *image, int len, int info_bits, int parity_bits) {
   int8_t posterior[DGN_Z];
-  int weight = check_pass(), wrong = 0, wrong_info = 0;
 
+  memset(image, 0, (size_t)len);
   for (int c = 0; c < DGN_KB + st.view.mb; c++) {
     if (!column_active(&st.view, c)) continue;
     column_posterior(c, posterior);
     for (int j = 0; j < DGN_Z; j++) {
-      int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
-      int index = stored_index(c, j, trace_info_bits, trace_parity_bits);
-      if (index < 0) continue;
-      if (decision != ((trace.sent[index / 8] >> (index % 8)) & 1)) {
-        wrong++;
-        wrong_info += c < DGN_KB;
-      }
+      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
+      int index = c < DGN_KB ? bit : info_bits + bit;
+      if (bit >= (c < DGN_KB ? info_bits : parity_bits)) continue;
+      if (posterior[(j - st.writer_shift[c]) & MASK] < 0) image[index / 8] |= (uint8_t)(1u << (index % 8));
+    }
+  }
+}
+
+/* Weight, wrong bits of the stored image and the counts of one iteration */
+static void trace_iteration(int t) {
+  static uint8_t decided[DGN_IMAGE_BYTES_MAX];
+  int len = (trace_info_bits + trace_parity_bits) / 8;
+  int weight = check_pass(), wrong = 0, wrong_info = 0;
+
+  decisions(decided, len, trace_info_bits, trace_parity_bits);
+  for (int index = 0; index < 8 * len; index++) {
+    if (((decided[index / 8] ^ trace.sent[index / 8]) >> (index % 8)) & 1) {
+      wrong++;
+      wrong_info += index < trace_info_bits;
     }
   }
   fprintf(trace.out, "iteration %2d: weight %5d, wrong bits %5d (%5d information), posterior clips %6ld, "
@@ -536,7 +541,7 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
                    uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
                    dgn_ms_result_t *res) {
   static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
-  static int8_t posterior[DGN_Z];
+  static uint8_t decided[DGN_IMAGE_BYTES_MAX];
   static int8_t natural[DGN_NB_MAX][DGN_Z];
   int len = dgn_image_bytes(code, s, m, p);
   int info_bits = 8 * (s + m), parity_bits = DGN_Z * code->mb - p;
@@ -593,23 +598,16 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
   }
 
   /* decisions in natural column order */
-  if (hard) memset(hard, 0, (size_t)len);
-  for (int c = 0; c < DGN_KB + code->mb; c++) {
-    if (!column_active(&st.view, c)) continue;
-    column_posterior(c, posterior);
-    for (int j = 0; j < DGN_Z; j++) {
-      int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
-      int index = stored_index(c, j, info_bits, parity_bits);
-      if (index < 0) continue;
-      if (hard && decision) hard[index / 8] |= (uint8_t)(1u << (index % 8));
-      if (converged && decision != ((images[0][index / 8] >> (index % 8)) & 1)) res->corrected++;
-      if (converged && c < DGN_KB) {
-        if (decision)
-          out[index / 8] |= (uint8_t)(1u << (index % 8));
-        else
-          out[index / 8] &= (uint8_t)~(1u << (index % 8));
-      }
-    }
+  decisions(decided, len, info_bits, parity_bits);
+  if (hard) memcpy(hard, decided, (size_t)len);
+  for (int index = 0; converged && index < 8 * len; index++) {
+    int decision = (decided[index / 8] >> (index % 8)) & 1;
+    if (decision != ((images[0][index / 8] >> (index % 8)) & 1)) res->corrected++;
+    if (index >= info_bits) continue;
+    if (decision)
+      out[index / 8] |= (uint8_t)(1u << (index % 8));
+    else
+      out[index / 8] &= (uint8_t)~(1u << (index % 8));
   }
 
   res->converged = converged;
