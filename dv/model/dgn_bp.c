@@ -19,15 +19,15 @@ typedef struct {
 static graph_t graph;
 
 static int column_circulants(const dgn_code_t *code, int c, int rows[4], int shifts[4]) {
-  int mb = code->mb;
-  if (c < DGN_KB) {
+  int kb = code->kb, mb = code->mb;
+  if (c < kb) {
     for (int g = 0; g < DGN_GROUPS; g++) {
       rows[g] = 4 * code->row_idx[c][g] + g;
       shifts[g] = code->shift[c][g];
     }
     return 4;
   }
-  if (c == DGN_KB) {
+  if (c == kb) {
     rows[0] = 0;
     shifts[0] = code->x & 0xFF;
     rows[1] = code->m;
@@ -36,9 +36,9 @@ static int column_circulants(const dgn_code_t *code, int c, int rows[4], int shi
     shifts[2] = code->x & 0xFF;
     return 3;
   }
-  rows[0] = c - DGN_KB - 1;
+  rows[0] = c - kb - 1;
   shifts[0] = 0;
-  rows[1] = c - DGN_KB;
+  rows[1] = c - kb;
   shifts[1] = 0;
   return 2;
 }
@@ -59,7 +59,7 @@ static void graph_build(const dgn_code_t *code, int s, int m, int p) {
   static int row_cols[DGN_MB_MAX][DGN_NB_MAX * 4];
   static int row_shifts[DGN_MB_MAX][DGN_NB_MAX * 4];
   int row_count[DGN_MB_MAX];
-  int mb = code->mb, nb = DGN_KB + code->mb, info_bits = 8 * (s + m);
+  int kb = code->kb, mb = code->mb, nb = kb + code->mb, info_bits = 8 * (s + m);
   int edge;
 
   if (graph.valid && graph.s == s && graph.m == m && graph.p == p &&
@@ -75,11 +75,11 @@ static void graph_build(const dgn_code_t *code, int s, int m, int p) {
   graph.stored = malloc(sizeof(int) * (size_t)(nb * DGN_Z));
   for (int c = 0; c < nb; c++)
     for (int j = 0; j < DGN_Z; j++) {
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
+      int bit = DGN_Z * (c < kb ? c : c - kb) + j;
       var_of[c][j] = -1;
-      if (c < DGN_KB && bit >= info_bits) continue;
+      if (c < kb && bit >= info_bits) continue;
       var_of[c][j] = graph.n_var;
-      if (c < DGN_KB)
+      if (c < kb)
         graph.stored[graph.n_var] = bit;
       else
         graph.stored[graph.n_var] = bit < DGN_Z * mb - p ? info_bits + bit : -1;

@@ -55,8 +55,10 @@ static void array_out(const svOpenArrayHandle h, const uint8_t *buf, int len) {
 /* CODE TABLE */
 void dgn_dpi_code_reset(int slot) { dgn_code_default(slot, code_of(slot)); }
 
+/* SLOT_CFG has no KB field yet, so every slot holds a 4 KiB code. */
 void dgn_dpi_code_cfg(int slot, int mb, int m, int x) {
   dgn_code_t *code = code_of(slot);
+  code->kb = DGN_KB_4K;
   code->mb = mb;
   code->m = m;
   code->x = x;
@@ -64,7 +66,7 @@ void dgn_dpi_code_cfg(int slot, int mb, int m, int x) {
 
 void dgn_dpi_code_circ(int slot, int col, int group, int row_idx, int shift) {
   dgn_code_t *code = code_of(slot);
-  if (col < 0 || col >= DGN_KB) return;
+  if (col < 0 || col >= DGN_KB_4K) return;
   code->row_idx[col][group & 3] = (unsigned char)row_idx;
   code->shift[col][group & 3] = (unsigned char)shift;
 }
@@ -99,13 +101,13 @@ int dgn_dpi_crc32(const svOpenArrayHandle buf, int len) {
 
 /* XOR of nsrc buffers of len bytes placed one after another in sources; returns the CRC-32 */
 int dgn_dpi_xor(int nsrc, const svOpenArrayHandle sources, int len, const svOpenArrayHandle out) {
-  static uint8_t in[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES], res[DGN_INFO_BYTES];
+  static uint8_t in[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES_4K], res[DGN_INFO_BYTES_4K];
   const uint8_t *src[DGN_XOR_SOURCES_MAX];
   uint8_t *base = (uint8_t *)svGetArrayPtr(sources);
   int low = svLow(sources, 1);
   uint32_t crc;
   if (nsrc > DGN_XOR_SOURCES_MAX) nsrc = DGN_XOR_SOURCES_MAX;
-  if (len > DGN_INFO_BYTES) len = DGN_INFO_BYTES;
+  if (len > DGN_INFO_BYTES_4K) len = DGN_INFO_BYTES_4K;
   if (nsrc * len > array_len(sources)) nsrc = array_len(sources) / (len > 0 ? len : 1);
   for (int k = 0; k < nsrc; k++) {
     for (int i = 0; i < len; i++)
@@ -120,7 +122,7 @@ int dgn_dpi_xor(int nsrc, const svOpenArrayHandle sources, int len, const svOpen
 /* ENCODER AND DECODER */
 void dgn_dpi_encode(int slot, int s, int m, int p, const svOpenArrayHandle info,
                     const svOpenArrayHandle image) {
-  static uint8_t in[DGN_INFO_BYTES], out[DGN_IMAGE_BYTES_MAX];
+  static uint8_t in[DGN_INFO_BYTES_4K], out[DGN_IMAGE_BYTES_4K];
   const dgn_code_t *code = code_of(slot);
   array_in(info, in, s + m);
   dgn_encode(code, s, m, p, in, out);
@@ -130,7 +132,7 @@ void dgn_dpi_encode(int slot, int s, int m, int p, const svOpenArrayHandle info,
 void dgn_dpi_bf_decode(int slot, int s, int m, int p, const svOpenArrayHandle image, int sched,
                        int cap, const svOpenArrayHandle out, int *converged, int *iterations,
                        int *corrected, int *synd_weight) {
-  static uint8_t in[DGN_IMAGE_BYTES_MAX], dec[DGN_INFO_BYTES];
+  static uint8_t in[DGN_IMAGE_BYTES_4K], dec[DGN_INFO_BYTES_4K];
   const dgn_code_t *code = code_of(slot);
   uint8_t thresholds[8];
   dgn_bf_result_t res;
@@ -145,7 +147,7 @@ void dgn_dpi_bf_decode(int slot, int s, int m, int p, const svOpenArrayHandle im
 }
 
 int dgn_dpi_syndrome_weight(int slot, int s, int m, int p, const svOpenArrayHandle image) {
-  static uint8_t in[DGN_IMAGE_BYTES_MAX];
+  static uint8_t in[DGN_IMAGE_BYTES_4K];
   const dgn_code_t *code = code_of(slot);
   array_in(image, in, dgn_image_bytes(code, s, m, p));
   return dgn_syndrome_weight(code, s, m, p, in);
@@ -159,10 +161,10 @@ void dgn_dpi_channel_seed(int seed) {
 
 /* Hard errors at a raw BER given in errors per 10^9 bits; returns the bits flipped */
 int dgn_dpi_channel_hard(const svOpenArrayHandle image, int len, int ber_ppb) {
-  static uint8_t buf[DGN_IMAGE_BYTES_MAX];
+  static uint8_t buf[DGN_IMAGE_BYTES_4K];
   int flipped;
   codes_init();
-  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  if (len > DGN_IMAGE_BYTES_4K) len = DGN_IMAGE_BYTES_4K;
   array_in(image, buf, len);
   flipped = dgn_channel_hard(buf, len, ber_ppb * 1e-9, &channel_rng);
   array_out(image, buf, len);
@@ -171,15 +173,15 @@ int dgn_dpi_channel_hard(const svOpenArrayHandle image, int len, int ber_ppb) {
 
 /* Reads of a stored image at shifted thresholds. Noise and step are given in thousandths of
    the distance from a cell to the read threshold 0. The reads stay here until the next call. */
-static uint8_t vt_reads[DGN_READS_MAX][DGN_IMAGE_BYTES_MAX];
+static uint8_t vt_reads[DGN_READS_MAX][DGN_IMAGE_BYTES_4K];
 
 void dgn_dpi_channel_vt(const svOpenArrayHandle image, int len, int sigma_milli, int step_milli,
                         int reads) {
-  static uint8_t page[DGN_IMAGE_BYTES_MAX];
+  static uint8_t page[DGN_IMAGE_BYTES_4K];
   uint8_t *out[DGN_READS_MAX];
   dgn_vt_t vt;
   codes_init();
-  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  if (len > DGN_IMAGE_BYTES_4K) len = DGN_IMAGE_BYTES_4K;
   if (reads < 1) reads = 1;
   if (reads > DGN_READS_MAX) reads = DGN_READS_MAX;
   vt.sigma = sigma_milli * 1e-3;
@@ -191,7 +193,7 @@ void dgn_dpi_channel_vt(const svOpenArrayHandle image, int len, int sigma_milli,
 }
 
 void dgn_dpi_channel_vt_image(int read, const svOpenArrayHandle image, int len) {
-  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  if (len > DGN_IMAGE_BYTES_4K) len = DGN_IMAGE_BYTES_4K;
   array_out(image, vt_reads[read % DGN_READS_MAX], len);
 }
 
@@ -200,12 +202,12 @@ void dgn_dpi_channel_vt_image(int read, const svOpenArrayHandle image, int len) 
    are in thousandths, and the reads stay here for dgn_dpi_channel_vt_image. */
 void dgn_dpi_channel_levels(const svOpenArrayHandle image, int len, int sigma_milli, int d0_milli,
                             int d1_milli, int t0_milli, int step_milli, int reads) {
-  static uint8_t page[DGN_IMAGE_BYTES_MAX];
+  static uint8_t page[DGN_IMAGE_BYTES_4K];
   uint8_t *out[DGN_READS_MAX];
   double threshold[DGN_READS_MAX];
   dgn_levels_t lv;
   codes_init();
-  if (len > DGN_IMAGE_BYTES_MAX) len = DGN_IMAGE_BYTES_MAX;
+  if (len > DGN_IMAGE_BYTES_4K) len = DGN_IMAGE_BYTES_4K;
   if (reads < 1) reads = 1;
   if (reads > DGN_READS_MAX) reads = DGN_READS_MAX;
   lv.sigma = sigma_milli * 1e-3;
@@ -339,8 +341,8 @@ int dgn_dpi_tlm_job_src(int cid, long long *addr, int *len) {
 
 int dgn_dpi_tlm_complete(const svOpenArrayHandle cqe, const svOpenArrayHandle dst, int dst_len,
                          int sq_tail, int sq_entries) {
-  static uint8_t entry[16], bytes[DGN_IMAGE_BYTES_MAX];
-  if (dst_len > DGN_IMAGE_BYTES_MAX) dst_len = DGN_IMAGE_BYTES_MAX;
+  static uint8_t entry[16], bytes[DGN_IMAGE_BYTES_4K];
+  if (dst_len > DGN_IMAGE_BYTES_4K) dst_len = DGN_IMAGE_BYTES_4K;
   array_in(cqe, entry, 16);
   array_in(dst, bytes, dst_len);
   return dgn_tlm_complete(entry, bytes, dst_len, sq_tail, sq_entries);
@@ -369,9 +371,9 @@ int dgn_dpi_tlm_checked(void) { return dgn_tlm_checked(); }
 /* The case last loaded: its line, data, images, the model's decoded bytes and its parameters
    and result in the order of pp_cases.h */
 static char pp_line[1024];
-static uint8_t pp_info[DGN_INFO_BYTES];
-static uint8_t pp_images[DGN_READS_MAX * DGN_IMAGE_BYTES_MAX];
-static uint8_t pp_out[DGN_INFO_BYTES];
+static uint8_t pp_info[DGN_INFO_BYTES_4K];
+static uint8_t pp_images[DGN_READS_MAX * DGN_IMAGE_BYTES_4K];
+static uint8_t pp_out[DGN_INFO_BYTES_4K];
 static int pp_params[DGN_PP_PARAMS];
 static int pp_list_count, pp_list_row[DGN_MS_PP_LIST_MAX], pp_list_bit[DGN_MS_PP_LIST_MAX];
 
@@ -450,7 +452,7 @@ long long dgn_dpi_pp_case_search(const char *file, const char *name, const char 
   if (dgn_pp_case_parse(merged, &pc) != 1) return 0;
 
   for (int k = 0; k < DGN_READS_MAX; k++)
-    images[k] = pp_images + (size_t)k * DGN_IMAGE_BYTES_MAX;
+    images[k] = pp_images + (size_t)k * DGN_IMAGE_BYTES_4K;
   for (int t = 0; t < tries; t++) {
     uint64_t seed = pc.seed;
     pc.seed = seed + 0x9E3779B97F4A7C15ull * (uint64_t)(t + 1);
@@ -480,7 +482,7 @@ void dgn_dpi_pp_case_info(const svOpenArrayHandle info) {
 }
 
 void dgn_dpi_pp_case_image(int k, const svOpenArrayHandle image) {
-  array_out(image, pp_images + (size_t)(k % DGN_READS_MAX) * DGN_IMAGE_BYTES_MAX,
+  array_out(image, pp_images + (size_t)(k % DGN_READS_MAX) * DGN_IMAGE_BYTES_4K,
             pp_params[DGN_PP_LEN]);
 }
 

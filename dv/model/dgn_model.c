@@ -1,5 +1,7 @@
 #include "dgn_model.h"
 
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "dgn_base_matrices.h"
@@ -7,25 +9,48 @@
 /* CODE */
 void dgn_code_default(int slot, dgn_code_t *code) {
   memset(code, 0, sizeof(*code));
+  code->kb = DGN_KB_4K;
   if (slot < 0 || slot >= DGN_DEFAULT_SLOTS) return;
   code->mb = dgn_default_codes[slot].mb;
   code->m = dgn_default_codes[slot].m;
   code->x = dgn_default_codes[slot].x;
-  memcpy(code->row_idx, dgn_default_codes[slot].row_idx, sizeof(code->row_idx));
-  memcpy(code->shift, dgn_default_codes[slot].shift, sizeof(code->shift));
+  memcpy(code->row_idx, dgn_default_codes[slot].row_idx, sizeof(dgn_default_codes[slot].row_idx));
+  memcpy(code->shift, dgn_default_codes[slot].shift, sizeof(dgn_default_codes[slot].shift));
+}
+
+void dgn_code_default_8k(int k, dgn_code_t *code) {
+  memset(code, 0, sizeof(*code));
+  code->kb = DGN_KB_8K;
+  if (k < 0 || k >= DGN_DEFAULT_CODES_8K) return;
+  code->mb = dgn_default_codes_8k[k].mb;
+  code->m = dgn_default_codes_8k[k].m;
+  code->x = dgn_default_codes_8k[k].x;
+  memcpy(code->row_idx, dgn_default_codes_8k[k].row_idx, sizeof(dgn_default_codes_8k[k].row_idx));
+  memcpy(code->shift, dgn_default_codes_8k[k].shift, sizeof(dgn_default_codes_8k[k].shift));
+}
+
+static int kb_valid(int kb) { return kb == DGN_KB_4K || kb == DGN_KB_8K; }
+
+/* A code without a valid size would index past its tables, so the model stops on it. */
+static int code_kb(const dgn_code_t *code) {
+  if (!kb_valid(code->kb) || code->mb < 0 || code->mb > DGN_MB_MAX) {
+    fprintf(stderr, "dgn_model: code with KB %d and MB %d\n", code->kb, code->mb);
+    abort();
+  }
+  return code->kb;
 }
 
 /* Circulants of block column c as (row, shift) pairs; returns the column weight */
 static int column_circulants(const dgn_code_t *code, int c, int rows[4], int shifts[4]) {
-  int mb = code->mb;
-  if (c < DGN_KB) {
+  int kb = code->kb, mb = code->mb;
+  if (c < kb) {
     for (int g = 0; g < DGN_GROUPS; g++) {
       rows[g] = 4 * code->row_idx[c][g] + g;
       shifts[g] = code->shift[c][g];
     }
     return 4;
   }
-  if (c == DGN_KB) {
+  if (c == kb) {
     rows[0] = 0;
     shifts[0] = code->x & 0xFF;
     rows[1] = code->m;
@@ -34,8 +59,8 @@ static int column_circulants(const dgn_code_t *code, int c, int rows[4], int shi
     shifts[2] = code->x & 0xFF;
     return 3;
   }
-  if (c < DGN_KB + mb) {
-    int j = c - DGN_KB;
+  if (c < kb + mb) {
+    int j = c - kb;
     rows[0] = j - 1;
     shifts[0] = 0;
     rows[1] = j;
@@ -46,15 +71,17 @@ static int column_circulants(const dgn_code_t *code, int c, int rows[4], int shi
 }
 
 int dgn_code_check(const dgn_code_t *code) {
-  int mb = code->mb;
+  int kb = code->kb, mb = code->mb;
   int weight[DGN_MB_MAX];
-  if (mb != 12 && mb != 16 && mb != 20) return 1;
+  if (!kb_valid(kb)) return 1;
+  if (kb == DGN_KB_4K && mb != 12 && mb != 16 && mb != 20) return 1;
+  if (kb == DGN_KB_8K && mb != 24 && mb != 32 && mb != 40) return 1;
   if (code->m < 1 || code->m > mb - 2 || (code->m % 4 != 1 && code->m % 4 != 2)) return 2;
-  for (int c = 0; c < DGN_KB; c++)
+  for (int c = 0; c < kb; c++)
     for (int g = 0; g < DGN_GROUPS; g++)
       if (code->row_idx[c][g] >= mb / 4) return 3;
   memset(weight, 0, sizeof(weight));
-  for (int c = 0; c < DGN_KB + mb; c++) {
+  for (int c = 0; c < kb + mb; c++) {
     int rows[4], shifts[4];
     int w = column_circulants(code, c, rows, shifts);
     for (int k = 0; k < w; k++) weight[rows[k]]++;
@@ -66,6 +93,17 @@ int dgn_code_check(const dgn_code_t *code) {
 
 /* GEOMETRY */
 int dgn_info_cols(int s, int m) { return (s + m + DGN_COL_BYTES - 1) / DGN_COL_BYTES; }
+
+int dgn_info_bytes(const dgn_code_t *code) { return code->kb * DGN_COL_BYTES; }
+
+int dgn_geometry_ok(const dgn_code_t *code, int s, int m, int p) {
+  int scale = code->kb == DGN_KB_8K ? 2 : 1;
+  if (!kb_valid(code->kb)) return 0;
+  if (s < 512 || s > 4096 * scale || s % 512) return 0;
+  if (m < 0 || m > 64 * scale || m % 8) return 0;
+  if (p < 0 || p > DGN_Z || p % 8) return 0;
+  return s + m <= dgn_info_bytes(code);
+}
 
 int dgn_image_bytes(const dgn_code_t *code, int s, int m, int p) {
   return s + m + DGN_COL_BYTES * code->mb - p / 8;
@@ -102,7 +140,7 @@ typedef uint8_t plane_t[DGN_NB_MAX][DGN_Z];
 typedef uint8_t rows_t[DGN_MB_MAX][DGN_Z];
 
 typedef struct {
-  int s, m, p, mb, n_info, nb;
+  int s, m, p, kb, mb, n_info, nb;
   plane_t stored; /* 1 for bits held in the image */
 } layout_t;
 
@@ -110,15 +148,16 @@ static void layout_init(layout_t *lay, const dgn_code_t *code, int s, int m, int
   lay->s = s;
   lay->m = m;
   lay->p = p;
+  lay->kb = code_kb(code);
   lay->mb = code->mb;
   lay->n_info = dgn_info_cols(s, m);
-  lay->nb = DGN_KB + code->mb;
+  lay->nb = lay->kb + code->mb;
   memset(lay->stored, 0, sizeof(lay->stored));
   for (int c = 0; c < lay->n_info; c++)
     for (int j = 0; j < DGN_Z; j++) lay->stored[c][j] = (c * DGN_Z + j) < 8 * (s + m);
   for (int q = 0; q < lay->mb; q++)
     for (int j = 0; j < DGN_Z; j++)
-      lay->stored[DGN_KB + q][j] = (q * DGN_Z + j) < DGN_Z * lay->mb - p;
+      lay->stored[lay->kb + q][j] = (q * DGN_Z + j) < DGN_Z * lay->mb - p;
 }
 
 /* Stored image to the codeword plane: shortened and punctured bits are 0 */
@@ -134,7 +173,7 @@ static void image_to_plane(const layout_t *lay, const uint8_t *image, plane_t y)
   for (int q = 0; q < lay->mb; q++)
     for (int j = 0; j < DGN_Z; j++) {
       int b = q * DGN_COL_BYTES + j / 8;
-      if (b < parity_stored) y[DGN_KB + q][j] = (image[info + b] >> (j % 8)) & 1;
+      if (b < parity_stored) y[lay->kb + q][j] = (image[info + b] >> (j % 8)) & 1;
     }
 }
 
@@ -143,7 +182,7 @@ static void syndrome_build(const dgn_code_t *code, const layout_t *lay, plane_t 
   for (int c = 0; c < lay->nb; c++) {
     int rows[4], shifts[4];
     int w;
-    if (c >= lay->n_info && c < DGN_KB) continue;
+    if (c >= lay->n_info && c < lay->kb) continue;
     w = column_circulants(code, c, rows, shifts);
     for (int k = 0; k < w; k++)
       for (int i = 0; i < DGN_Z; i++) syn[rows[k]][i] ^= y[c][(i + shifts[k]) % DGN_Z];
@@ -159,7 +198,7 @@ static int syndrome_popcount(const layout_t *lay, rows_t syn) {
 
 /* Punctured bits start from the values that satisfy the last parity row */
 static void punctured_start(const layout_t *lay, rows_t syn, plane_t flip) {
-  int last = DGN_KB + lay->mb - 1;
+  int last = lay->nb - 1;
   for (int i = DGN_Z - lay->p; i < DGN_Z; i++) {
     flip[last][i] = syn[lay->mb - 1][i];
     syn[lay->mb - 1][i] ^= flip[last][i];
@@ -189,11 +228,12 @@ void dgn_encode(const dgn_code_t *code, int s, int m, int p, const uint8_t *info
   static layout_t lay;
   static plane_t x;
   static rows_t lambda;
-  int mb = code->mb;
+  int kb, mb = code->mb;
   int parity_stored;
   uint8_t *par0, *par;
 
   layout_init(&lay, code, s, m, p);
+  kb = lay.kb;
   memset(x, 0, sizeof(x));
   for (int c = 0; c < lay.n_info; c++)
     for (int j = 0; j < DGN_Z; j++) {
@@ -208,16 +248,16 @@ void dgn_encode(const dgn_code_t *code, int s, int m, int p, const uint8_t *info
       rotr_xor(lambda[4 * code->row_idx[c][g] + g], x[c], code->shift[c][g]);
 
   /* accumulation */
-  par0 = x[DGN_KB];
+  par0 = x[kb];
   for (int r = 0; r < mb; r++)
     for (int i = 0; i < DGN_Z; i++) par0[i] ^= lambda[r][i];
-  par = x[DGN_KB + 1];
+  par = x[kb + 1];
   memcpy(par, lambda[0], DGN_Z);
   rotr_xor(par, par0, code->x & 0xFF);
   for (int j = 1; j <= mb - 2; j++) {
-    uint8_t *next = x[DGN_KB + j + 1];
+    uint8_t *next = x[kb + j + 1];
     for (int i = 0; i < DGN_Z; i++)
-      next[i] = lambda[j][i] ^ x[DGN_KB + j][i] ^ (j == code->m ? par0[i] : 0);
+      next[i] = lambda[j][i] ^ x[kb + j][i] ^ (j == code->m ? par0[i] : 0);
   }
 
   /* stored image */
@@ -225,7 +265,7 @@ void dgn_encode(const dgn_code_t *code, int s, int m, int p, const uint8_t *info
   parity_stored = DGN_COL_BYTES * mb - p / 8;
   for (int b = 0; b < parity_stored; b++) {
     uint8_t v = 0;
-    for (int k = 0; k < 8; k++) v |= (uint8_t)(x[DGN_KB + b / 32][8 * (b % 32) + k] << k);
+    for (int k = 0; k < 8; k++) v |= (uint8_t)(x[kb + b / 32][8 * (b % 32) + k] << k);
     image[s + m + b] = v;
   }
 }
@@ -248,7 +288,7 @@ static void flips_apply(const dgn_code_t *code, const flips_t *f, rows_t syn, pl
 }
 
 static int column_active(const layout_t *lay, int c) {
-  return c < lay->n_info || (c >= DGN_KB && c < lay->nb);
+  return c < lay->n_info || (c >= lay->kb && c < lay->nb);
 }
 
 void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *image,
@@ -272,7 +312,7 @@ void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *i
   punctured_start(&lay, syn, flip);
   converged = syndrome_popcount(&lay, syn) == 0;
 
-  for (int w = 0; w < DGN_BF_WORDS; w++) {
+  for (int w = 0; w < (lay.nb + DGN_BF_LANES - 1) / DGN_BF_LANES; w++) {
     int active = 0;
     for (int l = 0; l < DGN_BF_LANES; l++) active |= column_active(&lay, DGN_BF_LANES * w + l);
     if (active) words[n_words++] = w;
@@ -294,11 +334,11 @@ void dgn_bf_decode(const dgn_code_t *code, int s, int m, int p, const uint8_t *i
         if (!column_active(&lay, c)) continue;
         w = column_circulants(code, c, rows, shifts);
         /* parity columns flip one vote earlier than information columns */
-        tw = c < DGN_KB ? thr : thr - 1;
+        tw = c < lay.kb ? thr : thr - 1;
         if (tw < 1) tw = 1;
         for (int j = 0; j < DGN_Z; j++) {
           int u = 0, d;
-          if (c < DGN_KB && !lay.stored[c][j]) continue;
+          if (c < lay.kb && !lay.stored[c][j]) continue;
           for (int e = 0; e < w; e++) u += syn[rows[e]][(j - shifts[e] + DGN_Z) % DGN_Z];
           d = lay.stored[c][j] ? flip[c][j] : 0;
           if (u + d >= tw) {
@@ -415,6 +455,13 @@ void dgn_est_decide(dgn_est_t *est) {
 
 void dgn_est_pack(const dgn_est_t *est, uint8_t record[DGN_EST_RECORD_BYTES]) {
   uint32_t dw[8];
+
+  /* An 8 KiB image can outgrow the record's fields, which keep their 4 KiB widths for now. */
+  for (int k = 0; k < DGN_EST_IMAGES; k++)
+    if (est->weight[k] > 0x1FFF || est->ones[k] > 0xFFFF || est->stored > 0xFFFF) {
+      fprintf(stderr, "dgn_est_pack: image %d does not fit the record\n", k);
+      abort();
+    }
   memset(dw, 0, sizeof(dw));
   for (int k = 0; k < DGN_EST_IMAGES; k++)
     dw[k] = ((uint32_t)est->weight[k] & 0x1FFFu) | ((uint32_t)est->ones[k] & 0xFFFFu) << 16;

@@ -9,29 +9,39 @@ extern "C" {
 
 /* CODE FAMILY */
 #define DGN_Z 256
-#define DGN_KB 130
-#define DGN_MB_MAX 20
-#define DGN_NB_MAX (DGN_KB + DGN_MB_MAX)
+#define DGN_KB_4K 130 /* information block columns of the 4 KiB codeword */
+#define DGN_KB_8K 260 /* and of the 8 KiB codeword */
+#define DGN_KB_MAX DGN_KB_8K
+#define DGN_MB_MAX 40
+#define DGN_NB_MAX (DGN_KB_MAX + DGN_MB_MAX)
 #define DGN_GROUPS 4
 #define DGN_COL_BYTES 32
-#define DGN_INFO_BYTES (DGN_KB * DGN_COL_BYTES)
-#define DGN_IMAGE_BYTES_MAX (DGN_INFO_BYTES + DGN_MB_MAX * DGN_COL_BYTES)
+#define DGN_MB_MAX_4K 20
+#define DGN_INFO_BYTES_4K (DGN_KB_4K * DGN_COL_BYTES)
+#define DGN_INFO_BYTES_MAX (DGN_KB_MAX * DGN_COL_BYTES)
+#define DGN_IMAGE_BYTES_4K (DGN_INFO_BYTES_4K + DGN_MB_MAX_4K * DGN_COL_BYTES)
+#define DGN_IMAGE_BYTES_MAX (DGN_INFO_BYTES_MAX + DGN_MB_MAX * DGN_COL_BYTES)
 #define DGN_BF_LANES 8
 #define DGN_BF_WORDS ((DGN_NB_MAX + DGN_BF_LANES - 1) / DGN_BF_LANES)
 #define DGN_BF_SCHED_LEN 8
 
 typedef struct {
-  int mb, m, x;
-  unsigned char row_idx[130][4];
-  unsigned char shift[130][4];
+  int kb, mb, m, x;
+  unsigned char row_idx[DGN_KB_MAX][4];
+  unsigned char shift[DGN_KB_MAX][4];
 } dgn_code_t;
 
 typedef struct {
   int converged, iterations, corrected, synd_weight;
 } dgn_bf_result_t;
 
-/* Default matrices of slots 0..2 (reset contents of the code table) */
+/* Default matrices of slots 0..2 (reset contents of the code table). Every other slot
+   reads as an empty 4 KiB code, because the code table of this release holds no other size. */
 void dgn_code_default(int slot, dgn_code_t *code);
+
+/* Default 8 KiB code k (MB 24, 32, 40 for k = 0..2) */
+#define DGN_DEFAULT_CODES_8K 3
+void dgn_code_default_8k(int k, dgn_code_t *code);
 
 /* Slot enable check: 0 when accepted, else the SLOT_STATUS.ERR code */
 int dgn_code_check(const dgn_code_t *code);
@@ -39,6 +49,11 @@ int dgn_code_check(const dgn_code_t *code);
 /* Geometry: s data bytes, m metadata bytes, p punctured bits */
 int dgn_image_bytes(const dgn_code_t *code, int s, int m, int p);
 int dgn_info_cols(int s, int m);
+int dgn_info_bytes(const dgn_code_t *code);
+
+/* 1 when s, m and p are a geometry of the code's size (sector, metadata and puncturing
+   steps, and s + m within the information part) */
+int dgn_geometry_ok(const dgn_code_t *code, int s, int m, int p);
 
 uint32_t dgn_crc32(const uint8_t *buf, int len);
 uint32_t dgn_crc32_update(uint32_t crc, const uint8_t *buf, int len);

@@ -2,8 +2,10 @@
 
 #include <math.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
+#define MS_KB DGN_KB_4K /* the min-sum model takes 4 KiB codes only */
 #define ROWS_MAX DGN_MB_MAX
 #define ROW_EDGES_MAX 64
 #define MASK (DGN_Z - 1)
@@ -133,7 +135,7 @@ typedef struct {
 } view_t;
 
 static int column_active(const view_t *v, int c) {
-  return c < v->n_info || (c >= DGN_KB && c < DGN_KB + v->mb);
+  return c < v->n_info || (c >= MS_KB && c < MS_KB + v->mb);
 }
 
 static void view_add(view_t *v, int row, int c, int shift) {
@@ -152,17 +154,17 @@ static void view_build(view_t *v, const dgn_code_t *code, int s, int m) {
   v->n_info = dgn_info_cols(s, m);
 
   /* columns in increasing order give the static positions */
-  for (int c = 0; c < DGN_KB + mb; c++) {
+  for (int c = 0; c < MS_KB + mb; c++) {
     if (!column_active(v, c)) continue;
-    if (c < DGN_KB) {
+    if (c < MS_KB) {
       for (int g = 0; g < DGN_GROUPS; g++) view_add(v, 4 * code->row_idx[c][g] + g, c, code->shift[c][g]);
-    } else if (c == DGN_KB) {
+    } else if (c == MS_KB) {
       int rows[3] = {0, code->m, mb - 1};
       int shifts[3] = {code->x, 0, code->x};
       for (int k = 0; k < 3; k++) view_add(v, rows[k], c, shifts[k]);
     } else {
-      view_add(v, c - DGN_KB - 1, c, 0);
-      view_add(v, c - DGN_KB, c, 0);
+      view_add(v, c - MS_KB - 1, c, 0);
+      view_add(v, c - MS_KB, c, 0);
     }
   }
 }
@@ -355,7 +357,7 @@ static int check_pass(void) {
   int weight = 0;
 
   pass_count = 0;
-  for (int c = 0; c < DGN_KB + st.view.mb; c++)
+  for (int c = 0; c < MS_KB + st.view.mb; c++)
     if (column_active(&st.view, c)) column_posterior(c, posterior[c]);
   for (int r = 0; r < st.view.rows; r++) {
     uint8_t check[DGN_Z];
@@ -394,17 +396,17 @@ int dgn_ms_last_pp_input(int8_t *q) {
 /* INPUT PASSES */
 /* Q of every column from the channel values, no last writers */
 static void load_channel(const int8_t *channel, int info_bits, int parity_bits) {
-  for (int c = 0; c < DGN_KB + st.view.mb; c++) {
+  for (int c = 0; c < MS_KB + st.view.mb; c++) {
     st.writer[c] = -1;
     st.writer_pos[c] = 0;
     st.writer_shift[c] = 0;
     for (int j = 0; j < DGN_Z; j++) {
       int v;
-      if (c < DGN_KB) {
+      if (c < MS_KB) {
         int bit = DGN_Z * c + j;
         v = bit < info_bits ? channel[bit] : st.par->app_max;
       } else {
-        int bit = DGN_Z * (c - DGN_KB) + j;
+        int bit = DGN_Z * (c - MS_KB) + j;
         v = bit < parity_bits ? channel[info_bits + bit] : 0;
       }
       st.q[c][j] = (int8_t)v;
@@ -418,13 +420,13 @@ static void trace_iteration(int t) {
   int8_t posterior[DGN_Z];
   int weight = check_pass(), wrong = 0, wrong_info = 0;
 
-  for (int c = 0; c < DGN_KB + st.view.mb; c++) {
+  for (int c = 0; c < MS_KB + st.view.mb; c++) {
     if (!column_active(&st.view, c)) continue;
     column_posterior(c, posterior);
     for (int j = 0; j < DGN_Z; j++) {
       int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j, index;
-      if (c < DGN_KB) {
+      int bit = DGN_Z * (c < MS_KB ? c : c - MS_KB) + j, index;
+      if (c < MS_KB) {
         if (bit >= trace_info_bits) continue;
         index = bit;
       } else {
@@ -433,7 +435,7 @@ static void trace_iteration(int t) {
       }
       if (decision != ((trace.sent[index / 8] >> (index % 8)) & 1)) {
         wrong++;
-        wrong_info += c < DGN_KB;
+        wrong_info += c < MS_KB;
       }
     }
   }
@@ -479,7 +481,7 @@ static int iterate(int cap, int group_rows[DGN_GROUPS][ROWS_MAX / DGN_GROUPS], i
 /* Natural-order posterior of every active column */
 static void natural_posteriors(int8_t (*natural)[DGN_Z]) {
   int8_t posterior[DGN_Z];
-  for (int c = 0; c < DGN_KB + st.view.mb; c++) {
+  for (int c = 0; c < MS_KB + st.view.mb; c++) {
     if (!column_active(&st.view, c)) continue;
     column_posterior(c, posterior);
     for (int j = 0; j < DGN_Z; j++) natural[c][j] = posterior[(j - st.writer_shift[c]) & MASK];
@@ -523,7 +525,7 @@ static void erase_list(const dgn_ms_pp_t *pp, const int8_t (*natural)[DGN_Z], in
     for (int k = 0; k < edges; k++) {
       int c = st.view.col[r][k], j = (i + st.view.shift[r][k]) & MASK;
       if (!chosen[k]) continue;
-      if (c < DGN_KB && DGN_Z * c + j >= info_bits) continue;
+      if (c < MS_KB && DGN_Z * c + j >= info_bits) continue;
       st.q[c][j] = erased(pp, st.q[c][j]);
     }
   }
@@ -534,13 +536,18 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
                    int s, int m, int p, int stage, int nimg, const uint8_t *const images[],
                    uint32_t llr, int cap, int offset, uint8_t *out, uint8_t *hard,
                    dgn_ms_result_t *res) {
-  static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
+  static int8_t channel[8 * DGN_IMAGE_BYTES_4K];
   static int8_t posterior[DGN_Z];
   static int8_t natural[DGN_NB_MAX][DGN_Z];
   int len = dgn_image_bytes(code, s, m, p);
   int info_bits = 8 * (s + m), parity_bits = DGN_Z * code->mb - p;
   int converged, t = 0, weight = 0;
   int group_rows[DGN_GROUPS][ROWS_MAX / DGN_GROUPS];
+
+  if (code->kb != MS_KB) {
+    fprintf(stderr, "dgn_ms_model: KB %d is not modelled, only the 4 KiB codeword\n", code->kb);
+    abort();
+  }
 
   st.par = par;
   st.offset = offset;
@@ -581,7 +588,7 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
       load_channel(channel, info_bits, parity_bits);
       erase_list(pp, (const int8_t (*)[DGN_Z])natural, info_bits);
       memset(pp_input, 0, sizeof(pp_input));
-      for (int c = 0; c < DGN_KB + st.view.mb; c++)
+      for (int c = 0; c < MS_KB + st.view.mb; c++)
         if (column_active(&st.view, c)) memcpy(pp_input[c], st.q[c], DGN_Z);
       pp_input_valid = 1;
       for (int r = 0; r < st.view.rows; r++) st.fresh[r] = 1;
@@ -593,14 +600,14 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
 
   /* decisions in natural column order */
   if (hard) memset(hard, 0, (size_t)len);
-  for (int c = 0; c < DGN_KB + code->mb; c++) {
+  for (int c = 0; c < MS_KB + code->mb; c++) {
     if (!column_active(&st.view, c)) continue;
     column_posterior(c, posterior);
     for (int j = 0; j < DGN_Z; j++) {
       int decision = posterior[(j - st.writer_shift[c]) & MASK] < 0;
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
+      int bit = DGN_Z * (c < MS_KB ? c : c - MS_KB) + j;
       int index;
-      if (c < DGN_KB) {
+      if (c < MS_KB) {
         if (bit >= info_bits) continue;
         index = bit;
       } else {
@@ -609,7 +616,7 @@ static void decode(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const dgn_
       }
       if (hard && decision) hard[index / 8] |= (uint8_t)(1u << (index % 8));
       if (converged && decision != ((images[0][index / 8] >> (index % 8)) & 1)) res->corrected++;
-      if (converged && c < DGN_KB) {
+      if (converged && c < MS_KB) {
         if (decision)
           out[index / 8] |= (uint8_t)(1u << (index % 8));
         else

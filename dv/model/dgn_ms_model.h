@@ -150,7 +150,7 @@ void dgn_ms_decode_pp_params(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp,
 int dgn_ms_last_list(int *row, int *bit, int max);
 
 /* Q of every column after the erase of the last post-processed decode, column c bit j at
-   q[DGN_Z * c + j] for c below DGN_KB + MB, inactive columns 0. Returns 1 when the
+   q[DGN_Z * c + j] for c below DGN_KB_4K + MB, inactive columns 0. Returns 1 when the
    post-processor ran in that decode, else 0 and q is left unchanged. */
 int dgn_ms_last_pp_input(int8_t *q);
 

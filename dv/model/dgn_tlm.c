@@ -527,7 +527,7 @@ static int xor_source_bursts(xor_burst_t *burst, int n, int source, uint64_t add
    that burst may also end the job as BAD_DESC. */
 static void xor_eval(job_t *j, const uint8_t *e, int s, int m) {
   static xor_burst_t burst[XOR_BURSTS_MAX];
-  static uint8_t data[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES];
+  static uint8_t data[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES_4K];
   const uint8_t *sources[DGN_XOR_SOURCES_MAX];
   uint32_t dw1 = get32(e + 4), desc_crc = get32(e + 12);
   int check = (int)(dw1 >> 31);

@@ -41,8 +41,8 @@ typedef struct {
 } point_t;
 
 static void run_point(int slot, const drift_t *drift, int frames, dgn_rng_t *rng, point_t *pt) {
-  static uint8_t info[DGN_INFO_BYTES], image[DGN_IMAGE_BYTES_MAX];
-  static uint8_t store[READS][DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K], image[DGN_IMAGE_BYTES_4K];
+  static uint8_t store[READS][DGN_IMAGE_BYTES_4K];
   uint8_t *reads[READS];
   const uint8_t *images[READS];
   double threshold[READS];

@@ -9,33 +9,34 @@
 
 /* INDEPENDENT SYNDROME */
 /* Check equations evaluated straight on the byte image of a full, unpunctured codeword. */
-static int image_bit(int s, int m, int mb, const uint8_t *image, int col, int bit) {
+static int image_bit(const dgn_code_t *code, int s, int m, const uint8_t *image, int col,
+                     int bit) {
   int byte;
-  if (col < DGN_KB) {
+  if (col < code->kb) {
     byte = 32 * col + bit / 8;
     if (byte >= s + m) return 0;
     return (image[byte] >> (bit & 7)) & 1;
   }
-  if (col >= DGN_KB + mb) return 0;
-  byte = s + m + 32 * (col - DGN_KB) + bit / 8;
+  if (col >= code->kb + code->mb) return 0;
+  byte = s + m + 32 * (col - code->kb) + bit / 8;
   return (image[byte] >> (bit & 7)) & 1;
 }
 
 static int syndrome_independent(const dgn_code_t *code, int s, int m, const uint8_t *image) {
-  int mb = code->mb;
+  int kb = code->kb, mb = code->mb;
   int weight = 0;
   for (int r = 0; r < mb; r++)
     for (int i = 0; i < DGN_Z; i++) {
       int v = 0;
-      for (int c = 0; c < DGN_KB; c++) {
+      for (int c = 0; c < kb; c++) {
         int g = r % 4;
         if (4 * code->row_idx[c][g] + g == r)
-          v ^= image_bit(s, m, mb, image, c, (i + code->shift[c][g]) % DGN_Z);
+          v ^= image_bit(code, s, m, image, c, (i + code->shift[c][g]) % DGN_Z);
       }
-      if (r == 0 || r == mb - 1) v ^= image_bit(s, m, mb, image, DGN_KB, (i + code->x) % DGN_Z);
-      if (r == code->m) v ^= image_bit(s, m, mb, image, DGN_KB, i);
-      if (r >= 1) v ^= image_bit(s, m, mb, image, DGN_KB + r, i);
-      if (r + 1 <= mb - 1) v ^= image_bit(s, m, mb, image, DGN_KB + r + 1, i);
+      if (r == 0 || r == mb - 1) v ^= image_bit(code, s, m, image, kb, (i + code->x) % DGN_Z);
+      if (r == code->m) v ^= image_bit(code, s, m, image, kb, i);
+      if (r >= 1) v ^= image_bit(code, s, m, image, kb + r, i);
+      if (r + 1 <= mb - 1) v ^= image_bit(code, s, m, image, kb + r + 1, i);
       weight += v;
     }
   return weight;
@@ -44,12 +45,13 @@ static int syndrome_independent(const dgn_code_t *code, int s, int m, const uint
 /* DUMP FOR THE PYTHON CHECK */
 static void dump_case(FILE *f, const dgn_code_t *code, int s, int m, int p, const uint8_t *image,
                       int len, uint32_t crc) {
-  fprintf(f, "{\"mb\": %d, \"m\": %d, \"x\": %d, \"row_idx\": [", code->mb, code->m, code->x);
-  for (int c = 0; c < DGN_KB; c++)
+  fprintf(f, "{\"kb\": %d, \"mb\": %d, \"m\": %d, \"x\": %d, \"row_idx\": [", code->kb, code->mb,
+          code->m, code->x);
+  for (int c = 0; c < code->kb; c++)
     fprintf(f, "%s[%d, %d, %d, %d]", c ? ", " : "", code->row_idx[c][0], code->row_idx[c][1],
             code->row_idx[c][2], code->row_idx[c][3]);
   fprintf(f, "], \"shift\": [");
-  for (int c = 0; c < DGN_KB; c++)
+  for (int c = 0; c < code->kb; c++)
     fprintf(f, "%s[%d, %d, %d, %d]", c ? ", " : "", code->shift[c][0], code->shift[c][1],
             code->shift[c][2], code->shift[c][3]);
   fprintf(f, "], \"s\": %d, \"meta\": %d, \"p\": %d, \"crc\": %u, \"image\": \"", s, m, p, crc);
@@ -74,7 +76,7 @@ static void test_crc(void) {
 
 /* ENCODER */
 static void test_encode(FILE *dump, dgn_rng_t *rng) {
-  static uint8_t info[DGN_INFO_BYTES], image[DGN_IMAGE_BYTES_MAX], full[DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], full[DGN_IMAGE_BYTES_MAX];
   int cases = 0;
   for (int slot = 0; slot < 3; slot++) {
     dgn_code_t code;
@@ -108,7 +110,7 @@ static void test_encode(FILE *dump, dgn_rng_t *rng) {
 
 /* DECODER EDGE CASES */
 static void test_decode_edges(dgn_rng_t *rng) {
-  static uint8_t info[DGN_INFO_BYTES], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  static uint8_t info[DGN_INFO_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES_MAX];
   uint8_t thr[8];
   dgn_bf_result_t res;
   dgn_code_t code;
@@ -170,7 +172,7 @@ static void test_decode_edges(dgn_rng_t *rng) {
 
 /* DECODER AT RAW BER */
 static void run_ber(dgn_rng_t *rng, int slot, const char *sched, int frames, double ber, int p) {
-  static uint8_t info[DGN_INFO_BYTES], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  static uint8_t info[DGN_INFO_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES_MAX];
   uint8_t thr[8];
   dgn_code_t code;
   dgn_bf_result_t res;
@@ -342,7 +344,7 @@ static void flip_pieces(const dgn_code_t *code, int s, int m, int p, uint8_t *im
 }
 
 static void test_estimate_images(dgn_rng_t *rng) {
-  static uint8_t info[DGN_INFO_BYTES], store[5][DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  static uint8_t info[DGN_INFO_BYTES_MAX], store[5][DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES_MAX];
   const uint8_t *images[5];
   uint8_t thr[8];
   dgn_code_t code;
@@ -419,7 +421,7 @@ static int tlm_predict_entry(const uint8_t e[64]) {
 }
 
 static void test_estimate_tlm(dgn_rng_t *rng) {
-  static uint8_t info[DGN_INFO_BYTES], image[DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX];
   uint64_t img[5], list = 0x300000, dst = 0x400000;
   uint8_t e[64], entry[32], record[32], cqe[16];
   dgn_code_t *code;

@@ -190,10 +190,10 @@ static void reference_rows(const frame_t *f, ref_rows_t *rows_out) {
   int (*row_col)[64] = rows_out->col, (*row_shift)[64] = rows_out->shift, *row_n = rows_out->n;
 
   memset(rows_out, 0, sizeof(*rows_out));
-  for (int c = 0; c < DGN_KB + mb; c++) {
+  for (int c = 0; c < DGN_KB_4K + mb; c++) {
     int rows[3], shifts[3], w = 0;
-    if (c >= n_info && c < DGN_KB) continue;
-    if (c < DGN_KB) {
+    if (c >= n_info && c < DGN_KB_4K) continue;
+    if (c < DGN_KB_4K) {
       for (int g = 0; g < DGN_GROUPS; g++) {
         int r = 4 * f->code.row_idx[c][g] + g;
         row_col[r][row_n[r]] = c;
@@ -201,11 +201,11 @@ static void reference_rows(const frame_t *f, ref_rows_t *rows_out) {
       }
       continue;
     }
-    if (c == DGN_KB) {
+    if (c == DGN_KB_4K) {
       rows[0] = 0, shifts[0] = f->code.x, rows[1] = f->code.m, shifts[1] = 0;
       rows[2] = mb - 1, shifts[2] = f->code.x, w = 3;
     } else {
-      rows[0] = c - DGN_KB - 1, rows[1] = c - DGN_KB, shifts[0] = shifts[1] = 0, w = 2;
+      rows[0] = c - DGN_KB_4K - 1, rows[1] = c - DGN_KB_4K, shifts[0] = shifts[1] = 0, w = 2;
     }
     for (int k = 0; k < w; k++) {
       row_col[rows[k]][row_n[rows[k]]] = c;
@@ -223,7 +223,7 @@ static reference_t reference_run(const dgn_ms_params_t *par, frame_t *f, int sta
                                  uint8_t *hard) {
   int (*posterior)[DGN_Z] = ref_posterior;
   static int message[DGN_MB_MAX][64][DGN_Z];
-  static int8_t channel[8 * DGN_IMAGE_BYTES_MAX];
+  static int8_t channel[8 * DGN_IMAGE_BYTES_4K];
   static ref_rows_t rows;
   int (*row_col)[64] = rows.col, (*row_shift)[64] = rows.shift, *row_n = rows.n;
   int mb = f->code.mb, max = par->app_max;
@@ -232,12 +232,12 @@ static reference_t reference_run(const dgn_ms_params_t *par, frame_t *f, int sta
 
   reference_rows(f, &rows);
   dgn_ms_channel(par, f->len, stage, nimg, (const uint8_t *const *)f->reads, llr, channel);
-  for (int c = 0; c < DGN_KB + mb; c++)
+  for (int c = 0; c < DGN_KB_4K + mb; c++)
     for (int j = 0; j < DGN_Z; j++) {
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j;
+      int bit = DGN_Z * (c < DGN_KB_4K ? c : c - DGN_KB_4K) + j;
       if (start)
         posterior[c][j] = start[DGN_Z * c + j];
-      else if (c < DGN_KB)
+      else if (c < DGN_KB_4K)
         posterior[c][j] = bit < info_bits ? channel[bit] : max;
       else
         posterior[c][j] = bit < parity_bits ? channel[info_bits + bit] : 0;
@@ -285,11 +285,11 @@ static reference_t reference_run(const dgn_ms_params_t *par, frame_t *f, int sta
   }
 
   memset(hard, 0, (size_t)f->len);
-  for (int c = 0; c < DGN_KB + mb; c++)
+  for (int c = 0; c < DGN_KB_4K + mb; c++)
     for (int j = 0; j < DGN_Z; j++) {
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j, index;
-      if (c < DGN_KB ? bit >= info_bits : bit >= parity_bits) continue;
-      index = c < DGN_KB ? bit : info_bits + bit;
+      int bit = DGN_Z * (c < DGN_KB_4K ? c : c - DGN_KB_4K) + j, index;
+      if (c < DGN_KB_4K ? bit >= info_bits : bit >= parity_bits) continue;
+      index = c < DGN_KB_4K ? bit : info_bits + bit;
       if (posterior[c][j] < 0) hard[index / 8] |= (uint8_t)(1u << (index % 8));
     }
   return out;
@@ -303,7 +303,7 @@ static reference_t reference_decode(const dgn_ms_params_t *par, frame_t *f, int 
 static void test_reference(void) {
   const int geometry[3][3] = {{SECTOR, META, 0}, {1536, 24, 64}, {512, 0, 256}};
   dgn_ms_params_t spec;
-  uint8_t *hard = malloc(DGN_IMAGE_BYTES_MAX);
+  uint8_t *hard = malloc(DGN_IMAGE_BYTES_4K);
   int same = 0, cases = 0, converged = 0;
   long iterations = 0;
 
@@ -417,7 +417,7 @@ static void test_order(void) {
   dgn_ms_params_t natural, shuffled;
   frame_t f;
   dgn_rng_t rng;
-  uint8_t *hard = malloc(DGN_IMAGE_BYTES_MAX);
+  uint8_t *hard = malloc(DGN_IMAGE_BYTES_4K);
   int same = 0, failed = 0, converged = 0, cases = 0;
   long ties = 0;
 
@@ -511,7 +511,7 @@ static void test_fresh(void) {
   dgn_rng_t rng;
   dgn_vt_t vt;
   dgn_ms_result_t alone, after, hard_stage;
-  uint8_t *hard = malloc(DGN_IMAGE_BYTES_MAX);
+  uint8_t *hard = malloc(DGN_IMAGE_BYTES_4K);
   int same = 0, cases = 0;
 
   dgn_ms_params_spec(&spec);
@@ -817,20 +817,20 @@ typedef struct {
 static void pp_start(const frame_t *f, int stage, int nimg, uint32_t llr, int8_t *start) {
   int info_bits = 8 * (f->s + f->m), parity_bits = DGN_Z * f->code.mb - f->p;
 
-  for (int c = 0; c < DGN_KB + f->code.mb; c++)
+  for (int c = 0; c < DGN_KB_4K + f->code.mb; c++)
     for (int j = 0; j < DGN_Z; j++) {
-      int bit = DGN_Z * (c < DGN_KB ? c : c - DGN_KB) + j, index, entry = 0;
+      int bit = DGN_Z * (c < DGN_KB_4K ? c : c - DGN_KB_4K) + j, index, entry = 0;
       unsigned code;
       int8_t *q = &start[DGN_Z * c + j];
-      if (c < DGN_KB && bit >= info_bits) {
+      if (c < DGN_KB_4K && bit >= info_bits) {
         *q = 63;
         continue;
       }
-      if (c >= DGN_KB && bit >= parity_bits) {
+      if (c >= DGN_KB_4K && bit >= parity_bits) {
         *q = 0;
         continue;
       }
-      index = c < DGN_KB ? bit : info_bits + bit;
+      index = c < DGN_KB_4K ? bit : info_bits + bit;
       if (stage == DGN_MS_STAGE_HARD)
         entry = 6 + ((f->reads[0][index / 8] >> (index % 8)) & 1);
       else
@@ -857,7 +857,7 @@ static void pp_frame(const pp_config_t *cfg, frame_t *f, dgn_rng_t *rng, uint32_
 static void pp_compare(const pp_config_t *cfg, frame_t *f, uint32_t llr, pp_tally_t *t) {
   static int8_t start[DGN_NB_MAX * DGN_Z], erased[DGN_NB_MAX * DGN_Z], model_input[DGN_NB_MAX * DGN_Z];
   static ref_rows_t rows;
-  static uint8_t ref_hard[DGN_IMAGE_BYTES_MAX];
+  static uint8_t ref_hard[DGN_IMAGE_BYTES_4K];
   dgn_ms_params_t spec;
   dgn_ms_pp_t pp = {PP_WMAX, cfg->pp_cap, DGN_MS_PP_ERASE, DGN_MS_PP_ERASE_MAG, 0};
   dgn_ms_result_t res, plain;
@@ -895,11 +895,11 @@ static void pp_compare(const pp_config_t *cfg, frame_t *f, uint32_t llr, pp_tall
     int r = list_row[n], i = list_bit[n], rows_hit[DGN_NB_MAX] = {0};
     for (int k = 0; k < rows.n[r]; k++) {
       int c = rows.col[r][k], j = (i + rows.shift[r][k]) % DGN_Z;
-      if (c < DGN_KB && DGN_Z * c + j >= info_bits) {
+      if (c < DGN_KB_4K && DGN_Z * c + j >= info_bits) {
         t->partial_kept++;
         continue;
       }
-      if (c >= DGN_KB && DGN_Z * (c - DGN_KB) + j >= parity_bits) t->punctured_hit++;
+      if (c >= DGN_KB_4K && DGN_Z * (c - DGN_KB_4K) + j >= parity_bits) t->punctured_hit++;
       if (erased[DGN_Z * c + j] != 0)
         erased[DGN_Z * c + j] = erased[DGN_Z * c + j] < 0 ? -DGN_MS_PP_ERASE_MAG : DGN_MS_PP_ERASE_MAG;
       rows_hit[c]++;
@@ -937,8 +937,8 @@ static void pp_compare(const pp_config_t *cfg, frame_t *f, uint32_t llr, pp_tall
   CHECK(res.pp == 1 && res.pp_weight == weight, "post-processor did not run on weight %d", weight);
 
   same = dgn_ms_last_pp_input(model_input) == 1;
-  for (int c = 0; same && c < DGN_KB + mb; c++) {
-    if (c >= n_info && c < DGN_KB) continue;
+  for (int c = 0; same && c < DGN_KB_4K + mb; c++) {
+    if (c >= n_info && c < DGN_KB_4K) continue;
     same = memcmp(&model_input[DGN_Z * c], &erased[DGN_Z * c], DGN_Z) == 0;
   }
   t->same_input += same;
@@ -985,7 +985,7 @@ static void pp_compare(const pp_config_t *cfg, frame_t *f, uint32_t llr, pp_tall
 
 /* PP_WMAX = 0 against dgn_ms_decode, results and written bytes */
 static int pp_off_same(const pp_config_t *cfg, frame_t *f, uint32_t llr) {
-  static uint8_t out_a[DGN_INFO_BYTES], out_b[DGN_INFO_BYTES];
+  static uint8_t out_a[DGN_INFO_BYTES_4K], out_b[DGN_INFO_BYTES_4K];
   dgn_ms_result_t a, b;
   int nimg = cfg->stage == DGN_MS_STAGE_HARD ? 1 : 5;
   memset(out_a, 0x5A, sizeof(out_a));

@@ -134,16 +134,16 @@ int dgn_pp_chain_flip(const dgn_code_t *code, int s, int m, int p, int lane, uin
 
 int dgn_pp_case_frame(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
                       uint8_t *const images[], uint8_t *sent) {
-  static uint8_t image[DGN_IMAGE_BYTES_MAX];
+  static uint8_t image[DGN_IMAGE_BYTES_4K];
   int len, slot = dgn_pp_slot(pc->mb);
   dgn_rng_t rng;
 
-  if (slot < 0 || pc->s + pc->m < 1 || pc->s + pc->m > DGN_INFO_BYTES || pc->p < 0 ||
+  if (slot < 0 || pc->s + pc->m < 1 || pc->s + pc->m > DGN_INFO_BYTES_4K || pc->p < 0 ||
       pc->p > DGN_Z * pc->mb)
     return -1;
   dgn_code_default(slot, code);
   len = dgn_image_bytes(code, pc->s, pc->m, pc->p);
-  if (len <= 0 || len > DGN_IMAGE_BYTES_MAX) return -1;
+  if (len <= 0 || len > DGN_IMAGE_BYTES_4K) return -1;
 
   dgn_rng_seed(&rng, pc->seed);
   for (int b = 0; b < pc->s + pc->m; b++) info[b] = (uint8_t)dgn_rng_next(&rng);
@@ -179,8 +179,8 @@ int dgn_pp_case_run(const dgn_pp_case_t *pc, dgn_code_t *code, uint8_t *info,
 
 /* The specified stage again, with its final decisions */
 int dgn_pp_case_wrong_bits(const dgn_pp_case_t *pc) {
-  static uint8_t info[DGN_INFO_BYTES], out[DGN_INFO_BYTES], hard[DGN_IMAGE_BYTES_MAX];
-  static uint8_t store[DGN_READS_MAX][DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K], out[DGN_INFO_BYTES_4K], hard[DGN_IMAGE_BYTES_4K];
+  static uint8_t store[DGN_READS_MAX][DGN_IMAGE_BYTES_4K];
   uint8_t *images[DGN_READS_MAX];
   dgn_ms_pp_t rule = {pc->pp_wmax, pc->pp_cap, DGN_MS_PP_ERASE, DGN_MS_PP_ERASE_MAG, 0};
   dgn_ms_params_t par;
@@ -205,7 +205,7 @@ int dgn_pp_case_wrong_bits(const dgn_pp_case_t *pc) {
 /* FLAT FORM */
 int dgn_pp_case_build(const char *line, uint8_t *info, uint8_t *images, uint8_t *out,
                       int *params) {
-  static uint8_t decoded[DGN_INFO_BYTES];
+  static uint8_t decoded[DGN_INFO_BYTES_4K];
   uint8_t *image_list[DGN_READS_MAX];
   dgn_pp_case_t pc;
   dgn_code_t code;
@@ -213,7 +213,7 @@ int dgn_pp_case_build(const char *line, uint8_t *info, uint8_t *images, uint8_t 
   int outcome;
 
   if (dgn_pp_case_parse(line, &pc) != 1) return -1;
-  for (int k = 0; k < DGN_READS_MAX; k++) image_list[k] = images + (size_t)k * DGN_IMAGE_BYTES_MAX;
+  for (int k = 0; k < DGN_READS_MAX; k++) image_list[k] = images + (size_t)k * DGN_IMAGE_BYTES_4K;
   memcpy(decoded, out, (size_t)(pc.s + pc.m));
   outcome = dgn_pp_case_run(&pc, &code, info, image_list, decoded, &res);
   if (outcome < 0) return -1;

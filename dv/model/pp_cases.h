@@ -86,8 +86,8 @@ enum {
   DGN_PP_PARAMS
 };
 
-/* Rebuilds the case of line: info (DGN_INFO_BYTES), images (DGN_READS_MAX images, image
-   k at offset k x DGN_IMAGE_BYTES_MAX), out (the model's decoded bytes when it converged,
+/* Rebuilds the case of line: info (DGN_INFO_BYTES_4K), images (DGN_READS_MAX images, image
+   k at offset k x DGN_IMAGE_BYTES_4K), out (the model's decoded bytes when it converged,
    else untouched) and params (DGN_PP_PARAMS entries, LLR as its 32-bit pattern).
    Returns 0 when the model's result matches the expected w, pp, outcome and iterations
    of the line, 1 on a mismatch and -1 for a malformed line. */

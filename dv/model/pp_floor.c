@@ -107,21 +107,21 @@ static int get(const uint8_t *image, int bit) { return (image[bit / 8] >> (bit %
 /* Block column c's circulants as rows and shifts; check i of row r reads lane (i + s) */
 static int circulants(int c, int *rows, int *shifts) {
   int mb = code.mb;
-  if (c < DGN_KB) {
+  if (c < DGN_KB_4K) {
     for (int g = 0; g < DGN_GROUPS; g++) {
       rows[g] = 4 * code.row_idx[c][g] + g;
       shifts[g] = code.shift[c][g];
     }
     return DGN_GROUPS;
   }
-  if (c == DGN_KB) {
+  if (c == DGN_KB_4K) {
     rows[0] = 0, shifts[0] = code.x;
     rows[1] = code.m, shifts[1] = 0;
     rows[2] = mb - 1, shifts[2] = code.x;
     return 3;
   }
-  rows[0] = c - DGN_KB - 1, shifts[0] = 0;
-  rows[1] = c - DGN_KB, shifts[1] = 0;
+  rows[0] = c - DGN_KB_4K - 1, shifts[0] = 0;
+  rows[1] = c - DGN_KB_4K, shifts[1] = 0;
   return 2;
 }
 
@@ -148,7 +148,7 @@ static int pattern_syndrome(const pattern_t *pt, int *rows) {
 
 /* Weight of the pattern on a codeword by the encoder's own syndrome, which must agree */
 static int encoder_syndrome(const pattern_t *pt) {
-  static uint8_t info[DGN_INFO_BYTES], image[DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K], image[DGN_IMAGE_BYTES_4K];
   dgn_rng_t rng;
   dgn_rng_seed(&rng, 1);
   for (int b = 0; b < SECTOR + META; b++) info[b] = (uint8_t)dgn_rng_next(&rng);
@@ -172,9 +172,9 @@ static void pattern_shift(const pattern_t *from, int t, pattern_t *to) {
 /* Parity chain at lane i: p0 lane i and p1 to p15 lane i - x */
 static void chain_pattern(int lane, pattern_t *pt) {
   memset(pt, 0, sizeof(*pt));
-  pt->bit[pt->weight++] = DGN_Z * DGN_KB + lane;
+  pt->bit[pt->weight++] = DGN_Z * DGN_KB_4K + lane;
   for (int k = 1; k < code.mb; k++)
-    pt->bit[pt->weight++] = DGN_Z * (DGN_KB + k) + (lane - code.x + DGN_Z) % DGN_Z;
+    pt->bit[pt->weight++] = DGN_Z * (DGN_KB_4K + k) + (lane - code.x + DGN_Z) % DGN_Z;
 }
 
 /* FRAMES */
@@ -187,7 +187,7 @@ typedef struct {
 
 /* Data, then the pattern's cells written inverted, then the channel reads them */
 static void frame_build(const frame_t *fr, uint8_t *info, uint8_t *sent, uint8_t *const images[]) {
-  static uint8_t stored[DGN_IMAGE_BYTES_MAX];
+  static uint8_t stored[DGN_IMAGE_BYTES_4K];
   pattern_t pt;
   dgn_rng_t rng;
 
@@ -232,7 +232,7 @@ static int run(const dgn_ms_params_t *par, const dgn_ms_pp_t *pp, const input_t 
 /* The control on a frame that the rule post-processed, then the counts of both */
 static void judge(const dgn_ms_params_t *par, const input_t *in, int cap, uint8_t *const images[],
                   const uint8_t *info, int by_rule, long frame, long *t) {
-  static uint8_t out[DGN_INFO_BYTES];
+  static uint8_t out[DGN_INFO_BYTES_4K];
   dgn_ms_result_t res;
   int by_control = run(par, &control, in, cap, images, info, out, &res);
 
@@ -266,8 +266,8 @@ typedef struct {
 
 static void collect_worker(int id, void *arg) {
   const collect_t *cl = arg;
-  static uint8_t info[DGN_INFO_BYTES], sent[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
-  static uint8_t hard[DGN_IMAGE_BYTES_MAX], store[READS][DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K], sent[DGN_IMAGE_BYTES_4K], out[DGN_INFO_BYTES_4K];
+  static uint8_t hard[DGN_IMAGE_BYTES_4K], store[READS][DGN_IMAGE_BYTES_4K];
   uint8_t *images[READS];
   pool_t *pool = &pools[id];
   dgn_ms_params_t par;
@@ -289,7 +289,7 @@ static void collect_worker(int id, void *arg) {
     if (res.converged) continue;
     pool->failures++;
     if (res.synd_weight <= PP_WMAX) {
-      static uint8_t decoded[DGN_INFO_BYTES];
+      static uint8_t decoded[DGN_INFO_BYTES_4K];
       dgn_ms_result_t again;
       int by_rule = run(&par, &rule, cl->in, STAGE_CAP, images, info, decoded, &again);
       judge(&par, cl->in, STAGE_CAP, images, info, by_rule, f, pool->judged);
@@ -329,7 +329,7 @@ static int chosen_count, stall_cap[2];
 
 /* Codeword of the frames of a pattern alone, every read equal to the stored image */
 static void alone_image(const pattern_t *pt, uint8_t *sent, uint8_t *image) {
-  static uint8_t info[DGN_INFO_BYTES];
+  static uint8_t info[DGN_INFO_BYTES_4K];
   dgn_rng_t rng;
 
   dgn_rng_seed(&rng, 2);
@@ -342,8 +342,8 @@ static void alone_image(const pattern_t *pt, uint8_t *sent, uint8_t *image) {
 /* Final weight of a stage at cap on the pattern alone, and its wrong information bits */
 static int weight_alone_params(const dgn_ms_params_t *par, const pattern_t *pt, const input_t *in,
                                int cap, int *wrong_info) {
-  static uint8_t sent[DGN_IMAGE_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
-  static uint8_t hard[DGN_IMAGE_BYTES_MAX];
+  static uint8_t sent[DGN_IMAGE_BYTES_4K], image[DGN_IMAGE_BYTES_4K], out[DGN_INFO_BYTES_4K];
+  static uint8_t hard[DGN_IMAGE_BYTES_4K];
   const uint8_t *images[READS] = {image, image, image, image, image};
   dgn_ms_result_t res;
 
@@ -365,8 +365,8 @@ static int weight_alone(const pattern_t *pt, const input_t *in, int cap) {
 
 /* Floating-point BP on the pattern alone at the LLR of one read at BER: final weight */
 static int bp_alone(const pattern_t *pt, int cap) {
-  static uint8_t sent[DGN_IMAGE_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], hard[DGN_IMAGE_BYTES_MAX];
-  static double llr[8 * DGN_IMAGE_BYTES_MAX];
+  static uint8_t sent[DGN_IMAGE_BYTES_4K], image[DGN_IMAGE_BYTES_4K], hard[DGN_IMAGE_BYTES_4K];
+  static double llr[8 * DGN_IMAGE_BYTES_4K];
   double magnitude = log((1.0 - BER) / BER);
   int iterations;
 
@@ -458,8 +458,8 @@ typedef struct {
 
 static void measure_worker(int id, void *arg) {
   const measure_t *ms = arg;
-  static uint8_t info[DGN_INFO_BYTES], sent[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
-  static uint8_t store[READS][DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K], sent[DGN_IMAGE_BYTES_4K], out[DGN_INFO_BYTES_4K];
+  static uint8_t store[READS][DGN_IMAGE_BYTES_4K];
   uint8_t *images[READS];
   dgn_ms_params_t par;
 
@@ -584,7 +584,7 @@ static int check_chain(void) {
 /* SATURATION TRACE */
 /* The chain alone at one lane, iteration by iteration, under each candidate rule */
 static int trace_chain(int argc, char **argv) {
-  static uint8_t sent[DGN_IMAGE_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  static uint8_t sent[DGN_IMAGE_BYTES_4K], image[DGN_IMAGE_BYTES_4K], out[DGN_INFO_BYTES_4K];
   const uint8_t *images[READS] = {image, image, image, image, image};
   int lane = argc > 2 ? atoi(argv[2]) : 0, cap = argc > 3 ? atoi(argv[3]) : STAGE_CAP;
   const char *rules[] = {"clip", "wide", "hold", "limit15", "limit13", "limit11", "limit9"};
@@ -629,7 +629,7 @@ int main(int argc, char **argv) {
   dgn_code_default(dgn_pp_slot(MB), &code);
   len = dgn_image_bytes(&code, SECTOR, META, 0);
   info_bits = 8 * (SECTOR + META);
-  if (len * 8 != DGN_Z * (DGN_KB + MB) || info_bits != DGN_Z * DGN_KB) {
+  if (len * 8 != DGN_Z * (DGN_KB_4K + MB) || info_bits != DGN_Z * DGN_KB_4K) {
     printf("the geometry does not fill every column\n");
     return 1;
   }

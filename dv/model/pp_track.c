@@ -135,7 +135,7 @@ static int variant_outcome(const variant_t *v, const dgn_pp_case_t *pc, const dg
 
 static void track_worker(int id, void *arg) {
   const round_t *round = arg;
-  static uint8_t info[DGN_INFO_BYTES], out[DGN_INFO_BYTES], store[READS][DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K], out[DGN_INFO_BYTES_4K], store[READS][DGN_IMAGE_BYTES_4K];
   uint8_t *images[READS];
   tally_t *t = &tallies[id];
   dgn_ms_params_t par;
@@ -245,12 +245,12 @@ static int row_edges(const dgn_code_t *code, int n_info, int r, int *col, int *s
         shift[n++] = code->shift[c][g];
       }
   if (r == 0 || r == code->m || r == mb - 1) {
-    col[n] = DGN_KB;
+    col[n] = DGN_KB_4K;
     shift[n++] = r == code->m && r != 0 && r != mb - 1 ? 0 : code->x;
   }
   for (int k = 0; k < mb - 1; k++)
     if (r == k || r == k + 1) {
-      col[n] = DGN_KB + 1 + k;
+      col[n] = DGN_KB_4K + 1 + k;
       shift[n++] = 0;
     }
   return n;
@@ -276,8 +276,8 @@ static void geometry(const dgn_pp_case_t *pc, const dgn_code_t *code, const dgn_
     for (int k = 0; k < edges; k++) {
       int c = col[k], j = (bit[n] + shift[k]) % DGN_Z;
       if (first) on_rows[c]++;
-      if (c < DGN_KB && DGN_Z * c + j >= info_bits) g->partial_short = 1;
-      if (c >= DGN_KB && DGN_Z * (c - DGN_KB) + j >= parity_bits) g->punctured = 1;
+      if (c < DGN_KB_4K && DGN_Z * c + j >= info_bits) g->partial_short = 1;
+      if (c >= DGN_KB_4K && DGN_Z * (c - DGN_KB_4K) + j >= parity_bits) g->punctured = 1;
     }
   }
   g->middle_row = g->one_row && row[0] == code->m;
@@ -392,7 +392,7 @@ static void spec_case(const case_spec_t *cs, int index, long k, dgn_pp_case_t *p
 
 /* Outcome of seed k of a case, -1 when the predicate does not hold */
 static int try_case(const case_spec_t *cs, int index, long k, dgn_pp_case_t *pc) {
-  static uint8_t info[DGN_INFO_BYTES], out[DGN_INFO_BYTES], store[READS][DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K], out[DGN_INFO_BYTES_4K], store[READS][DGN_IMAGE_BYTES_4K];
   uint8_t *images[READS];
   dgn_code_t code;
   dgn_ms_result_t res;
@@ -462,7 +462,7 @@ static int write_cases(const char *path) {
     }
     dgn_pp_case_format(&pc, line, sizeof(line));
     {
-      static uint8_t info[DGN_INFO_BYTES], images[DGN_READS_MAX * DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+      static uint8_t info[DGN_INFO_BYTES_4K], images[DGN_READS_MAX * DGN_IMAGE_BYTES_4K], out[DGN_INFO_BYTES_4K];
       int params[DGN_PP_PARAMS];
       if (dgn_pp_case_build(line, info, images, out, params) != 0) {
         printf("%-18s line does not rebuild: %s\n", cs->name, line);
@@ -484,7 +484,7 @@ static int write_cases(const char *path) {
 
 /* Every line of a case file rebuilds to its expected result */
 static int check_cases(const char *path) {
-  static uint8_t info[DGN_INFO_BYTES], images[DGN_READS_MAX * DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES];
+  static uint8_t info[DGN_INFO_BYTES_4K], images[DGN_READS_MAX * DGN_IMAGE_BYTES_4K], out[DGN_INFO_BYTES_4K];
   FILE *file = fopen(path, "r");
   char line[1024];
   int cases = 0, bad = 0;

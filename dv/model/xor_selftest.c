@@ -35,7 +35,7 @@ static void random_bytes(dgn_rng_t *rng, uint8_t *buf, int len) {
 }
 
 /* XOR HELPER */
-static uint8_t store[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES];
+static uint8_t store[DGN_XOR_SOURCES_MAX][DGN_INFO_BYTES_4K];
 
 static void test_crc_reference(void) {
   static const char check[] = "123456789";
@@ -46,13 +46,13 @@ static void test_crc_reference(void) {
 }
 
 static void test_xor_helper(dgn_rng_t *rng) {
-  static uint8_t out[DGN_INFO_BYTES + 64], want[DGN_INFO_BYTES];
+  static uint8_t out[DGN_INFO_BYTES_4K + 64], want[DGN_INFO_BYTES_4K];
   uint8_t *ref[DGN_XOR_SOURCES_MAX];
   const uint8_t *src[DGN_XOR_SOURCES_MAX];
   int cases = 0;
 
   for (int k = 0; k < DGN_XOR_SOURCES_MAX; k++) {
-    random_bytes(rng, store[k], DGN_INFO_BYTES);
+    random_bytes(rng, store[k], DGN_INFO_BYTES_4K);
     ref[k] = store[k];
     src[k] = store[k];
   }
@@ -72,7 +72,7 @@ static void test_xor_helper(dgn_rng_t *rng) {
               nsrc);
         cases++;
         /* fresh sources now and then, so that a source is not always the same bytes */
-        if (mq == 8 && size == 7) random_bytes(rng, store[nsrc - 1], DGN_INFO_BYTES);
+        if (mq == 8 && size == 7) random_bytes(rng, store[nsrc - 1], DGN_INFO_BYTES_4K);
       }
 
   /* one source is a copy, two equal sources cancel, and source 0 can be the output */
@@ -141,8 +141,8 @@ static uint64_t source_addr(int k) { return SRC_ADDR + SRC_STRIDE * (uint64_t)k;
 static void xor_memory(dgn_rng_t *rng) {
   uint8_t entry[8];
   for (int k = 0; k < DGN_XOR_SOURCES_MAX; k++) {
-    random_bytes(rng, store[k], DGN_INFO_BYTES);
-    dgn_tlm_mem_write(source_addr(k), store[k], DGN_INFO_BYTES);
+    random_bytes(rng, store[k], DGN_INFO_BYTES_4K);
+    dgn_tlm_mem_write(source_addr(k), store[k], DGN_INFO_BYTES_4K);
     if (k) {
       put64(entry, source_addr(k));
       dgn_tlm_mem_write(LIST_ADDR + 8 * (uint64_t)(k - 1), entry, 8);
@@ -206,7 +206,7 @@ static int complete(const xor_job_t *x, int status, int stage, uint32_t crc, con
 }
 
 static void test_tlm_completions(void) {
-  static uint8_t want[DGN_INFO_BYTES], bytes[DGN_INFO_BYTES], before[DGN_INFO_BYTES];
+  static uint8_t want[DGN_INFO_BYTES_4K], bytes[DGN_INFO_BYTES_4K], before[DGN_INFO_BYTES_4K];
   xor_job_t x = xor_job(11, 64, 7, 8);
   uint32_t crc = xor_expect(&x, want);
   int len = xor_len(&x);
@@ -425,8 +425,8 @@ static void test_tlm_entries(void) {
 }
 
 static void test_tlm_errors(void) {
-  static uint8_t want[DGN_INFO_BYTES];
-  uint8_t before[DGN_INFO_BYTES];
+  static uint8_t want[DGN_INFO_BYTES_4K];
+  uint8_t before[DGN_INFO_BYTES_4K];
   xor_job_t x = xor_job(40, 9, 0, 1);
   int len = xor_len(&x);
   uint32_t crc;
@@ -495,7 +495,7 @@ static void test_tlm_errors(void) {
 /* Read error against a bad list entry: the first failing burst in read order decides, and a
    bad entry in the burst after a read error is also allowed */
 static void test_tlm_order(void) {
-  uint8_t before[DGN_INFO_BYTES];
+  uint8_t before[DGN_INFO_BYTES_4K];
   xor_job_t x = xor_job(50, 16, 0, 0);
   int len = xor_len(&x);
   dgn_tlm_mem_read(DST_ADDR, before, len);
@@ -558,7 +558,7 @@ static void test_tlm_order(void) {
 }
 
 static void test_tlm_abort(void) {
-  static uint8_t want[DGN_INFO_BYTES], before[DGN_INFO_BYTES], other[DGN_INFO_BYTES];
+  static uint8_t want[DGN_INFO_BYTES_4K], before[DGN_INFO_BYTES_4K], other[DGN_INFO_BYTES_4K];
   xor_job_t x = xor_job(60, 6, 2, 5);
   int len = xor_len(&x);
   uint32_t crc = xor_expect(&x, want);
@@ -621,7 +621,7 @@ static void test_tlm_reads_and_stats(void) {
   uint64_t addr, saddr;
   int rlen, slen;
   long long src, dst;
-  static uint8_t want[DGN_INFO_BYTES];
+  static uint8_t want[DGN_INFO_BYTES_4K];
   uint32_t crc;
 
   dgn_tlm_stats_clear();

@@ -12,8 +12,8 @@ extern "C" {
 
 typedef struct {
   int slot, s, m, p, len, n_info;
-  uint8_t image[DGN_IMAGE_BYTES_MAX];
-  uint8_t out[DGN_INFO_BYTES];
+  uint8_t image[DGN_IMAGE_BYTES_4K];
+  uint8_t out[DGN_INFO_BYTES_4K];
   dgn_bf_result_t res;
 } tb_job_t;
 
@@ -23,7 +23,7 @@ static tb_job_t jobs[TB_JOBS];
    kind 0: hard errors at ber_ppm per million stored bits; 1: erased sector (all ones). */
 int tb_bf_new_job(int id, int slot, int s, int m, int p, int kind, int ber_ppm, int seed,
                   int sched, int cap) {
-  static uint8_t info[DGN_INFO_BYTES];
+  static uint8_t info[DGN_INFO_BYTES_4K];
   dgn_code_t code;
   dgn_rng_t rng;
   uint8_t thresholds[DGN_BF_SCHED_LEN];

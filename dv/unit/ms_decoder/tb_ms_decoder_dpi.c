@@ -24,8 +24,8 @@ typedef struct {
   uint32_t llr;
   uint32_t crc_info;
   uint32_t crc_out;
-  uint8_t image[TB_IMAGES][DGN_IMAGE_BYTES_MAX + DGN_COL_BYTES];
-  uint8_t out[DGN_INFO_BYTES];
+  uint8_t image[TB_IMAGES][DGN_IMAGE_BYTES_4K + DGN_COL_BYTES];
+  uint8_t out[DGN_INFO_BYTES_4K];
   int input_weight; /* syndrome weight of image 0 */
   dgn_ms_result_t res;
 } tb_job_t;
@@ -85,8 +85,8 @@ static uint32_t llr_table_hard(int reads, dgn_rng_t *rng) {
    random one. Returns the stored image length, or -1 when a chain bit is punctured. */
 int tb_ms_new_job(int id, int slot, int s, int m, int p, int stage, int nimg, int kind, int noise,
                   int llr_mode, int cap, int offset, int seed) {
-  static uint8_t info[DGN_INFO_BYTES];
-  static uint8_t clean[DGN_IMAGE_BYTES_MAX];
+  static uint8_t info[DGN_INFO_BYTES_4K];
+  static uint8_t clean[DGN_IMAGE_BYTES_4K];
   uint8_t *reads[TB_IMAGES];
   dgn_code_t code;
   dgn_rng_t rng;
@@ -244,10 +244,10 @@ int tb_ms_code_word(int slot, int col, int group) {
 /* XOR jobs. The sources of the job being planned stay here until the next one; each job
    keeps only its expected bytes and CRC, computed here from the sources alone. */
 #define TB_XOR_SOURCES 64
-#define TB_XOR_BYTES (DGN_INFO_BYTES + DGN_COL_BYTES)
+#define TB_XOR_BYTES (DGN_INFO_BYTES_4K + DGN_COL_BYTES)
 
 static uint8_t xor_src[TB_XOR_SOURCES][TB_XOR_BYTES];
-static uint8_t xor_out[TB_JOBS][DGN_INFO_BYTES];
+static uint8_t xor_out[TB_JOBS][DGN_INFO_BYTES_4K];
 static uint32_t xor_crc[TB_JOBS];
 
 void tb_xor_new_job(int id, int len, int nsrc, int seed) {
@@ -257,7 +257,7 @@ void tb_xor_new_job(int id, int len, int nsrc, int seed) {
   /* Bytes past the end of a source in its last beat are read and must be ignored */
   for (int k = 0; k < nsrc && k < TB_XOR_SOURCES; k++)
     for (int b = 0; b < TB_XOR_BYTES; b++) xor_src[k][b] = (uint8_t)dgn_rng_next(&rng);
-  memset(out, 0, DGN_INFO_BYTES);
+  memset(out, 0, DGN_INFO_BYTES_4K);
   for (int k = 0; k < nsrc && k < TB_XOR_SOURCES; k++)
     for (int b = 0; b < len; b++) out[b] ^= xor_src[k][b];
   xor_crc[id % TB_JOBS] = dgn_crc32(out, len);
