@@ -7,43 +7,48 @@ import galois
 import numpy as np
 
 Z = 256
-KB = 130
 GF2 = galois.GF(2)
+_CIRCULANTS = {}
 
 
 def circulant(shift):
     """Block whose check i connects to bit (i + shift) mod Z."""
-    block = np.zeros((Z, Z), dtype=np.uint8)
-    block[np.arange(Z), (np.arange(Z) + shift) % Z] = 1
-    return block
+    if shift not in _CIRCULANTS:
+        block = np.zeros((Z, Z), dtype=np.uint8)
+        block[np.arange(Z), (np.arange(Z) + shift) % Z] = 1
+        _CIRCULANTS[shift] = GF2(block)
+    return _CIRCULANTS[shift]
 
 
-def block_rows(case):
-    """Each block row of H as a dense GF(2) matrix over all NB columns."""
-    mb = case["mb"]
-    nb = KB + mb
-    rows = [np.zeros((Z, nb * Z), dtype=np.uint8) for _ in range(mb)]
-
-    def place(row, col, shift):
-        rows[row][:, col * Z:(col + 1) * Z] ^= circulant(shift)
-
-    for col in range(KB):
+def placements(case):
+    """Circulants of H as (block row, block column, shift)."""
+    kb, mb = case["kb"], case["mb"]
+    if len(case["row_idx"]) != kb or len(case["shift"]) != kb:
+        raise ValueError("case has %d columns, KB %d" % (len(case["row_idx"]), kb))
+    out = []
+    for col in range(kb):
         for group in range(4):
-            place(4 * case["row_idx"][col][group] + group, col, case["shift"][col][group])
-    place(0, KB, case["x"])
-    place(case["m"], KB, 0)
-    place(mb - 1, KB, case["x"])
+            out.append((4 * case["row_idx"][col][group] + group, col, case["shift"][col][group]))
+    out += [(0, kb, case["x"]), (case["m"], kb, 0), (mb - 1, kb, case["x"])]
     for j in range(1, mb):
-        place(j - 1, KB + j, 0)
-        place(j, KB + j, 0)
-    return [GF2(r) for r in rows]
+        out += [(j - 1, kb + j, 0), (j, kb + j, 0)]
+    return out
+
+
+def syndrome(case, bits):
+    """H times the codeword, one GF(2) vector of Z checks per block row."""
+    vector = GF2(bits)
+    rows = [GF2.Zeros(Z) for _ in range(case["mb"])]
+    for row, col, shift in placements(case):
+        rows[row] += circulant(shift) @ vector[col * Z:(col + 1) * Z]
+    return rows
 
 
 def codeword(case):
     """Full codeword bits from the stored image, punctured bits zero for now."""
-    s, meta, p, mb = case["s"], case["meta"], case["p"], case["mb"]
+    kb, s, meta, p, mb = case["kb"], case["s"], case["meta"], case["p"], case["mb"]
     image = bytes.fromhex(case["image"])
-    info = np.zeros(KB * Z // 8, dtype=np.uint8)
+    info = np.zeros(kb * Z // 8, dtype=np.uint8)
     info[:s + meta] = np.frombuffer(image[:s + meta], dtype=np.uint8)
     parity = np.zeros(mb * Z // 8, dtype=np.uint8)
     stored = mb * Z // 8 - p // 8
@@ -60,26 +65,28 @@ def main(path):
     if not cases:
         print("FAIL: no cases in", path)
         return 1
+    sizes = {}
     for case in cases:
-        mb, p = case["mb"], case["p"]
+        kb, mb, p = case["kb"], case["mb"], case["p"]
         bits, info = codeword(case)
-        rows = block_rows(case)
 
-        # Punctured bits are the only unknowns of the last row, so solve them from it.
+        # Punctured bits are the only unknowns of the last row, where the last parity column
+        # has shift 0, so they equal that row's checks with them at zero.
         if p:
-            last = (KB + mb - 1) * Z
-            partial = rows[mb - 1] @ GF2(bits)
+            last = (kb + mb - 1) * Z
+            partial = syndrome(case, bits)[mb - 1]
             bits[last + Z - p:last + Z] = np.asarray(partial)[Z - p:]
-        vector = GF2(bits)
-        weight = sum(int(np.count_nonzero(row @ vector)) for row in rows)
+        weight = sum(int(np.count_nonzero(row)) for row in syndrome(case, bits))
         crc = zlib.crc32(info) & 0xFFFFFFFF
         ok = weight == 0 and crc == case["crc"]
         if not ok:
             failed += 1
-            print("FAIL: MB %d S %d M %d P %d: syndrome weight %d, crc %08x model %08x"
-                  % (mb, case["s"], case["meta"], p, weight, crc, case["crc"]))
+            print("FAIL: KB %d MB %d S %d M %d P %d: syndrome weight %d, crc %08x model %08x"
+                  % (kb, mb, case["s"], case["meta"], p, weight, crc, case["crc"]))
         checked += 1
-    print("galois/zlib check: %d codewords" % checked)
+        sizes[kb] = sizes.get(kb, 0) + 1
+    print("galois/zlib check: %d codewords (%s)"
+          % (checked, ", ".join("KB %d: %d" % (kb, n) for kb, n in sorted(sizes.items()))))
     print("%d passed, %d failed" % (checked - failed, failed))
     return 1 if failed else 0
 

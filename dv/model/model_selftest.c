@@ -171,21 +171,22 @@ static void test_decode_edges(dgn_rng_t *rng) {
 }
 
 /* DECODER AT RAW BER */
-static void run_ber(dgn_rng_t *rng, int slot, const char *sched, int frames, double ber, int p) {
+/* Largest sector of the code's size, 4 KiB + 64 B or 8 KiB + 128 B */
+static void run_ber_code(dgn_rng_t *rng, const dgn_code_t *code, const char *sched, int frames,
+                         double ber, int p) {
   static uint8_t info[DGN_INFO_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], out[DGN_INFO_BYTES_MAX];
   uint8_t thr[8];
-  dgn_code_t code;
   dgn_bf_result_t res;
-  int s = 4096, m = 64, len;
+  int wide = code->kb == DGN_KB_8K;
+  int s = wide ? 8192 : 4096, m = wide ? 128 : 64, len;
   int conv = 0, miscorrect = 0, it_sum = 0, it_max = 0, err_sum = 0;
-  dgn_code_default(slot, &code);
   for (int k = 0; k < 8; k++) thr[k] = (uint8_t)(sched[k] - '0');
-  len = dgn_image_bytes(&code, s, m, p);
+  len = dgn_image_bytes(code, s, m, p);
   for (int f = 0; f < frames; f++) {
     random_bytes(rng, info, s + m);
-    dgn_encode(&code, s, m, p, info, image);
+    dgn_encode(code, s, m, p, info, image);
     err_sum += dgn_channel_hard(image, len, ber, rng);
-    dgn_bf_decode(&code, s, m, p, image, thr, 20, out, &res);
+    dgn_bf_decode(code, s, m, p, image, thr, 20, out, &res);
     CHECK(res.converged == (res.synd_weight == 0), "converged flag disagrees with weight");
     CHECK(res.converged ? res.iterations <= 20 : res.iterations == 20, "iterations %d", res.iterations);
     if (res.converged) {
@@ -195,10 +196,146 @@ static void run_ber(dgn_rng_t *rng, int slot, const char *sched, int frames, dou
       if (memcmp(out, info, (size_t)(s + m)) != 0) miscorrect++;
     }
   }
-  printf("MB %2d schedule %s P %3d BER %.0e: %d/%d converged (%.2f%%), mean iterations %.2f, max %d, "
+  printf("%sMB %2d schedule %s P %3d BER %.0e: %d/%d converged (%.2f%%), mean iterations %.2f, max %d, "
          "mean errors %.1f, miscorrected %d\n",
-         code.mb, sched, p, ber, conv, frames, 100.0 * conv / frames,
+         wide ? "8 KiB + 128 B, " : "", code->mb, sched, p, ber, conv, frames, 100.0 * conv / frames,
          conv ? (double)it_sum / conv : 0.0, it_max, (double)err_sum / frames, miscorrect);
+}
+
+static void run_ber(dgn_rng_t *rng, int slot, const char *sched, int frames, double ber, int p) {
+  dgn_code_t code;
+  dgn_code_default(slot, &code);
+  run_ber_code(rng, &code, sched, frames, ber, p);
+}
+
+/* 8 KIB CODEWORD */
+static void test_code_8k(FILE *dump, dgn_rng_t *rng) {
+  static const int geometry[][3] = {
+      {8192, 128, 0}, {8192, 128, 256}, {512, 0, 256}, {4096, 64, 0}, {4096, 64, 256}};
+  static uint8_t info[DGN_INFO_BYTES_MAX], image[DGN_IMAGE_BYTES_MAX], full[DGN_IMAGE_BYTES_MAX];
+  static uint8_t out[DGN_INFO_BYTES_MAX];
+  uint8_t thr[8];
+  dgn_bf_result_t res;
+  dgn_code_t code, code_4k;
+  int cases = 0;
+  dgn_sched_unpack(0x6DB6E4u, thr);
+
+  for (int k = 0; k < DGN_DEFAULT_CODES_8K; k++) {
+    int s = 8192, m = 128, len;
+    dgn_code_default_8k(k, &code);
+    CHECK(code.kb == DGN_KB_8K && code.mb == 24 + 8 * k, "8 KiB code %d: KB %d MB %d", k, code.kb,
+          code.mb);
+    CHECK(dgn_code_check(&code) == 0, "8 KiB code %d rejected (%d)", k, dgn_code_check(&code));
+    CHECK(dgn_info_bytes(&code) == 8320, "8 KiB code %d: information part %d", k,
+          dgn_info_bytes(&code));
+
+    /* encoder at the listed geometries, then a clean decode */
+    for (int n = 0; n < (int)(sizeof(geometry) / sizeof(geometry[0])); n++) {
+      int wt, wt_full;
+      s = geometry[n][0];
+      m = geometry[n][1];
+      int p = geometry[n][2];
+      len = dgn_image_bytes(&code, s, m, p);
+      CHECK(dgn_geometry_ok(&code, s, m, p), "MB %d S %d M %d P %d: geometry refused", code.mb, s,
+            m, p);
+      CHECK(len == s + m + 32 * code.mb - p / 8, "MB %d S %d M %d P %d: length %d", code.mb, s, m,
+            p, len);
+      random_bytes(rng, info, s + m);
+      dgn_encode(&code, s, m, p, info, image);
+      dgn_encode(&code, s, m, 0, info, full);
+      wt = dgn_syndrome_weight(&code, s, m, p, image);
+      wt_full = syndrome_independent(&code, s, m, full);
+      CHECK(wt == 0, "MB %d S %d M %d P %d: syndrome weight %d", code.mb, s, m, p, wt);
+      CHECK(wt_full == 0, "MB %d S %d M %d: independent syndrome weight %d", code.mb, s, m, wt_full);
+      CHECK(memcmp(image, full, (size_t)len) == 0, "MB %d P %d: image is not a prefix", code.mb, p);
+      CHECK(memcmp(image, info, (size_t)(s + m)) == 0, "MB %d: info part not systematic", code.mb);
+      dgn_bf_decode(&code, s, m, p, image, thr, 20, out, &res);
+      CHECK(res.converged && res.iterations == 0 && res.corrected == 0 &&
+                memcmp(out, info, (size_t)(s + m)) == 0,
+            "MB %d S %d M %d P %d clean: conv %d it %d corr %d", code.mb, s, m, p, res.converged,
+            res.iterations, res.corrected);
+      if (dump) {
+        dump_case(dump, &code, s, m, p, image, len, dgn_crc32(info, s + m));
+        dump_case(dump, &code, s, m, 0, full, dgn_image_bytes(&code, s, m, 0), dgn_crc32(info, s + m));
+      }
+      cases++;
+    }
+
+    /* one error in column 200, past the 4 KiB code, and one in the last parity column, as in
+       the 4 KiB edge case: iterations 1 and 3 */
+    s = 8192;
+    m = 128;
+    len = dgn_image_bytes(&code, s, m, 0);
+    random_bytes(rng, info, s + m);
+    dgn_encode(&code, s, m, 0, info, image);
+    image[32 * 200 + 5] ^= 0x04;
+    image[len - 1] ^= 0x01;
+    dgn_bf_decode(&code, s, m, 0, image, thr, 20, out, &res);
+    CHECK(res.converged && res.iterations == 3 && res.corrected == 2 &&
+              memcmp(out, info, (size_t)(s + m)) == 0,
+          "MB %d two errors: conv %d it %d corr %d", code.mb, res.converged, res.iterations,
+          res.corrected);
+
+    /* Two errors in information columns past the 4 KiB code that share one check, so each
+       has three unsatisfied checks: neither may flip under threshold 4, and both flip once
+       the schedule reaches 3. A column counted as parity would flip at once. */
+    {
+      int c1 = 200, j1 = 77, g = 1, r = code.row_idx[c1][g], i = (j1 - code.shift[c1][g] + DGN_Z) % DGN_Z;
+      int c2 = DGN_KB_8K - 1, j2;
+      while (c2 == c1 || code.row_idx[c2][g] != r) c2--;
+      j2 = (i + code.shift[c2][g]) % DGN_Z;
+      dgn_encode(&code, s, m, 0, info, image);
+      image[32 * c1 + j1 / 8] ^= (uint8_t)(1u << (j1 % 8));
+      image[32 * c2 + j2 / 8] ^= (uint8_t)(1u << (j2 % 8));
+      CHECK(dgn_syndrome_weight(&code, s, m, 0, image) == 6, "MB %d columns %d and %d: weight %d",
+            code.mb, c1, c2, dgn_syndrome_weight(&code, s, m, 0, image));
+      dgn_bf_decode(&code, s, m, 0, image, thr, 2, out, &res);
+      CHECK(!res.converged && res.corrected == 0, "MB %d columns %d and %d at cap 2: conv %d corr %d",
+            code.mb, c1, c2, res.converged, res.corrected);
+      dgn_bf_decode(&code, s, m, 0, image, thr, 20, out, &res);
+      CHECK(res.converged && res.iterations >= 3 && res.corrected == 2 &&
+                memcmp(out, info, (size_t)(s + m)) == 0,
+            "MB %d columns %d and %d: conv %d it %d corr %d", code.mb, c1, c2, res.converged,
+            res.iterations, res.corrected);
+      dgn_encode(&code, s, m, 0, info, image);
+      image[32 * 200 + 5] ^= 0x04;
+      image[len - 1] ^= 0x01;
+    }
+
+    /* estimate weights and ones past 16 bits */
+    {
+      const uint8_t *images[2] = {image, full};
+      dgn_est_t est;
+      memcpy(full, image, (size_t)len);
+      image[32 * 200 + 5] ^= 0x04;
+      image[len - 1] ^= 0x01;
+      dgn_estimate(&code, s, m, 0, 2, images, &est);
+      CHECK(est.stored == 8 * len && est.ones[0] == dgn_ones(image, len) &&
+                est.ones[1] == dgn_ones(full, len) && est.weight[0] == 0 && est.weight[1] == 6,
+            "MB %d estimate: stored %d ones %d %d weights %d %d", code.mb, est.stored, est.ones[0],
+            est.ones[1], est.weight[0], est.weight[1]);
+      CHECK(est.part == 0x3 && est.first == 0 && est.last == 0 && est.least == 0,
+            "MB %d estimate: part %x first %d least %d", code.mb, est.part, est.first, est.least);
+    }
+  }
+
+  /* geometry and code rules of the two sizes */
+  dgn_code_default(1, &code_4k);
+  dgn_code_default_8k(1, &code);
+  CHECK(dgn_geometry_ok(&code_4k, 4096, 64, 256) && !dgn_geometry_ok(&code_4k, 4608, 0, 0) &&
+            !dgn_geometry_ok(&code_4k, 4096, 72, 0),
+        "4 KiB geometry limits");
+  CHECK(dgn_geometry_ok(&code, 8192, 128, 256) && !dgn_geometry_ok(&code, 8704, 0, 0) &&
+            !dgn_geometry_ok(&code, 8192, 136, 0) && !dgn_geometry_ok(&code, 8192, 128, 264) &&
+            !dgn_geometry_ok(&code, 1000, 0, 0),
+        "8 KiB geometry limits");
+  code.mb = 16;
+  CHECK(dgn_code_check(&code) == 1, "MB 16 accepted on an 8 KiB code");
+  code_4k.kb = DGN_KB_8K;
+  CHECK(dgn_code_check(&code_4k) == 1, "MB 16 accepted with KB 260");
+  code_4k.kb = 0;
+  CHECK(dgn_code_check(&code_4k) == 1, "KB 0 accepted");
+  printf("8 KiB: %d geometries of three codes checked for zero syndrome\n", cases);
 }
 
 /* ESTIMATE RECORD */
@@ -532,7 +669,7 @@ static void test_estimate_tlm(dgn_rng_t *rng) {
 }
 
 int main(int argc, char **argv) {
-  dgn_rng_t rng;
+  dgn_rng_t rng, rng_8k;
   FILE *dump = NULL;
   int frames = 200;
   for (int a = 1; a < argc; a++) {
@@ -547,6 +684,7 @@ int main(int argc, char **argv) {
     }
   }
   dgn_rng_seed(&rng, 1);
+  dgn_rng_seed(&rng_8k, 8);
 
   test_crc();
   test_encode(dump, &rng);
@@ -554,6 +692,7 @@ int main(int argc, char **argv) {
   test_estimate_decide();
   test_estimate_images(&rng);
   test_estimate_tlm(&rng);
+  test_code_8k(dump, &rng_8k);
 
   /* default schedule 0, then the others at rate 0.890 */
   /* reset schedules, thresholds of iterations 1..8 */
@@ -566,6 +705,13 @@ int main(int argc, char **argv) {
   /* alternating schedule that keeps weight-2 parity columns out of threshold 1 half the time */
   for (int slot = 0; slot < 3; slot++) run_ber(&rng, slot, "44343434", frames, 1e-3, 0);
   run_ber(&rng, 1, "44343434", frames, 1e-3, 256);
+
+  /* rate 0.890 at 8 KiB under schedule 0, on its own generator so the lines above keep theirs */
+  {
+    dgn_code_t code;
+    dgn_code_default_8k(1, &code);
+    run_ber_code(&rng_8k, &code, "44333333", frames, 1e-3, 0);
+  }
 
   if (dump) fclose(dump);
   printf("%d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
