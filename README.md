@@ -472,7 +472,8 @@ the first point and that min-sum has at least as many frame errors as BP at the 
 
 The model's self-test (`make test-model`, 40 frames a line in CI; the figures below are
 from `make test-model MODEL_FRAMES=100`) decodes 4 KiB + 64 B sectors with random hard errors at raw BER 1e-3
-under schedule 0 (thresholds 4, 4, then 3):
+under schedule 0 (thresholds 4, 4, then 3). The 8 KiB line decodes 8 KiB + 128 B sectors
+in the same way:
 
 | Code | Puncturing | Converged | Mean iterations |
 |---|---|---|---|
@@ -480,18 +481,23 @@ under schedule 0 (thresholds 4, 4, then 3):
 | rate 0.890 (slot 1) | none | 100 of 100 | 3.07 |
 | rate 0.867 (slot 2) | none | 99 of 100 | 3.04 |
 | rate 0.890 (slot 1) | 256 bits | 78 of 100 | 3.51 |
+| rate 0.890, 8 KiB (M_b 32) | none | 98 of 100 | 3.18 |
 
 ### Default code family
 
-`scripts/gen_base_matrices.py` searched the three default matrices with a fixed seed, and
-`make lint` checks the committed tables against its report. Software loads them from
-`sw/dgn_default_codes.h`, because the code table has no reset image:
+`scripts/gen_base_matrices.py` searched the three default matrices of each codeword size
+with a fixed seed per size, and `make lint` checks the committed tables against its report.
+Software loads the 4 KiB ones from `sw/dgn_default_codes.h`, because the code table has no
+reset image:
 
-| Rate | M_b | m | x | Girth | 6-cycles in the base graph | Row weight |
-|---|---|---|---|---|---|---|
-| 0.915 | 12 | 6 | 217 | 6 | 135 | 45 to 46 |
-| 0.890 | 16 | 9 | 72 | 8 or more | 0 | 34 to 35 |
-| 0.867 | 20 | 10 | 149 | 8 or more | 0 | 28 to 29 |
+| Codeword | K_b | Rate | M_b | m | x | Girth | 6-cycles in the base graph | Row weight |
+|---|---|---|---|---|---|---|---|---|
+| 4 KiB | 130 | 0.915 | 12 | 6 | 217 | 6 | 135 | 45 to 46 |
+| 4 KiB | 130 | 0.890 | 16 | 9 | 72 | 8 or more | 0 | 34 to 35 |
+| 4 KiB | 130 | 0.867 | 20 | 10 | 149 | 8 or more | 0 | 28 to 29 |
+| 8 KiB | 260 | 0.915 | 24 | 13 | 221 | 8 or more | 0 | 45 to 46 |
+| 8 KiB | 260 | 0.890 | 32 | 17 | 136 | 8 or more | 0 | 34 to 35 |
+| 8 KiB | 260 | 0.867 | 40 | 21 | 92 | 8 or more | 0 | 28 to 29 |
 
 ### Floating-point BP reference
 
@@ -1123,7 +1129,9 @@ Features not built yet, weaknesses and open checks:
 
 - The later work of the requirements other than the read-threshold estimate, XOR parity
   recovery and the error-floor post-processor is not built: two sectors interleaved in the
-  min-sum pipeline and an 8 KiB codeword.
+  min-sum pipeline and an 8 KiB codeword. The default matrices and the model's encoder,
+  bit-flipping decoder and estimate take the 8 KiB codes, while no engine of the RTL does
+  and the min-sum model stops on them.
 - The post-processor rescued no more failed stages in the model than the same number of
   further plain iterations, neither at the points of `make pp-track` nor on the error-floor
   frames of `make pp-floor` (*Post-processor*). On soft frames with the smallest failure
