@@ -948,7 +948,7 @@ module tb_ms_decoder;
   localparam int BerPpHighRate = 4500;  // rate 0.915
   localparam int BerPpShort = 30000;
   localparam int BerPpPunctured = 5000;
-  localparam int BerPpTimed = 7000;  // a re-decode that fails again is rare at the largest cap
+  localparam int PpTimedLane = 0;  // chain lane of the release bound at the largest re-decode cap
   localparam int SigmaPp = 480000;
 
   function automatic int ber_pp(input int slot);
@@ -1012,9 +1012,12 @@ module tb_ms_decoder;
                        KindHard, BerPp, 3, 16, 30, WantRan, FaultAbortPp, phase, 1'b1,
                        (phase == 1) ? BusSlow : BusRandom));
     end
-    // The release bound at the largest re-decode cap on the rate-0.867 code
-    id = add_pp_job("pp timed", 2, 4096, 64, 0, 1, 1, KindHard, BerPpTimed, 3, 16, 63,
-                    WantFailedAgain, FaultNone, 0, 1'b1, BusFast, 10 * PpTries);
+    // The release bound at the largest re-decode cap on the rate-0.867 code. With the minima
+    // limit a random frame whose re-decode fails at 63 iterations became too rare to search
+    // for, so the case takes a parity chain, which the stage leaves at one check and the
+    // re-decode does not clear.
+    id = add_pp_job("pp timed", 2, 4096, 64, 0, 1, 1, KindChain, PpTimedLane, 3, 16, 63,
+                    WantFailedAgain, FaultNone, 0, 1'b1, BusFast);
     jobs[id].timed = 1'b1;
     plan[plan.size()-1].timed = 1'b1;
     pp_timed_planned++;
