@@ -552,8 +552,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 767,059 bits (236,563 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 941 under the limit. The stores as built:
+``make synth`` counts 767,052 bits (236,556 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 948 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -574,7 +574,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
    * - Other min-sum flops
      - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell with
        its XOR source reader, and decision FIFO
-     - 28,746
+     - 28,739
    * - Post-processor
      - suspect list 16 x 13 with its count and extraction state, erase shift along the pass
        pipeline (4 x 8), shell phase, WMAX, CAP and weight, sequencer pass flags, response
@@ -607,7 +607,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 15,565
    * - Total
      - 
-     - 767,059
+     - 767,052
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -637,58 +637,61 @@ units of the top kept as modules):
      - Macros um2
      - Logic um2
    * - ``dgn_ms_decoder``
-     - 118,383
-     - 34,653
+     - 118,376
+     - 34,651
      - 83
      - 15,322
-     - 46,631
+     - 46,203
    * - ``dgn_bf_decoder``
      - 65,877
      - 19,273
      - 8
      - 2,202
-     - 59,547
+     - 59,728
    * - ``dgn_axi_mgr``
      - 23,623
      - 6,963
      - 0
      - 0
-     - 5,624
+     - 5,640
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,325
+     - 3,354
    * - ``dgn_encoder``
      - 7,025
      - 2,082
      - 0
      - 0
-     - 4,270
+     - 4,350
    * - ``dgn_job_engine``
      - 5,055
      - 1,528
      - 16
      - 1,319
-     - 1,621
+     - 1,630
    * - ``dgn_result_writer``
      - 2,644
      - 831
      - 0
      - 0
-     - 1,217
+     - 1,233
    * - ``dgn_regs``
      - 435
      - 165
      - 0
      - 0
-     - 150
+     - 152
 
-The block's cell area is 212,142 um2, 84 um2 of it in the port and fanout buffers that
-synthesis puts at the top, outside the units. The registered column compare of the XOR
-output reader (*XOR jobs*) added one flop to the min-sum engine and 19 um2 to the block's
-212,123 um2 before it. The logic of units whose RTL did not change moved by up to 74 um2
+The block's cell area is 212,053 um2, 91 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. The minima limit (*Soft-bit codes*) took 7
+flops and about 430 um2 of logic out of the min-sum engine, because the message table's
+entries and the message units behind it no longer reach above 15, and the block went from
+212,142 um2 to 212,053 um2. The registered column compare of the XOR output reader (*XOR
+jobs*) added one flop to the min-sum engine and 19 um2 to the block's 212,123 um2 before
+it. The logic of units whose RTL did not change moved by up to 74 um2
 in that run, because synthesis trades spare time for area across the whole block. The
 post-processor and the completion writer's wait counter added 602 flops (293 in the min-sum engine, 206 in the AXI manager,
 69 in the result writer's statistics, 23 in the job engine and 11 in the registers) and
@@ -718,8 +721,8 @@ stages:
 
 ``make synth`` (the units of the top kept as modules) aims at nine tenths of the period,
 so that a tenth stays free for what the layout adds beyond the estimate. It meets the
-2.5 ns clock by the synthesis estimate of the layout with 258 ps to spare. The worst
-slack before placement is +76.3 ps, from the source counter of the min-sum intake
+2.5 ns clock by the synthesis estimate of the layout with 253 ps to spare. The worst
+slack before placement is +126.3 ps, from the source counter of the min-sum intake
 (``img_req_q``) through the list step of an XOR job into the image 0 address. Synthesis
 leaves nets of high fanout for the layout to buffer, so this figure moves with that
 buffering: it was -34.7 ps into the read-region register of the APP memory before the XOR
