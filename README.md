@@ -86,17 +86,23 @@ codeword are not built. Releases 1.1 and 1.2 read `0x0001_0000`, before `VERSION
 the release.
 
 Every check below ran on the RTL of this release, with the exceptions named here.
-`.ci/run` ran on a clean clone of commit b60f93b. The later commits change the documents
-and, in one of them, the XOR output reader of the min-sum shell, which now decides a
-cycle ahead whether a column is left to read (*Known issues*). After that change `make
-lint`, `make elab`, `make synth`, `make gate-sim`, `make formal-ms_decoder` and the tests
-of the min-sum engine and its XOR jobs (`make test-ms_decoder test-ms_datapath
-test-top_ms_hard test-top_ms_soft test-top_xor_sizes test-top_ms_short`) ran again, and
-`.ci/run` did not. Each unit's layout came from the commit named in *Layout*,
-*Results*. The layout of `ms_shell` predates that change, so `make pnr-equiv` no longer
-proves that unit, and it proves the other twelve, whose RTL did not change. `make
-pnr-budget` and `make pnr-wiring` ran on the RTL before the change, and the change keeps
-every port of `ms_shell`.
+`.ci/run` ran on a clean clone of commit b60f93b. Main has changed two things since, and
+`VERSION` still reads `0x0001_0003`, because no release has been made of them:
+
+- The min-sum decoder's stored minima are limited to 15 APP units (*Min-sum saturation*).
+  This changes the constant table `MS_DEQUANT` in `ms_cnu`, adds two assertions to
+  `ms_pass` whose signals synthesis removes, and changes the decisions of the min-sum
+  stage where a posterior used to clip, in the model and the RTL alike.
+- The XOR output reader of the min-sum shell decides a cycle ahead whether a column is
+  left to read (*Known issues*), with no cycle of behaviour changed.
+
+`.ci/run` ran on the final commit of these changes (*Running*), and `make synth` on their
+final RTL. `make gate-sim` ran after the shell change and before the minima limit. Each unit's layout came from the commit named in *Layout*,
+*Results*. The layouts of `ms_shell` and `ms_cnu` predate these changes and were not made
+again, so `make pnr-equiv` no longer proves those two units. `ms_pass` gained only the
+assertion signals, and `make pnr-equiv` was not run on it again. It proves the other ten,
+whose RTL did not change. `make pnr-budget` and `make pnr-wiring` ran on the RTL before the
+changes, which keep every port of every unit.
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -105,7 +111,7 @@ every port of `ms_shell`.
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: 68 of 75 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,059 bits, clock met with 258 ps to spare | `make synth` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,052 bits, clock met with 253 ps to spare | `make synth` |
 | Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass on the RTL of each layout: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` (*Layout*); the layout of `ms_shell` predates the final RTL of its XOR output reader | `make pnr` |
 | Every routed unit equal to its RTL | open: twelve of the thirteen routed units proved against the final RTL, the planted change caught; the layout of `ms_shell` predates the final RTL of its XOR output reader, and `make pnr-equiv` no longer proves it | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass: 19,006 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
@@ -116,14 +122,14 @@ every port of `ms_shell`.
 |---|---|---|
 | Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
-| Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,059 bits, 19.98 per bit | `make synth` |
+| Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB with the minima limit, on the frames and points of `make soft-target`, which gave the same figure before the limit (*Min-sum saturation*) | `make ms-candidates` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,052 bits, 19.98 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 258 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*), `ms_shell` on its RTL before the last change | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 253 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*), `ms_shell` on its RTL before the last change | `make synth`, `make pnr` |
 
 ## Running
 
@@ -162,12 +168,14 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
 | Min-sum cycles per iteration, 512 B with 256 punctured bits (E = 89, 97, 105) | | 101, 107 and 117 cycles | `make test-ms_decoder` |
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
-| Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, 747 s on 8 cores) | `make soft-target` |
-| Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code) | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 258 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +76.3 ps, from the source counter of the min-sum intake (`img_req_q`) through the list step of an XOR job into the image 0 address (`cmd_q.img0`); the path into the read-region register of the APP memory, -34.7 ps before, now starts at the registered column compare of the XOR output reader (see *Known issues*) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,059 bits (236,563 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 212,142 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine, and the registered column compare of the XOR output reader one flop and 19 um2 | `make synth` |
+| Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point) with the minima limit, the same frames lost as without it (1,476 s for seven rules on six workers); `make soft-target` gave the same figure without the limit (747 s on 8 cores) and was not run again | `make ms-candidates` |
+| Parity chain on clean hard input (one unsatisfied check), rate 0.890, 4 KiB + 64 B | the model's outcome, bit for bit | the stage holds the one check at caps 5 and 30, alone and after a bit-flipping stage, as the model and floating-point BP do; seeds 1 and 2 | `make test-top_ms_chain` |
+| The same chain with the minima of release 1.3 | | 361 unsatisfied checks at cap 30, 33,260 of 33,280 information bits wrong | `make ms-trace MS_RULE=clip` |
+| Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code), minima without the limit | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 253 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +126.3 ps, from the source counter of the min-sum intake (`img_req_q`) through the list step of an XOR job into the image 0 address (`cmd_q.img0`); the path into the read-region register of the APP memory, -34.7 ps before, now starts at the registered column compare of the XOR output reader (see *Known issues*) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,052 bits (236,556 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 212,053 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine, the registered column compare of the XOR output reader one flop and 19 um2, and the minima limit took out 7 flops and about 430 um2 of the min-sum engine's logic | `make synth` |
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
 | Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | all thirteen units meet every criterion on the RTL of their layouts, the least setup slack +5.8 ps at WC (`code_table`) and the least hold slack +6.6 ps at BC (`ms_shell`); twelve of them on the final RTL, and `ms_shell` on its RTL before the registered column compare of the XOR output reader (see *Layout*) | `make pnr` |
@@ -276,7 +284,9 @@ stage at cap 10:
 | Hard stage, raw BER 0.0035, LLR word `0xA2B98013` | 4,800 | 56 / 21 / 19 / 11 / 789 | 107 / 0 / 0 of 107 | 107 |
 | Soft stage, five reads, sigma 0.48 (Eb/N0 3.869 dB), LLR word `0x91B98013` | 2,400 | 64 / 25 / 17 / 17 / 2,008 | 123 / 0 / 0 of 123 | 123 |
 
-The post-processor rescues as many of these failures as the control and no more. Most
+With the minima limited to 15 (*Min-sum saturation*) `make pp-track` gave the same figures
+on three workers in 386 s, in every row of both tables but one (magnitude 8 on soft input). The post-processor rescues as many
+of these failures as the control and no more. Most
 small-weight failures at cap 10 are slow convergence rather than trapping sets, which more
 iterations also clear. We tried these variants of the erase in the same run:
 
@@ -288,7 +298,7 @@ iterations also clear. We tried these variants of the erase in the same run:
 | Magnitude 2 | 107 | 123 |
 | Magnitude 3 (built) | 107 | 123 |
 | Magnitude 5 | 107 | 123 |
-| Magnitude 8 | 107 | 122 |
+| Magnitude 8 | 107 | 122 (121 with the minima limit) |
 | Erase to 0 only the 8 least reliable bits of each check | 106 | 123 |
 
 Erasure to 0 leaves many soft failures unrescued, because a check with two zero inputs
@@ -355,6 +365,25 @@ chain alone with other APP widths of the model. At cap 30 it stays at one check 
 The rule does not beat the control on these frames either, and on the soft frames the
 control does better. The feature stays as specified (*Known issues*).
 
+The table and the paragraph above describe the decoder of release 1.3. With the minima
+limited to 15 (*Min-sum saturation*), `make pp-floor MS_RULE=limit15 PP_FLOOR_WORKERS=5
+PP_FLOOR_FRAMES="6000 3000 1000 2000 0"` took 844 s. It skips the chain at the stall cap,
+because the chain alone now stalls at its one check at every cap up to 30:
+
+| Pattern | Input | Frames | Stage failures | Post-processed | Rule: rescues / wrong codewords | Control: rescues / wrong codewords |
+|---|---|---|---|---|---|---|
+| Parity chain | hard, raw BER 1e-3 | 1,000 | 1,000 | 1,000 | 0 / 0 | 0 / 0 |
+| Parity chain | five reads, sigma 0.48 | 1,000 | 1,000 (12 with w 17 to 256, 149 above) | 839 | 0 / 0 | 0 / 0 |
+| Smallest failure sets | hard, raw BER 1e-3 | 2,000 | 0 | 0 | 0 / 0 | 0 / 0 |
+| Smallest failure sets | five reads, sigma 0.48 | 2,000 | 578 | 15 | 2 / 0 | 15 / 0 |
+| None (collection) | hard, raw BER 0.004 | 6,000 | 1,945 | 0 | 0 / 0 | 0 / 0 |
+| None (collection) | five reads, sigma 0.48 | 3,000 | 527 | 7 | 1 / 0 | 7 / 0 |
+
+The collection found the same failures and the same eight smallest sets as under release
+1.3. Every hard chain frame now reaches the post-processor as a stalled stage, as it would
+under BP, and neither the erase rule nor 30 more iterations clears the chain. On the
+chain alone the floating-point BP reference also ends at the one check.
+
 The frames of the top-level post-processor tests come from `make pp-cases`, which writes
 `dv/tests/cases/pp_frames.txt` with a line per frame from which the testbench rebuilds the
 data, the reads and the expected result. `make test-ms-model` checks that every line still
@@ -384,7 +413,9 @@ picks the entries at another noise level.
 
 ### Min-sum precision sweep
 
-The bit-exact model has a parametric form: APP width and saturation, APP scale (the
+The sweep chose the widths before the minima's values were limited (*Min-sum saturation*),
+and `make ms-sweep` still builds its decoders from the table formulas without the limit, so
+its figures are those of the decoder of release 1.3. The bit-exact model has a parametric form: APP width and saturation, APP scale (the
 tables are recomputed from their formulas at that scale), stored minima in the soft-bit
 code or in a linear 4-bit code, and the offset. The linear code spaces its 15 bin edges
 evenly up to the top soft-bit edge and keeps the top soft-bit value, which is how the
@@ -447,6 +478,124 @@ the crossing at 3.948 dB. That run prints the LLR word of each point. The word i
 `0xA2B98013` from sigma 0.4700 to 0.4750, and at sigma 0.4775 the hard entries are +3
 and -3 (`0x91B98013`).
 
+### Min-sum saturation
+
+The min-sum pass works on 7-bit values saturated at +-63. Each circulant adds the message
+of the column's last writer to the stored Q, giving the posterior, and subtracts the
+row's own old message to form the new Q. With the soft-bit minima of up to 33 (a message of
+31 at `MS_OFFSET` 2) and hard channel values of 8, a weight-4 column's posterior reaches
+8 + 4 x 31 = 132, so both steps clipped. The specification now limits the minima's values
+to 15 (`MS_MSG_LIMIT`), and the pass no longer clips with the working channel values
+(*Dungun-LDPC interface specification*, section *Min-sum path*).
+
+#### The divergence traced
+
+`make ms-trace` (outside CI, under a second) decodes the 16-bit parity chain alone on
+clean hard input (LLR word `0xB3B98013`, entries +8 and -8) with each candidate rule. Beside
+the decoder it keeps every column's Q without saturation, built from the same messages, and
+counts the updates whose sign differs from it. With the rule of release 1.3 (`MS_RULE=clip`)
+the chain at lane 0 gave:
+
+| Iteration | Syndrome weight | Information bits wrong | Posteriors clipped | Q clipped | Signs turned against the unsaturated Q |
+|---|---|---|---|---|---|
+| 1 | 1 | 0 | 0 | 0 | 0 |
+| 2 | 1 | 0 | 14,012 | 0 | 0 |
+| 3 | 1 | 0 | 130,784 | 73 | 0 |
+| 4 | 1 | 0 | 107,988 | 156 | 0 |
+| 5 | 1,299 | 33,278 | 17,517 | 352 | 72,706 |
+| 30 | 361 | 33,260 | 2 | 7 | 133,022 |
+
+An iteration has 141,568 edge updates, so from iteration 3 the posterior clipped on most
+of them. The first sign to turn was that of bit 134 of information column 99, which holds
+no error and never received a negative message. `MS_TRACE_WATCH="99 134"` prints its
+updates:
+
+| Iteration, row | Q | Writer's message | Posterior | Old message | New Q | New Q unsaturated |
+|---|---|---|---|---|---|---|
+| 3, row 15 | 45 | +22 | 63 (67) | 31 | 32 | 79 |
+| 4, row 0 | 32 | +31 | 63 | 18 | 45 | 92 |
+| 4, row 13 | 45 | +31 | 63 (76) | 31 | 32 | 92 |
+| 4, row 10 | 32 | +22 | 54 | 22 | 32 | 92 |
+| 4, row 15 | 32 | +9 | 41 | 31 | 10 | 70 |
+| 5, row 0 | 10 | +18 | 28 | 31 | -3 | 57 |
+
+This confirms the mechanism: a clipped posterior loses the part of the writer's message
+above 63, and the pass still subtracts the row's old message in full. The loss adds up over
+the rows, and once the messages shrink (the writer's 9 and 18 against an old 31) the stored
+Q falls through zero while the unsaturated value with the same messages stays at +57. A bit
+whose sign turns flips the sign product of its four rows, which sends large wrong messages
+to every other bit of those rows, and in iteration 5 the turn reached nearly every
+information bit.
+
+#### Candidates
+
+We evaluated these rules in the bit-exact model, each within the requirements' widths
+(7-bit stored APP words, 4-bit soft-bit codes for the minima and the channel table):
+
+- `clip`, the control: the rule of release 1.3.
+- `wide`: the posterior one bit wider inside the pass (+-127), so that it clips only past
+  127 (a weight-4 column reaches 8 + 4 x 31 = 132) and the stored Q saturates at +-63 as
+  before. It adds the 256-bit stage register of the posterior and the rotator's 256-bit
+  internal stage, about 512 flops. The first stage loses its clamp and the third subtracts from one
+  more bit, which leaves the pass's longest path about where it is.
+- `hold`: a saturation-aware update that stores a posterior at +-63 as it is, without
+  subtracting the old message. No flop, and a compare of the rotated posterior with +-63
+  ahead of the third stage's result select.
+- `limitN`: the minima's values limited to N, so that a weight-4 column and its channel
+  value stay within range. No flop and no change to any path: the 16-entry constant table
+  changes. With N = 15 and `MS_OFFSET` 2 a message is at most 13, and a column with a
+  channel value of up to 11 stays within +-63.
+
+Zhang and Siegel, "Quantized Min-Sum Decoders with Low Error Floor for LDPC Codes" (ISIT
+2012), trace error floors of fixed-point min-sum decoders to the message quantizer's
+limited dynamic range. We read only its abstract, and our quantizer is already the
+nonlinear soft-bit one, so we took no rule from it.
+
+| Rule | Added flops | Chain alone at cap 30 (`make ms-trace`) | Chain frames at raw BER 1e-3, hard (`make pp-floor`) | Soft path, FER 1e-2 gap to BP (`make ms-candidates`) | Wrong codewords in 20,000 seeds (`make pp-cases`) |
+|---|---|---|---|---|---|
+| `clip` (release 1.3) | 0 | weight 361, 33,260 information bits wrong | 4,000 of 4,000 fail with weight above 256 | 0.149 dB | 0 |
+| `wide` | about 512 | weight 1,795, 14,040 wrong | 500 of 500 fail with weight above 256 | 0.149 dB | 0 |
+| `hold` | 0 | weight 1,084, 8,281 wrong | 500 of 500 fail with weight above 256 | 0.149 dB | 0 |
+| `limit15` (built) | 0 | weight 1, none wrong | 1,000 of 1,000 stall with weight 16 or less; neither the post-processor nor 30 more iterations rescues one | 0.149 dB | 0 |
+| `limit13` | 0 | weight 1, none wrong | 500 of 500 stall with weight 16 or less | 0.149 dB | 0 |
+| `limit11` | 0 | weight 1, none wrong | not run | 0.149 dB, with 1 and 2 of 3,000 frames lost at 4.052 and 4.006 dB | 0 |
+| `limit9` | 0 | weight 1, none wrong | not run | 0.161 dB, with a floor of 13 of 3,000 frames at 4.052 dB | not run |
+
+The chain frames carry the chain at a drawn lane and random channel errors. The release 1.3
+row is that of *At the error floor*, and the others ran `make pp-floor MS_RULE=NAME` with
+fewer frames (`PP_FLOOR_FRAMES`). The soft-path figures come from `make ms-candidates` (3,000 frames a point at the points
+of `make soft-target`, BP in the same run at 3.799 dB, 1,476 s on six workers of a shared
+8-core machine). `clip`, `wide`, `hold`, `limit15` and `limit13` lost exactly the same
+frames at every point, so at the soft-path target the saturation rule changes nothing.
+The wrong-codeword search of `make pp-cases` ran on a copy of the model with each rule in
+place of the specified one.
+
+The same run gives the frame-error rates at 4.430 dB and 4.052 dB by channel gain (APP
+units per unit of LLR) and offset, 200 frames a point, as `make ms-sweep` does for the
+control (*Min-sum precision sweep*). Offsets 0 to 4 left to right:
+
+| Rule | Gain 1 | Gain 2 | Gain 4 |
+|---|---|---|---|
+| `clip` | 1.000, 1.000; 0, 0.145; 0, 0; 0.430, 1.000; 1.000, 1.000 | 0.880, 1.000; 0.220, 0.255; 0.120, 0.090; 0.015, 0.035; 0, 0.960 | 1.000 at every offset |
+| `wide` | 1.000, 1.000; 0, 0.140; 0, 0; 0.430, 1.000; 1.000, 1.000 | 0.160, 1.000; 0, 0.035; 0, 0; 0, 0; 0, 0.960 | 0.990, 1.000; 0.805, 0.985; 0.370, 0.845; 0.170, 0.630; 0.090, 0.385 |
+| `hold` | as `wide` | 0.150, 1.000; 0, 0.035; 0, 0; 0, 0; 0, 0.960 | 0.930, 1.000; 0.450, 0.915; 0.100, 0.475; 0.015, 0.110; 0, 0.010 |
+| `limit15` | as `wide` | 0.150, 1.000; 0, 0.035; 0, 0; 0.005, 0.015; 0.005, 0.960 | 0.045, 0.755; 0.110, 0.205; 0.890, 0.995; 0.900, 0.995; 0.910, 0.995 |
+| `limit13` | as `wide` | 0.115, 1.000; 0, 0.030; 0.005, 0.015; 0.005, 0.040; 0.030, 0.965 | 0.890 to 0.985, 0.995 to 1.000 |
+| `limit11` | as `wide` | 0.100, 1.000; 0.005, 0.045; 0.005, 0.040; 0.065, 0.155; 0.310, 0.980 | 0.895 to 1.000, 0.995 to 1.000 |
+
+Gain 0.5 and gain 8 fail at nearly every offset under every rule. The gain-1 row of
+`clip` is that of `make ms-sweep` at 200 frames, and one frame at 4.052 dB and offset 1
+separates it from the others.
+
+We chose `limit15`. It is the only kind of rule that keeps the parity chain at its one
+check, as floating-point BP does, it costs no flop and no path, it loses no frame at the
+soft-path target, and it widens the window: at gain 2, where the control lost 9% to 26% of
+the frames at offsets 1 to 3, it loses none at offset 2 and at most 3.5% at offsets 1 and 3. `limit13` does as well on the chain and the target but less at gain 2, and `limit11`
+and `limit9` begin to lose frames at high signal-to-noise ratios. `wide` and `hold` widen
+the window at gain 4 but leave the chain to diverge, because a weight-4 column's stored Q
+still clips (it reaches 8 + 3 x 31 = 101) and the same erosion follows. The channel values
+of up to 11 that the limit covers hold every entry of the working tables (+8 at most).
+
 ### Soft path against BP
 
 `make soft-target` (outside CI) decodes 3,000 frames a point with the bit-exact model
@@ -484,10 +633,10 @@ in the same way:
 
 | Code | Puncturing | Converged | Mean iterations |
 |---|---|---|---|
-| rate 0.915 (slot 0) | none | 100 of 100 | 3.25 |
-| rate 0.890 (slot 1) | none | 100 of 100 | 3.07 |
-| rate 0.867 (slot 2) | none | 99 of 100 | 3.04 |
-| rate 0.890 (slot 1) | 256 bits | 78 of 100 | 3.51 |
+| rate 0.915 (slot 0) | none | 100 of 100 | 3.20 |
+| rate 0.890 (slot 1) | none | 99 of 100 | 3.14 |
+| rate 0.867 (slot 2) | none | 97 of 100 | 3.07 |
+| rate 0.890 (slot 1) | 256 bits | 83 of 100 | 3.30 |
 | rate 0.890, 8 KiB (M_b 32) | none | 98 of 100 | 3.18 |
 
 ### Default code family
@@ -1153,15 +1302,21 @@ Features not built yet, weaknesses and open checks:
   sets the control rescued all 39 post-processed stages and the rule 8, and on parity-chain
   frames neither rescued any. The feature stays as specified, and it has not been shown to
   gain over a larger `MS_ITER_CAP`.
-- The specified min-sum decoder diverges on the 16-bit parity-chain pattern, which leaves a
-  single unsatisfied check and on which the floating-point BP reference stays at that one
-  check. On the chain alone the stage holds the one check for four iterations and then
-  reaches hundreds of unsatisfied checks (`make pp-floor`), so the post-processor never
-  sees this pattern on hard input at the reset cap. At cap 5 almost every information bit
-  is decided wrong. In the model an 8-bit APP keeps the chain at one check, and a 6-bit APP
-  diverges as the built 7-bit one does. This points at the saturation of the APP values
-  (at most 63, against a channel value of 8 and up to four messages of 31), which can drop
-  the channel value of a bit, but the cause was not traced further.
+- The minima limit keeps the min-sum pass from clipping only where a column's channel
+  value and messages stay within +-63: at `MS_OFFSET` 2 with channel values of up to 11.
+  The shortened bits of the partial column start at +63 and still clip, so four later
+  messages of -13 could decide a known zero as 1 (`doc/design_review.rst`, row 62).
+  Pinning the shortened lanes at +63 in the write-back is not done. At `MS_OFFSET` 13 to
+  15 the messages are at most 2, 1 and 0.
+- The minima limit does not open gain 4 of the gain and offset window. There `limit15`
+  fails at least 75% of the frames at 4.052 dB at every offset, where the saturation-aware
+  `hold` reached 1% at offset 4 (*Min-sum saturation*). A limit and `hold` together were
+  not measured to the end.
+- The min-sum unit test's case of the release bound at `PP_CTRL.CAP` 63 on the rate-0.867
+  code searched random frames at raw BER 0.007 for a re-decode that fails at its cap. With
+  the minima limit it found none in four times 15,000 tries on seed 1 in Verilator, so the
+  case now decodes a parity chain, which the stage leaves at one check and the re-decode
+  fails to clear in all 63 iterations. No random frame of that kind is in the test.
 - No random frame gives a list whose checks all lie in one row, because every information
   column has an edge in each row group, so the frame of `test_pp_one_row` is built from
   parity chains (*Post-processor*). The post-processor does not rescue it, and the
@@ -1196,7 +1351,7 @@ Features not built yet, weaknesses and open checks:
   compare of `out_col_q` with the intake's last-column register (`last_info_q`). That
   path, through a gate that drives the read enables of the 39 tail register files and the
   read-region register of the APP memory (40 loads, unbuffered before placement, 1,371 ps
-  on that one gate), missed by 34.7 ps before placement. `make synth` now gives +76.3 ps
+  on that one gate), missed by 34.7 ps before placement. `make synth` now gives +126.3 ps
   before placement on another path, and the read-region register is no longer among the
   ten worst endpoints (the tenth at +138.8 ps). The figure before placement still moves
   with what synthesis makes of unchanged logic: the paths from the intake's source counter
@@ -1226,15 +1381,15 @@ Features not built yet, weaknesses and open checks:
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
   takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
-- The storage count is 767,059 bits, 941 under the limit, so no store can move from
+- The storage count is 767,052 bits, 948 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
   one APP unit per unit of LLR and `MS_OFFSET` = 2 (`make ms-sweep`). With the entries
   chosen at the 8 units per LLR of the table formulas it fails at least 199 of 200 frames
   at both points and every offset.
-- With 256 punctured bits, bit flipping at raw BER 1e-3 converges on 78 of 100 frames of
-  the rate-0.890 code (`make test-model`). Such jobs escalate to min-sum when their LAST
+- With 256 punctured bits, bit flipping at raw BER 1e-3 converges on 83 of 100 frames of
+  the rate-0.890 code (`make test-model MODEL_FRAMES=100`). Such jobs escalate to min-sum when their LAST
   stage allows it.
 - The rate-0.915 default matrix keeps 135 six-cycles in its base graph; the other two
   have none.
