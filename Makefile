@@ -743,7 +743,7 @@ MUTANT_UNITS ?= regs_ct job_engine axi_mgr crc32 rate_match encoder result_write
 # test named in its args column of the table, because the whole test takes minutes a seed.
 # M39 is listed but not simulated: its Verilator model runs too slowly for the script's time
 # limit, and waivers.csv names the proof that replaces the run (dv/mutants/README.rst).
-MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52 M59 M61 M62 M66 M67 M68 M70 M71 M72 M73 M75
+MUTANT_MS_IDS ?= M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M52 M59 M61 M62 M66 M67 M68 M70 M71 M72 M73 M75 M78 M79 M80 M81
 MUTANT_FLAGS ?=
 
 .PHONY: mutants
