@@ -96,8 +96,9 @@ Every check below ran on the RTL of this release, with the exceptions named here
 - The XOR output reader of the min-sum shell decides a cycle ahead whether a column is
   left to read (*Known issues*), with no cycle of behaviour changed.
 
-`.ci/run` ran on the final commit of these changes (*Running*), and `make synth` on their
-final RTL. `make gate-sim` ran after the shell change and before the minima limit. Each unit's layout came from the commit named in *Layout*,
+`.ci/run` ran on a clean clone of commit bae5d3f, which holds both changes, and `make synth`
+ran on their final RTL. The one later commit adds the four mutant rows M78 to M81 to `make
+mutants`, which ran them alone on the final tree and killed all four. `make gate-sim` ran after the shell change and before the minima limit. Each unit's layout came from the commit named in *Layout*,
 *Results*. The layouts of `ms_shell` and `ms_cnu` predate these changes and were not made
 again, so `make pnr-equiv` no longer proves those two units. `ms_pass` gained only the
 assertion signals, and `make pnr-equiv` was not run on it again. It proves the other ten,
@@ -107,9 +108,9 @@ changes, which keep every port of every unit.
 | Criterion | Status | Measured by |
 |---|---|---|
 | Self-checking unit and top-level tests, the model's checks | pass, with no test listed as a known issue | `make test` |
-| Line and branch coverage of 90% and every cover point | pass: 99.9% of lines and 99.7% of branches after the listed exclusions, 245 of 245 cover points | `make coverage` |
+| Line and branch coverage of 90% and every cover point | pass: 99.9% of lines and 99.7% of branches after the listed exclusions, 246 of 246 cover points | `make coverage` |
 | Formal proofs | pass | `make formal` |
-| Mutants, every row killed or proved equivalent, at most two waived | pass: 68 of 75 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
+| Mutants, every row killed or proved equivalent, at most two waived | pass: 72 of 79 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
 | Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,052 bits, clock met with 253 ps to spare | `make synth` |
 | Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass on the RTL of each layout: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` (*Layout*); the layout of `ms_shell` predates the final RTL of its XOR output reader | `make pnr` |
@@ -142,9 +143,10 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone of the current tree with an empty home folder it took
-37 min (2,235 s) from start to end on an otherwise idle 8-core machine, `make mutants`
-included, against 65 min before the changes below. Most of what remains goes to the
+CI runs `.ci/run`. On a clean clone of commit bae5d3f with an empty home folder it took
+35 min (2,127 s) from start to end on an 8-core machine, `make mutants` included (75 rows
+then, without M78 to M81, which add four runs of under 20 s each). An earlier tree took
+65 min before the changes below. Most of what remains goes to the
 Verilator coverage runs of the top-level tests. Each mutant row of the
 min-sum engine runs the cases of the unit test named in its `args` column, not the whole
 test (`dv/mutants/README.rst`), and each seed of a simulator test is a target of its own,
@@ -188,9 +190,9 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Min-sum wait bound, a memory so slow that the fast path keeps a request on both channels, 220 sectors back to back beside a soft decode and an XOR job | both jobs complete within the bound that MS_WAIT = 8,192 gives, and every completion within 64 (MS_WAIT + 4) cycles of its answer | soft decode in 116,228 cycles (bound 711,428), XOR job in 155,268 (bound 917,786); every completion within 524,544 cycles of its answer, longest 50,620, 17 completion writes went first; the fast path lost 544 of 177,953 cycles (seed 1; 119,908, 165,108, 50,266, 15 and 544 of 176,033 on seed 2) | `make test-top_ms_wait` |
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
-| Mutants killed | every row, at most two waived | 75 rows: 68 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
+| Mutants killed | every row, at most two waived | 79 rows: 72 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
 | Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 245 of 245 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 246 of 246 cover points | `make coverage` |
 
 ### Read-threshold estimate
 
