@@ -1584,7 +1584,9 @@ abort came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR
 ``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up their CORRECTED and
 ITERATIONS fields. ``STAT_PP_RUNS`` counts the min-sum results that ran the
 post-processor, whatever their status, and ``STAT_PP_RESCUES`` those of them with status
-``OK``. When both
+``OK``. The post-processor has run once its list pass starts, so a result that then ends
+as ``READ_ERROR`` (in the re-read or in the count pass) or as ``WRITE_ERROR`` is counted
+in ``STAT_PP_RUNS``. When both
 decoders hand over a result in the same cycle, both are
 counted. A ``BAD_DESC`` from the image-list check counts in ``STAT_DECODES`` only. Jobs
 that complete at fetch and XOR jobs are not counted.

@@ -320,6 +320,7 @@ module dgn_ms_output
       rsp_d.status = ST_ABORTED;
     end else if (rd_err_i) begin
       rsp_d.status = ST_READ_ERROR;
+      rsp_d.pp     = pp_i;
     end else if (!result_q.converged) begin
       rsp_d.status      = ST_UNCORRECTABLE;
       rsp_d.iterations  = result_q.iterations + pp_iterations;
@@ -328,6 +329,7 @@ module dgn_ms_output
       rsp_d.pp_weight   = pp_weight;
     end else if (wr_err_q) begin
       rsp_d.status = ST_WRITE_ERROR;
+      rsp_d.pp     = pp_i;
     end else begin
       rsp_d.status     = (crc == job_i.crc) ? ST_OK : ST_CRC_MISMATCH;
       rsp_d.iterations = result_q.iterations + pp_iterations;
