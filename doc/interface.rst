@@ -224,13 +224,16 @@ Submission ring
 The submission ring holds ``SQ_SIZE`` + 1 entries of 64 bytes at ``SQ_BASE``, with entry
 i at ``SQ_BASE + 64 * i``. Software writes entries and then the index of the next free
 entry to the ``SQ_TAIL`` doorbell. While ``CTRL.EN`` = 1, the engine is not halted and
-head differs from tail, the engine fetches the entry at the head as soon as one of its
-64 tags is free, and ``SQ_HEAD`` then advances. A ring with n entries holds at most n - 1
+head differs from tail, the engine fetches the entry at the head once one of its 64 tags
+is free, and ``SQ_HEAD`` then advances. A ring with n entries holds at most n - 1
 submitted entries, as usual for this kind of ring.
 
-Each fetched entry holds one tag until the write of its completion entry has received
-its response. A job that is not rejected at fetch also holds a use count on its code
-slot for the same time.
+Each fetched entry holds one tag until ``CQ_TAIL`` advances past its completion entry. A
+job that is not rejected at fetch also holds a use count on its code slot for the same
+time. When an entry waits for a tag, its ring read is requested within one cycle of the
+tag's release, or of the AXI manager taking the previous request of the ring fetch client
+(an earlier ring read or an estimate's image-list read) when that comes later. Its AR then
+follows the read arbitration of `AXI usage`_.
 
 Submission entry
 ----------------
@@ -1143,6 +1146,8 @@ Error responses:
   that job (``READ_ERROR`` or ``WRITE_ERROR``),
 * ``SLVERR`` or ``DECERR`` on an estimate's list read, which goes through the ring
   fetch client (ID 0), fails that estimate as ``READ_ERROR`` and does not halt the engine,
+* ``SLVERR`` or ``DECERR`` on a soft stage's list read, which goes through the min-sum
+  reader (ID[3:2] = 2), fails the job as ``READ_ERROR`` and does not halt the engine,
 * ``SLVERR`` or ``DECERR`` on a submission fetch or a completion write halts the engine, see
   `Concurrent requests`_,
 * each failing burst is logged once in the ``ERR_*`` registers and counted once in
@@ -1212,8 +1217,10 @@ Registers are 32 bits wide at byte offsets of ``paddr_i``. An access fails with
 Reads of a mapped address never fail, and write-only registers read as 0. Bits not
 listed read as 0 and ignore writes. ``pprot_i`` is ignored. Accesses complete with
 no wait state, except accesses to ``SLOT_CTRL`` and ``SLOT_CFG``, which hold ``pready_o``
-low for a few cycles, and accesses to the code-table window, which also wait for the
-table's read port within the bound given under *Read port* in *Code table*.
+low for two cycles, and accesses to the code-table window, which also wait for the
+table's read port within the bound given under *Read port* in *Code table*. A write to
+any other register takes effect at the end of its setup phase, so ``irq_o`` follows a
+write of ``IRQ_ENABLE`` or ``IRQ_CLEAR`` at the edge that completes the access.
 
 Register map
 ------------
@@ -1431,7 +1438,8 @@ CTRL
      - RESUME
      - W1, reads 0
      - Writing 1 while halted retries the failed ring access and leaves the halt. No
-       effect otherwise.
+       effect otherwise. With EN = 0, RESUME leaves the halt and retries a failed
+       completion write, but no submission read.
    * - 2
      - STAT_CLR
      - W1, reads 0
@@ -1514,8 +1522,9 @@ ABORT_STATUS
      - CID of the latest accepted abort
 
 A write to ``ABORT_CID`` fails with PSLVERR and changes nothing while PENDING = 1, and
-also while the previous abort is still being decided, which lasts a few cycles after its
-write until ``ABORT_STATUS`` shows PENDING or a result. Software retries such a write.
+also when its setup phase directly follows the access of an accepted ``ABORT_CID`` write.
+Software retries such a write. ``ABORT_STATUS`` shows PENDING or the result from the
+first access after an accepted write.
 Otherwise it clears FOUND, NOT_FOUND and LATE, stores the CID and starts the abort
 described in `Concurrent requests`_.
 
@@ -1577,19 +1586,18 @@ Statistics
 The ``STAT_*`` counters are 32 bits, saturate at ``0xFFFF_FFFF`` and clear on
 ``CTRL.STAT_CLR``. They count stage results, as the fast path and the min-sum engine hand
 them to the job engine, so a job that escalates counts once per stage it ran. A result
-that a decoder itself returns as ``ABORTED`` (the abort reached it before it decoded)
-is not counted. A job whose completion the engine turns into ``ABORTED`` because the
-abort came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR`` and
+that a decoder itself returns as ``ABORTED`` (the abort reached it before it decoded) is
+not counted. A job whose completion the engine turns into ``ABORTED`` because the abort
+came before the commit is still counted. ``STAT_CORRECTED``, ``STAT_UNCORR`` and
 ``STAT_CRC_FAIL`` count the results with status ``OK``, ``UNCORRECTABLE`` and
-``CRC_MISMATCH``, and ``STAT_BITS`` and ``STAT_ITERS`` add up their CORRECTED and
-ITERATIONS fields. ``STAT_PP_RUNS`` counts the min-sum results that ran the
-post-processor, whatever their status, and ``STAT_PP_RESCUES`` those of them with status
-``OK``. The post-processor has run once its list pass starts, so a result that then ends
-as ``READ_ERROR`` (in the re-read or in the count pass) or as ``WRITE_ERROR`` is counted
-in ``STAT_PP_RUNS``. When both
-decoders hand over a result in the same cycle, both are
-counted. A ``BAD_DESC`` from the image-list check counts in ``STAT_DECODES`` only. Jobs
-that complete at fetch and XOR jobs are not counted.
+``CRC_MISMATCH``. ``STAT_BITS`` and ``STAT_ITERS`` add up the CORRECTED and ITERATIONS of
+those three kinds of result, and other results add 0. ``STAT_PP_RUNS`` counts the min-sum
+results that ran the post-processor, whatever their status, and ``STAT_PP_RESCUES`` those
+of them with status ``OK``. The post-processor has run once its list pass starts, so a
+result that then ends as ``READ_ERROR`` (in the re-read or in the count pass) or as
+``WRITE_ERROR`` is counted in ``STAT_PP_RUNS``. When both decoders hand over a result in
+the same cycle, both are counted. A ``BAD_DESC`` from the image-list check counts in
+``STAT_DECODES`` only. Jobs that complete at fetch and XOR jobs are not counted.
 
 ERR_INFO
 --------
@@ -1653,7 +1661,8 @@ SLOT_CTRL, SLOT_STATUS and SLOT_CFG
    * - 
      - 6:4
      - ERR
-     - Reason of the latest failed check, 0 after a passing check
+     - Reason of the latest failed check, and 0 while a check runs and after a check
+       that passed or was cancelled
    * - 
      - 14:8
      - USE
@@ -1701,11 +1710,11 @@ return undefined data.
 Enable check
 ------------
 
-Writing 1 to ``SLOT_CTRL.EN`` starts a check that walks the slot one column at a time
-with ``SLOT_STATUS.CHECKING`` = 1. The walk reads through the table's shared read port,
-so it takes about 135 cycles on an idle port and longer while the data path reads the
-table, each read waiting no longer than the bound given under *Read port*. A slot with a
-column not written since reset is rejected without a walk. At the end of the check the
+Writing 1 to ``SLOT_CTRL.EN`` starts a check that walks the slot one column at a time with
+``SLOT_STATUS.CHECKING`` = 1. The walk reads through the table's shared read port, so it
+ends within 140 cycles of the write on an idle port and later while the data path reads
+the table, each read waiting no longer than the bound given under *Read port*. A slot with
+a column not written since reset is rejected without a walk. At the end of the check the
 slot is either enabled, or left disabled with REJECTED = 1 and one of these codes in ERR:
 
 .. list-table::
@@ -1799,7 +1808,7 @@ Interrupts
      - Set when
    * - 0
      - CPL
-     - A completion entry write received its response
+     - ``CQ_TAIL`` advanced past a completion entry
    * - 1
      - HALT
      - The engine halted on a ring access error
@@ -1915,12 +1924,13 @@ Rings and engine
    * - All 64 tags busy
      - Fetch waits. Entries stay in the ring, and a pending abort still reaches them.
    * - Register writes while jobs run
-     - Caps, offset, schedule and slot values are captured per job at fetch. Jobs already
-       fetched keep their values. A write in the cycle of a fetch applies to that job or
-       not, order free.
+     - Caps, offset, schedule and slot values are captured per job in the cycle the engine
+       takes the checked entry, in which ``SQ_HEAD`` moves past it. Jobs already fetched
+       keep their values. A write in the cycle of a fetch applies to that job or not, order
+       free.
    * - Ring base or size write while ``CTRL.EN`` = 1
      - PSLVERR, nothing changes
-   * - ``CTRL.EN`` set while not idle
+   * - ``CTRL.EN`` set from 0 to 1 while not idle
      - PSLVERR, nothing changes
    * - Event and ``IRQ_CLEAR`` of the same bit in one cycle
      - The bit stays set
@@ -1941,9 +1951,17 @@ An error response on a submission fetch or a completion write halts the engine:
   the same phase) and goes on.
 
 A submission read that was requested before the halt is still issued on AR, even if its
-grant comes after ``STATUS.HALTED`` is set, and the entries it returns are taken as jobs.
-Those jobs run like the jobs already running. The engine checks the halt only when it
+grant comes after ``STATUS.HALTED`` is set. The engine checks the halt only when it
 requests a read, because a request once made cannot be withdrawn from the AXI manager.
+Up to three submission reads can appear on AR after ``STATUS.HALTED`` is set: the one
+held by the ring fetch client, the one the AXI manager is splitting into bursts, and one
+whose last burst waits for ``m_axi_arready_i``. One ring read carries up to four entries,
+in at most two bursts.
+
+After a completion-write error, the entries that these reads return are taken as jobs
+and run like the jobs already running. After a submission-read error, the entries before
+the failing beat are taken. The failing entry and every later one, including entries of
+reads already requested, are dropped and fetched again after ``CTRL.RESUME``.
 
 No completion is lost this way. When later completions had already landed behind the
 failed one, the engine writes them again after the retried one, with the same content
