@@ -160,11 +160,11 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them | at least 3.0 GB/s at 400 MHz | 4.94 GB/s (seed 1, simulator), 4.95 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them, counted as 4,096 user bytes a sector over the cycles from the doorbell to the last sector's completion | at least 3.0 GB/s at 400 MHz | 4.94 GB/s (seed 1, simulator), 4.95 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
 | The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.03 and 4.97 GB/s against 5.42 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,730 and 13,888 cycles from the first load to the last result write, as many as alone (in-order memory at a fixed 80-cycle latency, seeds 1 and 2, simulator) | `make test-top_throughput_soft` |
 | The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources, and beside a post-processing soft job with seven soft jobs | | 13,730 and 13,888 cycles, as many as alone, in both cases; three of the four XOR jobs still ran when the last sector ended | `make test-top_throughput_soft` |
 | Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.15 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
-| Encoder parity after the last input beat | within 40 cycles | at most 30 cycles (27 on seed 2) | `make test-encoder` |
+| Encoder parity after the last input beat, from the last source R beat to the last parity W beat at the AXI port, with the memory always ready | within 40 cycles | at most 30 cycles (27 on seed 2) | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
 | Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
