@@ -34,7 +34,10 @@ help:
 	@echo "make pnr-equiv  every routed unit of the layout status file against its RTL (outside CI)"
 	@echo "make ms-trace   the parity chain alone, iteration by iteration, under each saturation rule"
 	@echo "               of the study (MS_RULE for one; outside CI)"
-	@echo "make ms-candidates  soft-path target and gain and offset window of each rule (outside CI)"
+	@echo "make soft-target  bit-exact model against BP at FER 1e-2, 3,000 frames a point; fails on a"
+	@echo "               gap above 0.25 dB or a crossing not bracketed (MS_WORKERS workers; outside CI)"
+	@echo "make ms-candidates  soft-path target and gain and offset window of each rule; fails only"
+	@echo "               when the built rule limit15 misses (outside CI)"
 	@echo "make pp-floor   post-processor against further iterations on frames with a parity-chain"
 	@echo "               pattern or the smallest failure sets of the plain stage (outside CI)"
 	@echo "make est-track  read-threshold estimate on a drifted channel, few frames (part of make test);"
@@ -297,14 +300,17 @@ test-ms-model: $(BUILD)/model/ms_selftest $(BUILD)/model/ms_sweep $(BUILD)/model
 	$(BUILD)/model/ms_sweep check
 	$(BUILD)/model/pp_track check-cases $(PP_CASES)
 
-# Precision sweep and soft-path target of the README, outside CI, on every core
+# Precision sweep and soft-path target of the README, outside CI, on MS_WORKERS cores. The
+# target run fails when the built decoder misses 0.25 dB or a curve does not cross FER 1e-2
+# between its points.
 MS_SWEEP_FRAMES ?= 200
+MS_WORKERS ?= $(JOBS)
 
 ms-sweep: $(BUILD)/model/ms_sweep
-	$< sweep $(MS_SWEEP_FRAMES)
+	MS_WORKERS=$(MS_WORKERS) $< sweep $(MS_SWEEP_FRAMES)
 
 soft-target: $(BUILD)/model/ms_sweep
-	$< target 3000
+	MS_WORKERS=$(MS_WORKERS) $< target 3000
 
 # Post-processor against further iterations at the points of pp_track.c (outside CI, four
 # workers), and the frames of the top-level post-processor tests. PP_TRACK_POINT, for
@@ -343,11 +349,12 @@ MS_TRACE_WATCH ?=
 ms-trace: $(BUILD)/model/pp_floor
 	$< trace $(MS_TRACE_LANE) $(MS_TRACE_CAP) $(if $(MS_RULE),$(MS_RULE),all) $(MS_TRACE_WATCH)
 
-# The soft-path target and the gain and offset window of each candidate rule
+# The soft-path target and the gain and offset window of each candidate rule. Only a miss of
+# the built rule (limit15) fails the run.
 MS_CANDIDATES ?= clip wide hold limit15 limit13 limit11 limit9
 
 ms-candidates: $(BUILD)/model/ms_sweep
-	$< candidates 3000 $(MS_SWEEP_FRAMES) $(MS_CANDIDATES)
+	MS_WORKERS=$(MS_WORKERS) $< candidates 3000 $(MS_SWEEP_FRAMES) $(MS_CANDIDATES)
 
 pp-floor: $(BUILD)/model/pp_floor
 	PP_WORKERS=$(PP_FLOOR_WORKERS) PP_FLOOR_RULE=$(MS_RULE) PP_FLOOR_FRAMES="$(PP_FLOOR_FRAMES)" $<

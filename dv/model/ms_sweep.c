@@ -19,6 +19,7 @@
 #define READS 5
 #define CAP 30
 #define TARGET_FER 1e-2
+#define TARGET_GAP_DB 0.25
 #define POINTS_MAX 16
 #define CONFIGS_MAX 200
 #define WORKERS_MAX 64
@@ -29,6 +30,10 @@
    and MS_OFFSET */
 #define DEFAULT_GAIN 1.0
 #define DEFAULT_OFFSET 2
+
+/* Largest gap to BP at FER 1e-2 that meets the soft-path target. --gap can only lower it,
+   to show that a miss fails the run. */
+static double target_gap = TARGET_GAP_DB;
 
 /* DECODER CONFIGURATIONS */
 typedef struct {
@@ -46,14 +51,32 @@ typedef struct {
 static config_t configs[CONFIGS_MAX];
 static int n_configs;
 
-static void config_add(int app_bits, double scale, int linear, double gain, int offset, int spec) {
+static void config_add(int app_bits, double scale, int linear, double gain, int offset) {
   config_t *c = &configs[n_configs++];
   dgn_ms_params_init(&c->par, app_bits, scale, linear);
   c->gain = gain;
   c->offset = offset;
-  c->spec = spec;
+  c->spec = 0;
   snprintf(c->name, sizeof(c->name), "APP %d, scale %.0f, %s, gain %.2f, offset %d",
            app_bits, scale, linear ? "linear" : "soft-bit", gain, offset);
+}
+
+/* The built decoder, minima limit included */
+static void config_add_spec(double gain, int offset) {
+  config_t *c = &configs[n_configs++];
+  dgn_ms_params_spec(&c->par);
+  c->gain = gain;
+  c->offset = offset;
+  c->spec = 1;
+  snprintf(c->name, sizeof(c->name), "specified, minima limit %d, gain %.2f, offset %d",
+           DGN_MS_MSG_LIMIT, gain, offset);
+}
+
+/* 1 when a candidate decodes exactly as the built decoder */
+static int config_is_spec(const config_t *c) {
+  dgn_ms_params_t spec;
+  dgn_ms_params_spec(&spec);
+  return memcmp(&spec, &c->par, sizeof(spec)) == 0;
 }
 
 /* The specified widths under a candidate rule of the saturation study */
@@ -220,7 +243,10 @@ static void print_table(const double *sigma, int points, int with_bp) {
     double x = crossing(sigma, points, c);
     printf("%-48s", c < n_configs ? configs[c].name : "floating-point BP");
     for (int p = 0; p < points; p++)
-      printf(" %9.4f", (double)tallies[0][p][c].errors / tallies[0][p][c].frames);
+      if (tallies[0][p][c].frames)
+        printf(" %9.4f", (double)tallies[0][p][c].errors / tallies[0][p][c].frames);
+      else
+        printf(" %9s", "-");
     printf(" ");
     print_crossing(x);
     if (!isnan(x) && !isnan(bp) && c < n_configs)
@@ -238,14 +264,14 @@ static int sweep(int frames) {
 
   /* specified widths: channel gain and offset */
   for (int g = 0; g < 5; g++)
-    for (int offset = 0; offset <= 4; offset++) config_add(7, 8.0, 0, gains[g], offset, 0);
+    for (int offset = 0; offset <= 4; offset++) config_add(7, 8.0, 0, gains[g], offset);
   /* APP width and minima code */
   for (int bits = 5; bits <= 8; bits++)
     for (int linear = 0; linear <= 1; linear++)
-      config_add(bits, 8.0, linear, DEFAULT_GAIN, DEFAULT_OFFSET, 0);
+      config_add(bits, 8.0, linear, DEFAULT_GAIN, DEFAULT_OFFSET);
   /* tables at a smaller scale, channel at the same scale */
   for (int scale = 2; scale <= 4; scale *= 2)
-    for (int offset = 0; offset <= 2; offset++) config_add(7, scale, 0, scale, offset, 0);
+    for (int offset = 0; offset <= 2; offset++) config_add(7, scale, 0, scale, offset);
 
   printf("Precision sweep: rate %.4f, S = %d B, M = %d B, %d reads, cap %d, %d frames a point\n",
          rate(), SECTOR, META, READS, CAP, frames);
@@ -260,6 +286,21 @@ static int sweep(int frames) {
 
 /* SOFT-PATH TARGET */
 /* Each decoder runs only at the points around its own crossing, because BP costs most */
+static const double target_sigma[] = {0.4700, 0.4725, 0.4750, 0.4775, 0.4800, 0.4850};
+#define TARGET_POINTS ((int)(sizeof(target_sigma) / sizeof(target_sigma[0])))
+
+/* Prints the gap of one curve and returns 1 when it misses the target or a crossing is
+   not bracketed */
+static int judge_gap(double ms, double bp) {
+  if (isnan(ms) || isnan(bp)) {
+    printf("not bracketed (%s%s%s), target %.3f dB: missed", isnan(ms) ? "min-sum" : "",
+           isnan(ms) && isnan(bp) ? " and " : "", isnan(bp) ? "BP" : "", target_gap);
+    return 1;
+  }
+  printf("%.3f dB, target %.3f dB: %s", ms - bp, target_gap, ms - bp <= target_gap ? "met" : "missed");
+  return ms - bp > target_gap;
+}
+
 static void print_fer(const tally_t *t) {
   if (t->frames)
     printf(" %9.4f %6.1f", (double)t->errors / t->frames, (double)t->iterations / t->frames);
@@ -268,22 +309,21 @@ static void print_fer(const tally_t *t) {
 }
 
 static int target(int frames, int check) {
-  const double full[] = {0.4700, 0.4725, 0.4750, 0.4775, 0.4800, 0.4850};
-  const int full_what[] = {RUN_MS, RUN_MS, RUN_MS, RUN_MS, RUN_BP, RUN_BP};
+  const int full_what[TARGET_POINTS] = {RUN_MS, RUN_MS, RUN_MS, RUN_MS, RUN_BP, RUN_BP};
   const double quick[] = {0.44, 0.49};
   const int quick_what[] = {RUN_MS | RUN_BP, RUN_MS | RUN_BP};
-  const double *sigma = check ? quick : full;
+  const double *sigma = check ? quick : target_sigma;
   const int *what = check ? quick_what : full_what;
-  int points = check ? 2 : (int)(sizeof(full) / sizeof(full[0]));
+  int points = check ? 2 : TARGET_POINTS;
   struct timespec start;
   double seconds, bp, ms;
   int failures = 0;
 
   clock_gettime(CLOCK_MONOTONIC, &start);
-  config_add(DGN_MS_APP_BITS, DGN_MS_SCALE, 0, DEFAULT_GAIN, DEFAULT_OFFSET, 1);
-  printf("Soft path: bit-exact min-sum (offset %d, channel at %g units per LLR) against BP,\n"
-         "rate %.4f, S = %d B, M = %d B, %d reads, cap %d, %d frames a point\n",
-         DEFAULT_OFFSET, DEFAULT_GAIN, rate(), SECTOR, META, READS, CAP, frames);
+  config_add_spec(DEFAULT_GAIN, DEFAULT_OFFSET);
+  printf("Soft path: bit-exact min-sum (minima limit %d, offset %d, channel at %g units per LLR)\n"
+         "against BP, rate %.4f, S = %d B, M = %d B, %d reads, cap %d, %d frames a point\n",
+         DGN_MS_MSG_LIMIT, DEFAULT_OFFSET, DEFAULT_GAIN, rate(), SECTOR, META, READS, CAP, frames);
   run(sigma, what, points, frames);
 
   printf("\n%7s %9s %11s %9s %6s %9s %6s\n", "sigma", "Eb/N0 dB", "LLR table", "FER MS", "iter",
@@ -322,21 +362,21 @@ static int target(int frames, int check) {
   printf(" dB, BP ");
   print_crossing(bp);
   printf(" dB, gap ");
-  if (isnan(ms) || isnan(bp))
-    printf("not bracketed");
-  else
-    printf("%.3f dB (target 0.25 dB: %s)", ms - bp, ms - bp <= 0.25 ? "met" : "missed");
-  printf("\nrun time %.0f s\n", seconds);
-  return 0;
+  failures = judge_gap(ms, bp);
+  printf("\nrun time %.0f s\n%s: soft-path target\n", seconds, failures ? "FAILED" : "PASSED");
+  return failures;
 }
 
 /* SATURATION CANDIDATES */
-/* The soft-path target of each candidate at the points of target(), with BP beside them */
-static void candidates_target(int frames, int n, char **names) {
-  const double full[] = {0.4700, 0.4725, 0.4750, 0.4775, 0.4800, 0.4850};
+/* The soft-path target of each candidate at the points of target(), with BP beside them.
+   Only the built rule fails the run, and the other rules are a study. */
+static int candidates_target(int frames, int n, char **names) {
+  const double *full = target_sigma;
   int what[POINTS_MAX];
   double bp;
   struct timespec start;
+  int built = 0, built_failures = 0, missed = 0;
+  char missed_names[512] = "";
 
   clock_gettime(CLOCK_MONOTONIC, &start);
   n_configs = 0;
@@ -344,22 +384,38 @@ static void candidates_target(int frames, int n, char **names) {
   printf("Saturation candidates, soft path: offset %d, channel at %g units per LLR, rate %.4f, "
          "S = %d B, M = %d B, %d reads, cap %d, %d frames a point\n",
          DEFAULT_OFFSET, DEFAULT_GAIN, rate(), SECTOR, META, READS, CAP, frames);
-  for (int p = 0; p < 6; p++) what[p] = RUN_MS | (p >= 4 ? RUN_BP : 0);
-  run(full, what, 6, frames);
-  print_table(full, 6, 1);
-  bp = crossing(full, 6, n_configs);
+  for (int p = 0; p < TARGET_POINTS; p++) what[p] = RUN_MS | (p >= 4 ? RUN_BP : 0);
+  run(full, what, TARGET_POINTS, frames);
+  print_table(full, TARGET_POINTS, 1);
+  bp = crossing(full, TARGET_POINTS, n_configs);
   for (int k = 0; k < n; k++) {
-    double x = crossing(full, 6, k);
+    double x = crossing(full, TARGET_POINTS, k);
+    int is_spec = config_is_spec(&configs[k]);
+    int failed;
     printf("candidate %-10s FER 1e-2 at ", names[k]);
     print_crossing(x);
     printf(" dB, BP ");
     print_crossing(bp);
-    if (isnan(x) || isnan(bp))
-      printf(", gap not bracketed\n");
-    else
-      printf(", gap %.3f dB (target 0.25 dB: %s)\n", x - bp, x - bp <= 0.25 ? "met" : "missed");
+    printf(" dB, gap ");
+    failed = judge_gap(x, bp);
+    printf("%s\n", is_spec ? " (built rule)" : "");
+    built += is_spec;
+    built_failures += is_spec && failed;
+    if (failed && strlen(missed_names) + strlen(names[k]) + 2 < sizeof(missed_names)) {
+      strcat(missed_names, " ");
+      strcat(missed_names, names[k]);
+    }
+    missed += failed;
   }
   printf("run time %.0f s\n", seconds_since(&start));
+  printf("rules that missed or were not bracketed:%s\n", missed ? missed_names : " none");
+  if (!built) {
+    printf("FAILED: the built rule (limit%d) is not among the candidates, so the soft-path target "
+           "was not checked\n", DGN_MS_MSG_LIMIT);
+    return 1;
+  }
+  printf("%s: soft-path target of the built rule\n", built_failures ? "FAILED" : "PASSED");
+  return built_failures ? 1 : 0;
 }
 
 /* FER of each candidate by channel gain and offset at the two points of the sweep's table */
@@ -395,25 +451,44 @@ static void candidates_window(int frames, int n, char **names) {
 
 /* FRAMES 0 skips the target, WINDOW_FRAMES 0 the window */
 static int candidates(int frames, int window_frames, int n, char **names) {
+  int failures = 0;
   if (n * 25 > CONFIGS_MAX) {
     fprintf(stderr, "at most %d candidates\n", CONFIGS_MAX / 25);
     return 2;
   }
-  if (frames > 0) candidates_target(frames, n, names);
+  if (frames > 0)
+    failures = candidates_target(frames, n, names);
+  else
+    printf("Soft-path target not run (0 frames)\n");
   if (window_frames > 0) candidates_window(window_frames, n, names);
-  return 0;
+  return failures;
 }
 
 int main(int argc, char **argv) {
-  const char *mode = argc > 1 ? argv[1] : "sweep";
-  int frames = argc > 2 ? atoi(argv[2]) : 0;
+  const char *program = argv[0];
+  const char *mode;
+  int frames;
+
+  if (argc > 2 && strcmp(argv[1], "--gap") == 0) {
+    char *end;
+    target_gap = strtod(argv[2], &end);
+    if (*end != '\0' || !(target_gap >= 0.0 && target_gap <= TARGET_GAP_DB)) {
+      fprintf(stderr, "--gap: %s is no gap in dB from 0 to %.2f\n", argv[2], TARGET_GAP_DB);
+      return 2;
+    }
+    argc -= 2;
+    argv += 2;
+  }
+  mode = argc > 1 ? argv[1] : "sweep";
+  frames = argc > 2 ? atoi(argv[2]) : 0;
 
   if (strcmp(mode, "sweep") == 0) return sweep(frames > 0 ? frames : 300);
   if (strcmp(mode, "target") == 0) return target(frames > 0 ? frames : 3000, 0);
   if (strcmp(mode, "check") == 0) return target(frames > 0 ? frames : 4, 1);
   if (strcmp(mode, "candidates") == 0 && argc > 4)
     return candidates(frames, atoi(argv[3]), argc - 4, argv + 4);
-  fprintf(stderr, "usage: %s sweep|target|check [frames]\n"
-          "       %s candidates FRAMES WINDOW_FRAMES RULE... (0 frames skip a part)\n", argv[0], argv[0]);
+  fprintf(stderr, "usage: %s [--gap DB] sweep|target|check [frames]\n"
+          "       %s [--gap DB] candidates FRAMES WINDOW_FRAMES RULE... (0 frames skip a part)\n"
+          "--gap lowers the soft-path target, %.2f dB by default\n", program, program, TARGET_GAP_DB);
   return 2;
 }
