@@ -123,7 +123,7 @@ changes, which keep every port of every unit.
 |---|---|---|
 | Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
-| Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB with the minima limit, on the frames and points of `make soft-target`, which gave the same figure before the limit (*Min-sum saturation*) | `make ms-candidates` |
+| Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB on the bit-exact model with the minima limit | `make soft-target` |
 | Storage at most 20 bits per bit of the rate-0.867 codeword | 767,052 bits, 19.98 per bit | `make synth` |
 | Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
@@ -170,7 +170,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
 | Min-sum cycles per iteration, 512 B with 256 punctured bits (E = 89, 97, 105) | | 101, 107 and 117 cycles | `make test-ms_decoder` |
 | Release of a stage that fails at the cap | within cap x 2 x (E + 16 MB) + 256 cycles | at cap 20, 11,883 to 12,207 cycles at full size against 29,736 to 35,496, and 2,154 to 2,498 at 512 B against 11,496 to 17,256 | `make test-ms_decoder_cap20` |
-| Soft path against floating-point BP at FER 1e-2 | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point) with the minima limit, the same frames lost as without it (1,476 s for seven rules on six workers); `make soft-target` gave the same figure without the limit (747 s on 8 cores) and was not run again | `make ms-candidates` |
+| Soft path against floating-point BP at FER 1e-2, rate 0.890, five reads, at most 30 iterations | within 0.25 dB | 0.149 dB (min-sum 3.948 dB, BP 3.799 dB, 3,000 frames a point, bit-exact model with the minima limit) | `make soft-target` |
 | Parity chain on clean hard input (one unsatisfied check), rate 0.890, 4 KiB + 64 B | the model's outcome, bit for bit | the stage holds the one check at caps 5 and 30, alone and after a bit-flipping stage, as the model and floating-point BP do; seeds 1 and 2 | `make test-top_ms_chain` |
 | The same chain with the minima of release 1.3 | | 361 unsatisfied checks at cap 30, 33,260 of 33,280 information bits wrong | `make ms-trace MS_RULE=clip` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code), minima without the limit | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
@@ -569,6 +569,8 @@ fewer frames (`PP_FLOOR_FRAMES`). The soft-path figures come from `make ms-candi
 of `make soft-target`, BP in the same run at 3.799 dB, 1,476 s on six workers of a shared
 8-core machine). `clip`, `wide`, `hold`, `limit15` and `limit13` lost exactly the same
 frames at every point, so at the soft-path target the saturation rule changes nothing.
+`make ms-candidates` fails only when the built rule (`limit15`) misses the target, is not
+bracketed or is not among the rules, and it lists every rule that missed.
 The wrong-codeword search of `make pp-cases` ran on a copy of the model with each rule in
 place of the specified one.
 
@@ -600,13 +602,18 @@ of up to 11 that the limit covers hold every entry of the working tables (+8 at 
 
 ### Soft path against BP
 
-`make soft-target` (outside CI) decodes 3,000 frames a point with the bit-exact model
-(`dgn_ms_decode`, soft stage, `MS_OFFSET` = 2 and the LLR table of each point at 1 unit
-per LLR) and with the floating-point LLR-domain BP decoder. The channel and code are those
-of the sweep: rate 0.890, S = 4096 B, M = 64 B, P = 0, five reads and at most 30
-iterations. Each decoder runs only at the points around its own crossing, because BP
-takes most of the time. The crossing of FER 1e-2 is interpolated in log FER between the
-two points around it.
+`make soft-target` (outside CI) decodes 3,000 frames a point with the bit-exact model as
+built (`dgn_ms_decode`, minima limited to 15, soft stage, `MS_OFFSET` = 2 and the LLR
+table of each point at 1 unit per LLR) and with the floating-point LLR-domain BP decoder.
+The channel and code are those of the sweep: rate 0.890, S = 4096 B, M = 64 B, P = 0,
+five reads and at most 30 iterations. Each decoder runs only at the points around its own
+crossing, because BP takes most of the time. The crossing of FER 1e-2 is interpolated in
+log FER between the two points around it.
+
+The run fails when the gap exceeds 0.25 dB or when either curve does not cross FER 1e-2
+between its points. `ms_sweep --gap DB` can lower the target below its default of 0.25 dB,
+only to show that a miss fails. `MS_WORKERS` sets the number of workers, every core by
+default, and the results do not depend on it.
 
 | sigma | Eb/N0 (dB) | LLR table | FER, min-sum | Mean iterations, min-sum | FER, BP | Mean iterations, BP |
 |---|---|---|---|---|---|---|
@@ -618,9 +625,9 @@ two points around it.
 | 0.4850 | 3.779 | | | | 0.0177 | 15.4 |
 
 The model crosses FER 1e-2 at 3.948 dB and BP at 3.799 dB, so the soft path is 0.149 dB
-from BP against a target of 0.25 dB. The run took 747 s on eight cores that other jobs
-shared. The soft entries of the table are the same at all four min-sum points, and only
-the unused hard entries change.
+from BP against a target of 0.25 dB. The run took 498 s on three workers (`MS_WORKERS=3`)
+of an 8-core machine that other jobs shared. The soft entries of the table are the same at
+all four min-sum points, and only the unused hard entries change.
 
 In CI, `make test-ms-model` runs the bit-exact model's self-test and a short form of the
 comparison (four frames at sigma 0.44 and 0.49). It checks that both decoders converge at
