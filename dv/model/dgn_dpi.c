@@ -288,6 +288,10 @@ void dgn_dpi_tlm_error_range_reread(long long lo, long long hi) {
   dgn_tlm_error_range_reread((uint64_t)lo, (uint64_t)hi);
 }
 
+void dgn_dpi_tlm_error_range_count(long long lo, long long hi) {
+  dgn_tlm_error_range_count((uint64_t)lo, (uint64_t)hi);
+}
+
 void dgn_dpi_tlm_error_clear(void) { dgn_tlm_error_clear(); }
 int dgn_dpi_tlm_submit(long long addr, int index) { return dgn_tlm_submit((uint64_t)addr, index); }
 void dgn_dpi_tlm_abort(int cid, int must) { dgn_tlm_abort(cid, must); }

@@ -98,6 +98,8 @@ static range_t err_ranges[MAX_RANGES];
 static int err_count;
 static range_t reread_ranges[MAX_RANGES];
 static int reread_count;
+static range_t count_ranges[MAX_RANGES];
+static int count_err_count;
 
 void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write) {
   if (err_count < MAX_RANGES) {
@@ -117,9 +119,19 @@ void dgn_tlm_error_range_reread(uint64_t lo, uint64_t hi) {
   }
 }
 
+void dgn_tlm_error_range_count(uint64_t lo, uint64_t hi) {
+  if (count_err_count < MAX_RANGES) {
+    count_ranges[count_err_count].lo = lo;
+    count_ranges[count_err_count].hi = hi;
+    count_ranges[count_err_count].write = 0;
+    count_err_count++;
+  }
+}
+
 void dgn_tlm_error_clear(void) {
   err_count = 0;
   reread_count = 0;
+  count_err_count = 0;
 }
 
 /* Bursts move whole 32-byte beats, so a range hits an error if any of its beats does */
@@ -134,6 +146,13 @@ static int range_hits_reread_error(uint64_t addr, int len) {
   uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
   for (int i = 0; i < reread_count; i++)
     if (lo < reread_ranges[i].hi && reread_ranges[i].lo < hi) return 1;
+  return 0;
+}
+
+static int range_hits_count_error(uint64_t addr, int len) {
+  uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
+  for (int i = 0; i < count_err_count; i++)
+    if (lo < count_ranges[i].hi && count_ranges[i].lo < hi) return 1;
   return 0;
 }
 
@@ -170,6 +189,7 @@ typedef struct {
   int pp_flag;      /* PP of the descriptor */
   int pp, pp_weight, pp_iterations; /* post-processor of the last stage */
   int pp_ran;       /* the post-processor ran before an error ended the job */
+  int count_error;  /* READ_ERROR in the count pass, after the output pass wrote the result */
   int corrected_info; /* flips on data and metadata bits alone */
   uint32_t crc;
   uint8_t *expect;  /* destination contents for OK and CRC_MISMATCH */
@@ -194,7 +214,9 @@ void dgn_tlm_stats_bounds(int which, uint32_t *lo, uint32_t *hi) {
 }
 
 /* Every stage result is counted once. An ABORTED completion may hide any of them, because
-   the abort can reach the job before or after each stage handed its result. */
+   the abort can reach the job before or after each stage handed its result. A result counts
+   as a post-processor run whatever its status once the list pass has started, so READ_ERROR
+   in the re-read or the count pass and WRITE_ERROR after a re-decode count too. */
 static void stats_count(const job_t *j, int aborted) {
   for (int r = 0; r < j->results; r++) {
     const stage_result_t *res = &j->result[r];
@@ -231,6 +253,7 @@ void dgn_tlm_reset(void) {
   page_last = 0;
   err_count = 0;
   reread_count = 0;
+  count_err_count = 0;
   checked = 0;
   errors = 0;
 }
@@ -424,7 +447,15 @@ static void decode_eval(job_t *j, const uint8_t *e, const dgn_code_t *code, int 
       j->corrected_info = 0;
       for (int b = 0; b < j->dst_len; b++)
         j->corrected_info += popcount8((uint8_t)(j->expect[b] ^ images[0][b]));
-      if (range_hits_error(j->dst, j->dst_len, 1)) {
+      if (stage != 0 && range_hits_count_error(j->image[0], len)) {
+        j->status = DGN_ST_READ_ERROR;
+        j->count_error = 1;
+        j->iterations = j->corrected = j->synd_weight = 0;
+        stage_record(j, stage, DGN_ST_READ_ERROR, 0, 0, 0);
+        j->result[j->results - 1].pp = j->pp;
+        j->pp_ran = j->pp;
+        j->pp = j->pp_weight = 0;
+      } else if (range_hits_error(j->dst, j->dst_len, 1)) {
         j->status = DGN_ST_WRITE_ERROR;
         stage_record(j, stage, DGN_ST_WRITE_ERROR, 0, 0, 0);
         j->result[j->results - 1].pp = j->pp;
@@ -699,7 +730,7 @@ int dgn_tlm_write_allowed(uint64_t addr) {
     job_t *j = &jobs[i];
     if (j->done || !(j->writes || j->abort_may)) continue;
     if (j->status == DGN_ST_BAD_DESC || j->status == DGN_ST_BAD_SLOT) continue;
-    if (j->status == DGN_ST_READ_ERROR && j->opcode != DGN_OP_ENCODE) continue;
+    if (j->status == DGN_ST_READ_ERROR && j->opcode != DGN_OP_ENCODE && !j->count_error) continue;
     if (addr >= j->dst && addr < j->dst + (uint64_t)j->dst_len) return 1;
   }
   return 0;
@@ -964,6 +995,8 @@ int dgn_tlm_complete(const uint8_t cqe[16], const uint8_t *dst, int dst_len, int
     if ((status == DGN_ST_OK || status == DGN_ST_CRC_MISMATCH || status == DGN_ST_ESTIMATED) &&
         status == j->status)
       want = j->expect;
+    else if (status == DGN_ST_READ_ERROR && j->count_error)
+      want = range_hits_error(j->dst, j->dst_len, 1) ? NULL : j->expect;
     else if (status == DGN_ST_UNCORRECTABLE || status == DGN_ST_BAD_DESC ||
              status == DGN_ST_BAD_SLOT ||
              (status == DGN_ST_READ_ERROR && j->opcode != DGN_OP_ENCODE))

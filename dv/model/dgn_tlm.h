@@ -47,6 +47,9 @@ void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write);
 /* Error responses on [lo, hi) for the post-processor's re-read of the images only, for a test
    that arms the memory once the stage's first reads have passed */
 void dgn_tlm_error_range_reread(uint64_t lo, uint64_t hi);
+/* Error responses on [lo, hi) for the count pass of a converged min-sum stage only, the read
+   of image 0 after the output pass */
+void dgn_tlm_error_range_count(uint64_t lo, uint64_t hi);
 void dgn_tlm_error_clear(void);
 
 /* Submission entry at addr, ring index; returns the job number (0..) or -1 */

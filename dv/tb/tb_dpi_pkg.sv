@@ -142,6 +142,10 @@ package tb_dpi_pkg;
     input longint lo,
     input longint hi
   );
+  import "DPI-C" function void dgn_dpi_tlm_error_range_count(
+    input longint lo,
+    input longint hi
+  );
   import "DPI-C" function void dgn_dpi_tlm_error_clear();
   import "DPI-C" function int dgn_dpi_tlm_submit(
     input longint addr,
