@@ -357,6 +357,9 @@ static const case_spec_t case_specs[] = {
        seed is the first, because any outcome is the model's to give. */
     {"chain", 16, 4096, 64, 0, HARD, 0.001, DGN_MS_CAP_RESET, 0, 30, plain, 1, 1, 0, 1, chain_lane},
     {"chain_cap5", 16, 4096, 64, 0, HARD, 0.001, 5, 0, 30, plain, 1, 1, 0, 1, chain_lane},
+    /* A rescue at MS_ITER_CAP 3 and PP_CTRL.CAP 8, for the error responses after the
+       post-processor */
+    {"rescue_cap3", 16, 4096, 64, 0, HARD, 0.003, 3, 16, 8, rescued, 1, 2000, 0, 0, NULL},
 };
 #define CASES ((int)(sizeof(case_specs) / sizeof(case_specs[0])))
 #define CASE_SEED_BASE 0xC45E0000ull
