@@ -93,16 +93,20 @@ module tb_buffer_mem
     longint unsigned hi;
     bit write;
     logic [1:0] resp;
+    int unsigned passes;  // beats of the range still answered OKAY
   } err_range_t;
   err_range_t err_ranges[$];
 
+  // A range with passes > 0 answers its first beats OKAY, so a test can fail one given read
+  // of a beat that a job reads several times
   function automatic void add_error(longint unsigned lo, longint unsigned hi, bit write,
-                                    logic [1:0] resp);
+                                    logic [1:0] resp, int unsigned passes = 0);
     err_range_t range;
     range.lo = lo;
     range.hi = hi;
     range.write = write;
     range.resp = resp;
+    range.passes = passes;
     err_ranges.push_back(range);
   endfunction
 
@@ -110,10 +114,13 @@ module tb_buffer_mem
     err_ranges.delete();
   endfunction
 
+  // Called once for every beat handed out
   function automatic logic [1:0] beat_resp(longint unsigned addr, bit write);
     foreach (err_ranges[i]) begin
-      if (err_ranges[i].write == write && addr + 32 > err_ranges[i].lo && addr < err_ranges[i].hi)
-        return err_ranges[i].resp;
+      if (err_ranges[i].write == write && addr + 32 > err_ranges[i].lo && addr < err_ranges[i].hi) begin
+        if (err_ranges[i].passes == 0) return err_ranges[i].resp;
+        err_ranges[i].passes--;
+      end
     end
     return AXI_RESP_OKAY;
   endfunction

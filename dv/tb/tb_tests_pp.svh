@@ -1163,3 +1163,113 @@ task automatic throughput_pp_pair(ref sqe_t fast[$], input int soft_jobs, input 
                    span[1], span[0]));
   pp_ms(int'(MS_ITER_CAP_RESET), int'(MS_OFFSET_RESET));
 endtask
+
+// STATISTICS OF POST-PROCESSED ERRORS
+// Every STAT_* register after one job, against the model, which must give one value, and against
+// the decodes, runs and rescues the test meant to reach
+task automatic pp_stats_exact(int decodes, int runs, int rescues, string what);
+  string names[8] = '{"STAT_DECODES", "STAT_CORRECTED", "STAT_UNCORR", "STAT_CRC_FAIL",
+                      "STAT_BITS", "STAT_ITERS", "STAT_PP_RUNS", "STAT_PP_RESCUES"};
+  int meant[8] = '{decodes, -1, -1, -1, -1, -1, runs, rescues};
+  for (int k = 0; k < 8; k++) begin
+    logic [31:0] value;
+    int lo;
+    int hi;
+    dgn_dpi_tlm_stat_bounds(k, lo, hi);
+    reg_read(REG_STAT_DECODES + 16'(4 * k), value);
+    $display("tb: %s: %s reads %0d, model %0d..%0d", what, names[k], value, lo, hi);
+    if (lo != hi)
+      fail($sformatf("%s: the model gives %s as %0d..%0d, not one value", what, names[k], lo, hi));
+    else if (value != 32'(lo))
+      fail($sformatf("%s: %s reads %0d, expected %0d", what, names[k], value, lo));
+    if (meant[k] >= 0 && lo != meant[k])
+      fail($sformatf("%s: the model counts %0d in %s, the test meant %0d", what, lo, names[k],
+                     meant[k]));
+  end
+endtask
+
+// Error kinds of one post-processed job
+localparam int PP_ERR_NONE = 0;
+localparam int PP_ERR_WRITE = 1;  // every write burst to the destination
+localparam int PP_ERR_COUNT = 2;  // third read of image 0's first beat, in the count pass
+localparam int PP_ERR_REREAD = 3;  // second read of that beat, in the re-read
+
+// One job of the case on a fresh destination, with the statistics cleared before it
+task automatic pp_error_job(pp_frame_t fr, int kind, string what);
+  sqe_t e = pp_again(fr.e, fr.e.first, fr.e.last, 1'b1);
+  int n = pp_bursts(fr);
+  int len = 512 * (e.size + 1) + 8 * e.mq;
+  logic [1:0] resp = $urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  longint unsigned beat = fr.image[0];
+  int status;
+  int runs;
+  int rescues;
+
+  wait_all();
+  wait_tags_free();
+  stat_clear();
+  pp_watch(fr);
+  case (kind)
+    PP_ERR_WRITE: begin
+      u_mem.add_error(e.dst, e.dst + 64'(len), 1'b1, resp);
+      dgn_dpi_tlm_error_range(e.dst, e.dst + 64'(len), 1);
+    end
+    PP_ERR_COUNT: begin
+      u_mem.add_error(beat, beat + 32, 1'b0, resp, 2);
+      dgn_dpi_tlm_error_range_count(beat, beat + 32);
+    end
+    PP_ERR_REREAD: begin
+      u_mem.add_error(beat, beat + 32, 1'b0, resp, 1);
+      dgn_dpi_tlm_error_range_reread(beat, beat + 32);
+    end
+    default: ;
+  endcase
+  if (kind != PP_ERR_NONE) $display("tb: %s: error response %0d", what, resp);
+  pp_submit(fr, e, fr.f[PPC_WMAX], fr.f[PPC_PPCAP]);
+  wait_all();
+  u_mem.clear_errors();
+  dgn_dpi_tlm_error_clear();
+  if (kind == PP_ERR_NONE ? u_mem.err_responses != 0 :
+      kind == PP_ERR_WRITE ? u_mem.err_responses == 0 : u_mem.err_responses != 1)
+    fail($sformatf("%s: %0d failing bursts handed out", what, u_mem.err_responses));
+
+  status = kind == PP_ERR_NONE ? int'(ST_OK) : kind == PP_ERR_WRITE ? int'(ST_WRITE_ERROR)
+                                                                    : int'(ST_READ_ERROR);
+  pp_expect(e.cid, status, int'(kind == PP_ERR_NONE), what, fr.f[PPC_STAGE]);
+  $display("tb: %s: %0d image bursts, %0d a pass", what, watch_ar, n);
+  if (kind == PP_ERR_REREAD && (watch_ar <= n || watch_ar > 2 * n))
+    fail($sformatf("%s: %0d image bursts, expected a re-read that ends the job", what, watch_ar));
+  if (kind == PP_ERR_NONE && watch_ar != 3 * n)
+    fail($sformatf("%s: %0d image bursts, expected the input pass, the re-read and the count pass",
+                   what, watch_ar));
+  if (kind == PP_ERR_WRITE && watch_ar < 2 * n)
+    fail($sformatf("%s: %0d image bursts, the images were not read again", what, watch_ar));
+  if (kind == PP_ERR_COUNT && watch_ar <= 2 * n)
+    fail($sformatf("%s: %0d image bursts, no count pass after the re-read", what, watch_ar));
+
+  runs = 1;
+  rescues = int'(kind == PP_ERR_NONE);
+  pp_stats_exact(1, runs, rescues, what);
+  err_log_check();
+endtask
+
+// A rescued hard stage that then meets a write error, a read error in its count pass or a read
+// error in its re-read still counts as a post-processor run. The case's stage stops at
+// MS_ITER_CAP 3 with a weight within WMAX 16, and its re-decode converges within CAP 8.
+task automatic test_pp_error_stats();
+  pp_frame_t fr;
+  pp_setup();
+  if (pp_load("rescue_cap3", fr)) begin
+    if (fr.f[PPC_CAP] != 3 || fr.f[PPC_WMAX] != 16 || fr.f[PPC_PPCAP] != 8 ||
+        fr.f[PPC_MB] != 16 || fr.f[PPC_S] != 4096 || fr.f[PPC_M] != 64 || fr.f[PPC_P] != 0 ||
+        fr.f[PPC_STAGE] != 1 || fr.f[PPC_OUTCOME] != PP_RESCUE || fr.f[PPC_WEIGHT] < 1 ||
+        fr.f[PPC_WEIGHT] > 16)
+      fail("case rescue_cap3 is not a hard 4 KiB + 64 B rescue at MS_ITER_CAP 3, WMAX 16 and CAP 8");
+    pp_place(fr, -1, -1, 1'b1);
+    pp_error_job(fr, PP_ERR_NONE, "rescue without errors");
+    pp_error_job(fr, PP_ERR_WRITE, "write error on every destination burst after a rescue");
+    pp_error_job(fr, PP_ERR_COUNT, "read error in the count pass after a rescue");
+    pp_error_job(fr, PP_ERR_REREAD, "read error in the re-read");
+  end
+  finish_checks();
+endtask
