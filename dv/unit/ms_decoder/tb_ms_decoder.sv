@@ -122,7 +122,8 @@ module tb_ms_decoder;
   typedef enum int {
     FaultNone,
     FaultReadError,  // arg: image with the failing beat, -1 for the image list
-    FaultReadErrorCount,  // image 0 fails only once the input passes are done
+    FaultReadErrorCount,  // image 0 fails only once the input passes are done, arg 1: once
+                          // the re-read of a hard stage is done too
     FaultWriteError,
     FaultBadList,  // arg: 0 image inside the destination, 1 misaligned, 2 above 40 bits,
                    // 3 image overlapping the destination's first beat
@@ -587,7 +588,7 @@ module tb_ms_decoder;
   function automatic bit known_case(input string name);
     case (name)
       "rates", "soft", "geometry", "erased", "b2b", "bus", "faults", "release", "edges", "reset",
-          "pp", "xor", "random", "chain":
+          "pp", "xor", "random", "chain", "pp_errors":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -1021,6 +1022,15 @@ module tb_ms_decoder;
     jobs[id].timed = 1'b1;
     plan[plan.size()-1].timed = 1'b1;
     pp_timed_planned++;
+  endtask
+
+  // Errors after a rescue, in the count pass and in the output pass. They are planned after
+  // every other case, so the draws of the others stay as they were.
+  task automatic plan_pp_errors();
+    void'(add_pp_job("pp count read error", 1, 4096, 64, 0, 1, 1, KindHard, BerPp, 3, 16, 30,
+                     WantRescued, FaultReadErrorCount, 1));
+    void'(add_pp_job("pp write error", 0, 4096, 64, 0, 1, 1, KindHard, BerPpHighRate, 3, 16, 30,
+                     WantRescued, FaultWriteError));
   endtask
 
   // PARITY CHAIN
@@ -1636,10 +1646,15 @@ module tb_ms_decoder;
         abort_due = cycles + jobs[id].arg;
       end
       if (jobs[id].fault == FaultReset) reset_due = cycles + jobs[id].arg;
-      if (jobs[id].fault == FaultReadErrorCount) begin
+      if (jobs[id].fault == FaultReadErrorCount && jobs[id].arg == 0) begin
         err_ranges.push_back('{write: 1'b0, base: addr_t'(jobs[id].img[0]),
                                limit: addr_t'(jobs[id].img[0] + 32), resp: AXI_RESP_SLVERR});
       end
+    end
+    if (jobs[id].fault == FaultReadErrorCount && jobs[id].arg == 1
+        && track[id].rd_beats_got == 2 * track[id].input_beats) begin
+      err_ranges.push_back('{write: 1'b0, base: addr_t'(jobs[id].img[0]),
+                             limit: addr_t'(jobs[id].img[0] + 32), resp: AXI_RESP_SLVERR});
     end
     if (jobs[id].fault == FaultAbortCount && track[id].first_wr_cycle >= 0) begin
       track[id].count_beats++;
@@ -1905,7 +1920,11 @@ module tb_ms_decoder;
     converged = tb_ms_expect(job.id, ExpConverged);
     if (job.fault == FaultBadList) normal = ST_BAD_DESC;
     else if (job.fault == FaultReadError) normal = ST_READ_ERROR;
-    else if (job.fault == FaultReadErrorCount && (converged != 0 || tb_ms_expect(job.id, ExpPp) != 0))
+    else if (job.fault == FaultReadErrorCount && job.arg == 0
+             && (converged != 0 || tb_ms_expect(job.id, ExpPp) != 0))
+      normal = ST_READ_ERROR;
+    else if (job.fault == FaultReadErrorCount && job.arg == 1 && converged != 0
+             && tb_ms_expect(job.id, ExpPp) != 0)
       normal = ST_READ_ERROR;
     else if (job.fault == FaultWriteError && converged != 0) normal = ST_WRITE_ERROR;
     else if (converged == 0) normal = ST_UNCORRECTABLE;
@@ -1953,13 +1972,20 @@ module tb_ms_decoder;
                       got.synd_weight, got.crc));
     end
 
-    // Post-processor fields, only with the decode's counts
+    // Post-processor fields with the decode's counts. A read error after the input passes or a
+    // write error still reports PP when the post-processor ran, so that the statistics count
+    // it, and never its weight.
     if (expected == ST_OK || expected == ST_CRC_MISMATCH || expected == ST_UNCORRECTABLE) begin
       check(int'(got.pp) == tb_ms_expect(job.id, ExpPp)
             && int'(got.pp_weight) == tb_ms_expect(job.id, ExpPpWeight),
             $sformatf("job %0d (%s): PP %0d weight %0d, model %0d %0d", job.id, job.name, got.pp,
                       got.pp_weight, tb_ms_expect(job.id, ExpPp),
                       tb_ms_expect(job.id, ExpPpWeight)));
+    end else if ((expected == ST_READ_ERROR && job.fault == FaultReadErrorCount)
+                 || expected == ST_WRITE_ERROR) begin
+      check(int'(got.pp) == tb_ms_expect(job.id, ExpPp) && got.pp_weight == '0,
+            $sformatf("job %0d (%s): %s with PP %0d weight %0d, model PP %0d", job.id, job.name,
+                      got.status.name(), got.pp, got.pp_weight, tb_ms_expect(job.id, ExpPp)));
     end else begin
       check(got.pp == 1'b0 && got.pp_weight == '0,
             $sformatf("job %0d (%s): %s with PP %0d weight %0d", job.id, job.name,
@@ -2271,6 +2297,7 @@ module tb_ms_decoder;
         plan_xor_random(xor_random_jobs);
       end
       if (selected("chain")) plan_chain();
+      if (selected("pp_errors")) plan_pp_errors();
     end
     if (planned == 0) fail($sformatf("test %s plans no job", test_name));
 
