@@ -27,6 +27,7 @@ module dgn_axi_mgr
     input  logic       [WR_CLIENTS-1:0] wr_beat_valid_i,
     input  dgn_wbeat_t [WR_CLIENTS-1:0] wr_beat_i,
     output logic       [WR_CLIENTS-1:0] wr_beat_ready_o,
+    input  logic                        enc_stream_i,     // encoder offers its beats one a cycle
     output logic       [WR_CLIENTS-1:0] wr_rsp_valid_o,
     output logic       [WR_CLIENTS-1:0] wr_rsp_err_o,
     input  logic       [WR_CLIENTS-1:0] wr_rsp_ready_i,
@@ -139,6 +140,7 @@ module dgn_axi_mgr
       .wr_beat_valid_i(wr_beat_valid_i),
       .wr_beat_i      (wr_beat_i),
       .wr_beat_ready_o(wr_beat_ready_o),
+      .enc_stream_i   (enc_stream_i),
       .wr_rsp_valid_o (wr_rsp_valid_o),
       .wr_rsp_err_o   (wr_rsp_err_o),
       .wr_rsp_ready_i (wr_rsp_ready_i),

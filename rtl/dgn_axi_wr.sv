@@ -18,6 +18,7 @@ module dgn_axi_wr
     input  logic       [WR_CLIENTS-1:0] wr_beat_valid_i,
     input  dgn_wbeat_t [WR_CLIENTS-1:0] wr_beat_i,
     output logic       [WR_CLIENTS-1:0] wr_beat_ready_o,
+    input  logic                        enc_stream_i,     // encoder offers its beats one a cycle
     output logic       [WR_CLIENTS-1:0] wr_rsp_valid_o,
     output logic       [WR_CLIENTS-1:0] wr_rsp_err_o,
     input  logic       [WR_CLIENTS-1:0] wr_rsp_ready_i,
@@ -52,6 +53,8 @@ module dgn_axi_wr
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
   localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST);
   localparam int unsigned SPAN_W = LEN_W + 1;  // 0..16 beats
+  localparam int unsigned FREE_W = SPAN_W + 1;  // -15..16 beats
+  localparam int unsigned EARLY_BEATS = (ENC_STREAM_GAPS > 0) ? ENC_STREAM_GAPS : 1;
   localparam int unsigned CLIENT_W = $clog2(WR_CLIENTS);
   localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
   localparam int unsigned INFO_W = BEAT_ADDR_W + 1;  // burst address, final burst flag
@@ -88,8 +91,10 @@ module dgn_axi_wr
   logic [WR_CLIENTS-1:0][BEAT_W-1:0] buffer_data;
   logic [WR_CLIENTS-1:0] buffer_pop;
   logic [WR_CLIENTS-1:0] buffer_push;
-  logic [WR_CLIENTS-1:0][SPAN_W-1:0] free_beats_d;
-  logic [WR_CLIENTS-1:0][SPAN_W-1:0] free_beats_q;  // buffered, not yet granted
+  logic signed [FREE_W-1:0] free_beats_d[WR_CLIENTS];
+  logic signed [FREE_W-1:0] free_beats_q[WR_CLIENTS];  // buffered, less granted
+  logic [WR_CLIENTS-1:0] burst_full;
+  logic enc_early;
 
   // W order queue and W register
   logic order_ready;
@@ -161,33 +166,50 @@ module dgn_axi_wr
     assign wr_beat_ready_o[c] = buffer_ready[c] && run_q;
     assign buffer_push[c] = wr_beat_valid_i[c] && wr_beat_ready_o[c];
 
-    `DGN_ASSERT(FreeBeatsBound_A, free_beats_q[c] <= SPAN_W'(buffer_count))
+    `DGN_ASSERT(FreeBeatsBound_A, free_beats_q[c] <= $signed(FREE_W'(buffer_count)))
+    if (c == WR_ENC) begin : g_early
+      `DGN_ASSERT(FreeBeatsFloor_A, free_beats_q[c] > -$signed(FREE_W'(AXI_MAX_BURST)))
+    end else begin : g_whole
+      `DGN_ASSERT(FreeBeatsFloor_A, free_beats_q[c] >= 0)
+    end
     `DGN_ASSERT_HANDSHAKE(BeatHandshake_A, wr_beat_valid_i[c], wr_beat_ready_o[c], wr_beat_i[c])
     `DGN_ASSERT_HANDSHAKE(RspHandshake_A, wr_rsp_valid_o[c], wr_rsp_ready_i[c], wr_rsp_err_o[c])
   end
 
   // BUFFERED BEATS NOT YET GRANTED
+  // The count goes below zero while an encoder burst is granted ahead of its data.
   always_comb begin
     for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
-      free_beats_d[c] = free_beats_q[c] + SPAN_W'(buffer_push[c])
-                        - ({SPAN_W{grant[c]}} & (SPAN_W'(split_len[c]) + SPAN_W'(1)));
+      free_beats_d[c] = free_beats_q[c] + $signed(FREE_W'(buffer_push[c]))
+                        - $signed({FREE_W{grant[c]}} & (FREE_W'(split_len[c]) + FREE_W'(1)));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_beats_q <= '0;
+      for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
+        free_beats_q[c] <= '0;
+      end
     end else begin
       free_beats_q <= free_beats_d;
     end
   end
 
   // BURST ISSUE
-  // A burst competes only once its whole data sits in the buffer.
+  // A burst competes once its whole data sits in the buffer. An encoder burst also competes
+  // while the encoder streams and ENC_STREAM_GAPS of its beats are buffered, because those
+  // cover every cycle in which the rest of its beats can lag behind W.
   always_comb begin
     for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
-      burst_ready[c] = free_beats_q[c] > SPAN_W'(split_len[c]);
+      burst_full[c] = free_beats_q[c] > $signed(FREE_W'(split_len[c]));
     end
+  end
+
+  assign enc_early = enc_stream_i && (free_beats_q[WR_ENC] >= $signed(FREE_W'(EARLY_BEATS)));
+
+  always_comb begin
+    burst_ready = burst_full;
+    burst_ready[WR_ENC] = burst_full[WR_ENC] || enc_early;
   end
 
   // Min-sum bursts wait while the fast path has anything to write, so that none queues on W
@@ -243,7 +265,7 @@ module dgn_axi_wr
 
   // W ORDER QUEUE
   // A burst enters when it is granted and loaded into the AW register, which is also the AW
-  // order. Its data is already buffered, so W never waits for AWREADY.
+  // order. Its data is buffered or on its way from the encoder, so W never waits for AWREADY.
   dgn_fifo #(
       .WIDTH(ORDER_W),
       .DEPTH(ORDER_DEPTH)
@@ -264,7 +286,7 @@ module dgn_axi_wr
 
   // W REGISTER
   assign w_free = !w_valid_q || w_ready_i;
-  assign w_load = order_valid && w_free;
+  assign w_load = order_valid && w_free && buffer_valid[w_client];
   assign w_final = (w_beat_q == w_len);
 
   always_comb begin
@@ -386,7 +408,8 @@ module dgn_axi_wr
   `DGN_ASSERT_HANDSHAKE(WHandshake_A, w_valid_o, w_ready_i, {w_data_o, w_strb_o, w_last_o})
   `DGN_ASSERT_HANDSHAKE(BHandshake_A, b_valid_i, b_ready_o, {b_id_i, b_resp_i})
   `DGN_ASSERT(OrderNoOverflow_A, grant_any |-> order_ready)
-  `DGN_ASSERT(BufferHasBeat_A, w_load |-> buffer_valid[w_client])
+  `DGN_ASSERT(BufferHasBeat_A,
+              (order_valid && w_free && (w_client != CLIENT_W'(WR_ENC))) |-> buffer_valid[w_client])
   `DGN_ASSERT(SliceHasRecord_A, slice_valid |-> info_valid[head_client])
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
   `DGN_ASSERT(SliceCountBound_A, int'(slice_count) <= B_SLICE_DEPTH)
@@ -397,6 +420,10 @@ module dgn_axi_wr
   `DGN_COVER(MinSumHeldForFastPath_C, burst_ready[WR_MS] && xfer_open[WR_MS] && hold[WR_MS])
   `DGN_COVER(MinSumWaitGrant_C, wait_grant && grant[WR_MS])
   `DGN_COVER(CompletionWaitGrant_C, wait_grant && grant[WR_CPL])
+  `DGN_COVER(EncoderEarlyGrant_C, grant[WR_ENC] && !burst_full[WR_ENC])
+  `DGN_COVER(FastBehindEarlyEncoder_C, grant[WR_FAST] && (free_beats_q[WR_ENC] < 0))
+  `DGN_COVER(EncoderBeatWait_C,
+             order_valid && w_free && (w_client == CLIENT_W'(WR_ENC)) && !buffer_valid[WR_ENC])
 
 `ifndef SYNTHESIS
   // Independent record of AW and W bursts in bus order, for the W and B checks

@@ -149,6 +149,9 @@ package dgn_pkg;
   localparam int unsigned WR_ENC = 2;
   localparam int unsigned WR_CPL = 3;
 
+  // Cycles without a beat from the encoder while its stream flag is high
+  localparam int unsigned ENC_STREAM_GAPS = 3;
+
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;

@@ -90,6 +90,7 @@ module tb_axi_mgr;
   logic         [           3:0] arqos;
   logic                          arvalid;
   logic                          load_soon = 1'b0;  // fast-path loader lookahead
+  logic                          enc_stream;  // encoder beats one a cycle
   logic                          arready;
   logic         [  AXI_ID_W-1:0] rid;
   logic         [AXI_DATA_W-1:0] rdata;
@@ -114,6 +115,7 @@ module tb_axi_mgr;
       .wr_beat_valid_i(wr_beat_valid),
       .wr_beat_i      (wr_beat),
       .wr_beat_ready_o(wr_beat_ready),
+      .enc_stream_i   (enc_stream),
       .wr_rsp_valid_o (wr_rsp_valid),
       .wr_rsp_err_o   (wr_rsp_err),
       .wr_rsp_ready_i (wr_rsp_ready),
@@ -220,9 +222,17 @@ module tb_axi_mgr;
   int unsigned rsp_ready_pct = 70;
   int unsigned data_lead = 1;  // transfers whose beats may precede their request
   bit hold_req = 1'b0;
+  // Encoder stream: 0 off, 1 the last stream_tail beats of a transfer one a cycle as the
+  // encoder offers them, 2 the same beats with gaps, which the encoder never leaves
+  int unsigned stream_mode = 0;
+  int unsigned stream_tail = 20;
 
   // Statistics
   int unsigned rd_xfers, wr_xfers, rd_beats, wr_beats_sent, err_events, rd_err_beats, wr_err_rsps;
+  int unsigned early_grants;  // encoder bursts granted before all their beats were buffered
+  int unsigned enc_w_waits;  // cycles the W register waited for an encoder beat
+  longint unsigned enc_last_push;  // cycle the last beat of an encoder transfer was handed over
+  longint unsigned enc_tail_max;  // cycles from there to its W beat on the bus
   longint unsigned cycle;
   longint unsigned last_progress;
 
@@ -331,6 +341,13 @@ module tb_axi_mgr;
     return $urandom_range(65, 255);
   endfunction
 
+  function automatic int unsigned head_xfer_beats(input int c);
+    int unsigned n;
+    n = 0;
+    while ((n < wbeat_todo[c].size()) && (wbeat_todo[c][n].seq == wbeat_todo[c][0].seq)) n++;
+    return n;
+  endfunction
+
   function automatic bit chance(input int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
@@ -420,11 +437,14 @@ module tb_axi_mgr;
       wr_req        <= '0;
       wr_beat_valid <= '0;
       wr_beat       <= '0;
+      enc_stream    <= 1'b0;
       wr_rsp_ready  <= '0;
       beat_hold     <= '0;
       rsp_hold      <= '0;
     end else begin
       bit    busy;
+      bit    stream_next;
+      bit    tail;
       xfer_t x;
       addr_t a;
       logic [1:0] resp;
@@ -581,16 +601,26 @@ module tb_axi_mgr;
         wr_req_valid[c] <= valid_next;
 
         valid_next = wr_beat_valid[c];
+        stream_next = (c == WR_ENC) && enc_stream;
         if (wr_beat_valid[c] && wr_beat_ready[c]) begin
-          void'(wbeat_todo[c].pop_front());
+          wbeat_t done;
+          done = wbeat_todo[c].pop_front();
           wr_pushed[c]++;
           wr_beats_sent++;
           valid_next = 1'b0;
+          if ((c == WR_ENC) && done.last) begin
+            stream_next   = 1'b0;
+            enc_last_push = cycle;
+          end
         end
+        // The stream flag rises with a beat of an accepted transfer and then holds a beat in
+        // every cycle up to the transfer's last one (mode 1).
+        tail = (c == WR_ENC) && (stream_mode != 0) && (wbeat_todo[c].size() != 0)
+               && (wbeat_todo[c][0].seq < wr_accepted[c])
+               && (stream_next || (head_xfer_beats(c) <= stream_tail));
         if (!valid_next && (wbeat_todo[c].size() != 0)
-            && (wbeat_todo[c][0].seq < wr_accepted[c] + data_lead) && chance(
-                wbeat_pct
-            )) begin
+            && (wbeat_todo[c][0].seq < wr_accepted[c] + data_lead)
+            && ((tail && stream_mode == 1) || chance(wbeat_pct))) begin
           valid_next = 1'b1;
           wr_beat[c].data <= wbeat_todo[c][0].data;
           wr_beat[c].strb <= wbeat_todo[c][0].strb;
@@ -598,7 +628,22 @@ module tb_axi_mgr;
         end
         wr_beat_valid[c] <= valid_next;
         wr_rsp_ready[c]  <= chance(rsp_ready_pct);
+        if (c == WR_ENC) enc_stream <= tail && (stream_next || valid_next);
       end
+    end
+  end
+
+  // ENCODER STREAM RECORDS
+  longint unsigned last_w_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_wr.grant[WR_ENC] && !u_dut.u_wr.burst_full[WR_ENC]) early_grants++;
+      if (u_dut.u_wr.order_valid && u_dut.u_wr.w_free && (u_dut.u_wr.w_client == WR_ENC)
+          && !u_dut.u_wr.buffer_valid[WR_ENC]) begin
+        enc_w_waits++;
+      end
+      if (wvalid && wready) last_w_cycle = cycle;
     end
   end
 
@@ -1083,6 +1128,92 @@ module tb_axi_mgr;
     drain("raw-read");
   endtask
 
+  // Encoder transfers whose tail streams, alone with W always ready, then beside fast-path
+  // writes with W backpressure and error responses, then with gaps in the stream
+  task automatic phase_enc_stream();
+    int unsigned saved[4];
+    int unsigned early;
+    int unsigned waits;
+    saved = '{req_pct, wbeat_pct, data_lead, rsp_ready_pct};
+    req_pct     = 100;
+    wbeat_pct   = 100;
+    data_lead   = 0;
+    stream_mode = 1;
+    set_bus_knobs(100, 100);
+    early = early_grants;
+    waits = enc_w_waits;
+    enc_tail_max = 0;
+    for (int i = 0; i < 12; i++) begin
+      int unsigned n;
+      n = (i < 4) ? 16 + 4 * i : random_beats();
+      // A burst that waited to be full keeps W behind by its length, so the stream covers
+      // the whole transfer here.
+      stream_tail = n;
+      queue_write(WR_ENC, alloc_write(WR_ENC, n, i % 2 == 0), n, i % 3);
+      drain("enc-stream-alone");
+      if (last_w_cycle - enc_last_push > enc_tail_max) enc_tail_max = last_w_cycle - enc_last_push;
+    end
+    $display("encoder stream: last W beat at most %0d cycles after the last beat handed over",
+             enc_tail_max);
+    if (enc_tail_max > 2 + ENC_STREAM_GAPS) begin
+      fail($sformatf("last encoder W beat %0d cycles after its beat was handed over",
+                     enc_tail_max));
+    end
+
+    set_bus_knobs(60, 70);
+    wbeat_pct = 70;
+    data_lead = 1;
+    rsp_ready_pct = 60;
+    for (int i = 0; i < 8; i++) begin
+      int unsigned n;
+      addr_t       a;
+      n = random_beats();
+      a = alloc_write(WR_ENC, n, 1'b0);
+      if (i % 3 == 1) begin
+        err_ranges.push_back('{write: 1'b1, base: a + addr_t'(n - 1) * BEAT_BYTES,
+                             limit: a + addr_t'(n) * BEAT_BYTES,
+                             resp: (i == 4) ? AXI_RESP_DECERR : AXI_RESP_SLVERR});
+      end
+      stream_tail = $urandom_range(3, 40);
+      queue_write(WR_ENC, a, n, $urandom_range(2));
+      n = random_beats();
+      queue_write(WR_FAST, alloc_write(WR_FAST, n, 1'b0), n, 0);
+      n = $urandom_range(1, 40);
+      queue_write(WR_MS, alloc_write(WR_MS, n, 1'b0), n, 0);
+    end
+    drain("enc-stream-mixed");
+    if (early_grants == early) fail("no encoder burst was granted ahead of its data");
+    if (enc_w_waits != waits) begin
+      fail($sformatf("W waited %0d cycles for a streaming encoder", enc_w_waits - waits));
+    end
+
+    // A client that breaks the stream costs W cycles but no data.
+    stream_mode = 2;
+    wbeat_pct   = 40;
+    set_bus_knobs(100, 100);
+    for (int i = 0; i < 10; i++) begin
+      int unsigned n;
+      n = $urandom_range(20, 80);
+      stream_tail = $urandom_range(16, 40);
+      queue_write(WR_ENC, alloc_write(WR_ENC, n, 1'b0), n, $urandom_range(2));
+      if (i % 2 == 1) begin
+        n = random_beats();
+        queue_write(WR_FAST, alloc_write(WR_FAST, n, 1'b0), n, 0);
+      end
+    end
+    drain("enc-stream-gaps");
+    if (enc_w_waits == waits) fail("W never waited for a gap in the encoder's stream");
+    $display("encoder stream: %0d early grants, W waited %0d cycles on gaps", early_grants - early,
+             enc_w_waits - waits);
+
+    stream_mode   = 0;
+    req_pct       = saved[0];
+    wbeat_pct     = saved[1];
+    data_lead     = saved[2];
+    rsp_ready_pct = saved[3];
+    set_bus_knobs(70, 80);
+  endtask
+
   task automatic phase_random(input string name, input int unsigned per_client);
     // A few error ranges inside the random read and write windows
     for (int c = 0; c < RD_CLIENTS; c++) begin
@@ -1515,6 +1646,7 @@ module tb_axi_mgr;
     phase_priority();
     phase_fast_first();
     phase_read_after_write();
+    phase_enc_stream();
     phase_random("random-a", 30);
     r_interleave = 1'b0;
     req_pct      = 100;
