@@ -41,6 +41,7 @@ module dgn_encoder
     output logic       wr_beat_valid_o,
     output dgn_wbeat_t wr_beat_o,
     input  logic       wr_beat_ready_i,
+    output logic       wr_stream_o,      // every beat left follows one a cycle
     input  logic       wr_rsp_valid_i,
     input  logic       wr_rsp_err_i,
     output logic       wr_rsp_ready_o
@@ -340,6 +341,24 @@ module dgn_encoder
     end
   end
 
+  // OUTPUT STREAM
+  // Once the last information column is in the output stage, the beats left come one a cycle
+  // apart from at most ENC_STREAM_GAPS cycles (the SUM and HEAD bubbles and a held partial
+  // column), so the write side may start their AXI bursts before they are buffered.
+  logic stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= 1'b0;
+    end else if (wr_beat_valid_o && wr_beat_ready_i && wr_beat_o.last) begin
+      stream_q <= 1'b0;
+    end else if (state_q == INFO && col_fire && col_q.last) begin
+      stream_q <= 1'b1;
+    end
+  end
+
+  assign wr_stream_o = stream_q;
+
   // RESPONSE QUEUE
   // Write responses of the client return in job order, so each one belongs to
   // the head of the queue.
@@ -505,6 +524,8 @@ module dgn_encoder
   `DGN_ASSERT(JobsAccounted_A,
               jobs_q == JOBS_W'(next_valid_q) + JOBS_W'(state_q != IDLE) + done_count)
   `DGN_ASSERT_NEVER(StartWithBeatsOut_A, start && (out_pending_q || out_beat_valid))
+  `DGN_ASSERT_KNOWN(WrStreamKnown_A, wr_stream_o)
+  `DGN_ASSERT(StreamInTransfer_A, wr_stream_o |-> (out_pending_q && !wr_req_pending_q))
 
   `DGN_COVER(ReadError_C, rsp_valid_o && rsp_o.status == ST_READ_ERROR)
   `DGN_COVER(WriteError_C, rsp_valid_o && rsp_o.status == ST_WRITE_ERROR)
@@ -512,6 +533,7 @@ module dgn_encoder
   `DGN_COVER(ReadAhead_C, rd_req_valid_o && rd_req_ready_i && state_q != IDLE)
   `DGN_COVER(WriteResponseWhileEncoding_C, wr_rsp_valid_i && wr_rsp_ready_o && state_q != IDLE)
   `DGN_COVER(QueueFull_C, done_count == JOBS_W'(JOBS_MAX))
+  `DGN_COVER(StreamStall_C, wr_stream_o && !wr_beat_ready_i)
 
 `ifndef SYNTHESIS
   // Tags in command order, to check that responses keep it
@@ -539,6 +561,23 @@ module dgn_encoder
   `DGN_ASSERT(OrderRoom_A, accept |-> order_room)
   `DGN_ASSERT(OrderCount_A, order_count == jobs_q)
   `DGN_ASSERT(RspInOrder_A, rsp_valid_o |-> (order_valid && rsp_o.tag == order_tag))
+
+  // Cycles of the stream without a beat offered
+  int unsigned stream_gaps_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_gaps_q <= 0;
+    end else if (!wr_stream_o) begin
+      stream_gaps_q <= 0;
+    end else if (!wr_beat_valid_o) begin
+      stream_gaps_q <= stream_gaps_q + 1;
+    end
+  end
+
+  `DGN_ASSERT(StreamGaps_A, (wr_stream_o && !wr_beat_valid_o) |-> (stream_gaps_q < ENC_STREAM_GAPS))
+  `DGN_COVER(StreamAllGaps_C, wr_stream_o && !wr_beat_valid_o
+                              && (stream_gaps_q == ENC_STREAM_GAPS - 1))
 `endif
 
 endmodule

@@ -42,6 +42,7 @@ module tb_encoder;
   logic                       wr_beat_valid;
   dgn_wbeat_t                 wr_beat;
   logic                       wr_beat_ready;
+  logic                       wr_stream;
   logic                       wr_rsp_valid;
   logic                       wr_rsp_err;
   logic                       wr_rsp_ready;
@@ -72,6 +73,7 @@ module tb_encoder;
       .wr_beat_valid_o(wr_beat_valid),
       .wr_beat_o      (wr_beat),
       .wr_beat_ready_i(wr_beat_ready),
+      .wr_stream_o    (wr_stream),
       .wr_rsp_valid_i (wr_rsp_valid),
       .wr_rsp_err_i   (wr_rsp_err),
       .wr_rsp_ready_o (wr_rsp_ready)
@@ -118,6 +120,9 @@ module tb_encoder;
     int last_wr_cycle;
     int b_cycle;
     bit wr_done;
+    int stream_cycle;  // stream flag raised, -1 before
+    int stream_beats;  // beats not yet handed over then
+    int stream_gaps;  // cycles of the flag without a beat
   } job_t;
 
   job_t         job                                                [SLOTS];
@@ -140,6 +145,7 @@ module tb_encoder;
   int rd_latency;  // cycles from a read request to its first beat
   int b_min, b_max;  // cycles from the last write beat to the write response
   int errors, worst_parity, last_rsp_cycle;
+  int worst_stream, fewest_stream_beats;  // flag after the last read beat, beats left then
   bit rd_taken;
 
   // COMMANDS
@@ -226,6 +232,22 @@ module tb_encoder;
     wr_req_ready  <= ($urandom_range(99) >= 30);
     wr_beat_ready <= ($urandom_range(99) >= wr_gap);
     rsp_ready     <= ($urandom_range(99) >= rsp_gap);
+
+    // The stream flag belongs to the job whose beats are arriving, once all of its reads are in.
+    if (rst_n && wr_stream) begin
+      int k;
+      k = wr_job % SLOTS;
+      if (wr_job >= wr_req_count || rd_job <= wr_job) begin
+        $error("job %0d: stream flag before its write request or its last read beat", wr_job);
+        errors++;
+      end else begin
+        if (job[k].stream_cycle < 0) begin
+          job[k].stream_cycle = cycle;
+          job[k].stream_beats = job[k].n_beats - wr_beats_seen;
+        end
+        if (!wr_beat_valid) job[k].stream_gaps++;
+      end
+    end
     if (rst_n && wr_req_valid && wr_req_ready) begin
       int k;
       k = wr_req_count % SLOTS;
@@ -267,6 +289,11 @@ module tb_encoder;
       end
       wr_beats_seen++;
       if (wr_beats_seen == job[k].n_beats) begin
+        if (!wr_stream || job[k].stream_gaps > ENC_STREAM_GAPS) begin
+          $error("job %0d: last beat with stream flag %0b after %0d cycles without a beat",
+                 wr_job, wr_stream, job[k].stream_gaps);
+          errors++;
+        end
         job[k].last_wr_cycle = cycle;
         job[k].b_cycle = cycle + $urandom_range(b_max, b_min);
         wr_job++;
@@ -406,6 +433,12 @@ module tb_encoder;
             int parity;
             parity = job[k].last_wr_cycle - job[k].last_rd_cycle;
             if (parity > worst_parity) worst_parity = parity;
+            if (job[k].stream_cycle - job[k].last_rd_cycle > worst_stream) begin
+              worst_stream = job[k].stream_cycle - job[k].last_rd_cycle;
+            end
+            if (job[k].stream_beats < fewest_stream_beats) begin
+              fewest_stream_beats = job[k].stream_beats;
+            end
             if (parity > PARITY_DEADLINE) begin
               $error("job %0d: parity out %0d cycles after the last read beat", rsp_count, parity);
               errors++;
@@ -436,6 +469,9 @@ module tb_encoder;
     job[k].deadline = (wr_gap == 0);
     job[k].rd_ready_cycle = 0;
     job[k].wr_done = 1'b0;
+    job[k].stream_cycle = -1;
+    job[k].stream_beats = 0;
+    job[k].stream_gaps = 0;
     for (int i = 0; i < INFO_BYTES; i++) src[k][i] = 8'($urandom());
     for (int i = 0; i < MAX_IMAGE; i++) dst[k][i] = 8'h00;
     job[k].cmd = '0;
@@ -491,6 +527,8 @@ module tb_encoder;
   initial begin
     errors = 0;
     worst_parity = 0;
+    worst_stream = 0;
+    fewest_stream_beats = MAX_IMAGE;
     made = 0;
     cmd_count = 0;
     rd_req_count = 0;
@@ -566,6 +604,8 @@ module tb_encoder;
 
     $display("tb_encoder: %0d jobs, %0d errors, parity at most %0d cycles after the last read",
              rsp_count, errors, worst_parity);
+    $display("tb_encoder: stream flag at most %0d cycles after the last read, %0d beats or more left",
+             worst_stream, fewest_stream_beats);
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     $finish;
