@@ -261,9 +261,15 @@ The parity then follows from the dual-diagonal structure:
 * p(j+1) = lambda_j XOR pj, XOR p0 as well when j = m, for j = 1 to MB - 2.
 
 Row MB - 1 then holds by construction. The p0 reduction XORs the row accumulators in one
-cycle of its own state, and the chain is one column a cycle, so the parity is out well within 40 cycles of the last
-input beat. The information columns go to the output rate matcher as they arrive, the
-parity columns follow, and the CRC is taken over the input data and metadata.
+cycle of its own state, and the chain is one column a cycle, so the encoder hands its last
+parity beat to the write side at most 30 cycles after its last input beat (``make
+test-encoder``, both seeds). The information columns go to the output rate matcher as they
+arrive, the parity columns follow, and the CRC is taken over the input data and metadata.
+
+Once the last information column has entered the output stage, the beats left come one a
+cycle apart from at most ``ENC_STREAM_GAPS`` = 3 cycles: the SUM and HEAD bubbles and a
+partial last column held for p0. The encoder raises ``wr_stream_o`` (a flop) from then
+until its last beat is taken, and the assertion ``StreamGaps_A`` checks the gap count.
 
 The encoder keeps separate accumulators instead of sharing the loader's syndrome builder,
 so an encode job never stalls a decode load.
@@ -401,9 +407,14 @@ gets its beats in request order. ``RREADY`` follows the ready of the client that
 beat.
 
 The write path stages each client's data until a whole burst is buffered and then
-arbitrates per burst (fast path, completion, encoder, min-sum). The granted burst is
-loaded into the AW register and queued for W in the same cycle, so its W beats can go out
-before, with or after its AW handshake. W bursts keep the AW order and are never
+arbitrates per burst (fast path, completion, encoder, min-sum). An encoder burst also
+competes while ``wr_stream_o`` is high and three of its beats are buffered. Those three
+cover every cycle in which the encoder can lag behind W, so W never waits for an encoder
+beat, and the encoder's stream depends only on buffer room, so nothing behind W holds it.
+The W register still loads a beat only when the client's buffer has one. The count of
+buffered beats not yet granted (``free_beats_q``) goes below zero while such a burst waits
+for its data. The granted burst is loaded into the AW register and queued for W in the same
+cycle, so its W beats can go out before, with or after its AW handshake. W bursts keep the AW order and are never
 interleaved. B responses are counted per transfer, and each transfer gets one response
 with an error flag. At most 16 write bursts are outstanding. Each error response also
 produces a one-cycle event for the error log.

@@ -1118,10 +1118,13 @@ Ordering and limits:
 
 * at most 16 read bursts (AR issued, last R beat not yet received) and at most 16
   write bursts (AW issued, B not yet received) are outstanding,
-* a write burst's AW is issued only when all of its data is buffered in the block. Its
-  W beats may go out before, with or after its AW handshake, and never wait for
-  ``m_axi_awready_i``. W bursts keep the order of their AW addresses, with no beats of
-  another burst in between,
+* a write burst's AW is issued only when all of its data is buffered in the block, except
+  an encoder output burst, which may be issued once the encoder has taken its last
+  information column and three of the burst's beats are buffered. The encoder then
+  delivers the rest at one beat a cycle with at most three cycles without one, so W has no
+  gap inside the burst while ``m_axi_wready_i`` is high. W beats may go out before, with or
+  after their AW handshake, and never wait for ``m_axi_awready_i``. W bursts keep the
+  order of their AW addresses, with no beats of another burst in between,
 * read arbitration is loader, ring fetch, encoder, min-sum in that priority, with at most
   two min-sum bursts outstanding, except for the grant of `Min-sum wait bound`_,
 * a min-sum read burst is also held back while the loader or the ring fetch has a
