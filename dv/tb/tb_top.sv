@@ -225,15 +225,20 @@ module tb_top;
     end
   end
 
-  // W carries no ID, so its bursts are matched to AW in order
+  // W carries no ID, so its bursts are matched to AW in order. A memory that takes WLAST ahead
+  // of its AW leaves the burst to be counted at that AW.
   int w_owner[$];
+  int unsigned w_early = 0;  // W bursts done whose AW is still to come
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       w_owner.delete();
+      w_early = 0;
     end else begin
       if (awvalid && awready) w_owner.push_back(int'(awid[3:2]));
-      if (wvalid && wready && wlast && w_owner.size() > 0) begin
+      if (wvalid && wready && wlast) w_early++;
+      while (w_early > 0 && w_owner.size() > 0) begin
         automatic int owner = w_owner.pop_front();
+        w_early--;
         axi_events[EV_WLAST][owner]++;
         axi_event_cycle[EV_WLAST][owner] = cycle;
       end
@@ -936,6 +941,23 @@ module tb_top;
     u_mem.valid_percent = valid;
   endtask
 
+  // Every ready high, each R burst offered read_latency cycles after its AR and each B
+  // write_latency cycles after its last W beat
+  task automatic memory_fixed(int read_latency, int write_latency);
+    memory_profile(read_latency, 100, 100);
+    u_mem.write_latency = write_latency;
+    u_mem.aw_wait_percent = 0;
+    u_mem.wlast_after_aw = 1'b0;
+    u_mem.interleave = 1'b0;
+    u_mem.reorder = 1'b0;
+    u_mem.in_order = 1'b1;
+    u_mem.read_hold = '0;
+    u_mem.ar_every = 1;
+    u_mem.r_every = 1;
+    u_mem.aw_every = 1;
+    u_mem.w_every = 1;
+  endtask
+
   // Statistics against the bounds kept by the model
   task automatic stats_check();
     string names[6] = '{"STAT_DECODES", "STAT_CORRECTED", "STAT_UNCORR", "STAT_CRC_FAIL",
@@ -1085,7 +1107,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput", "test_xor_stripe", "test_xor_mismatch", "test_xor_sizes", "test_xor_errors", "test_xor_abort", "test_xor_bad", "test_xor_reorder", "test_ms_wait", "test_xor_random", "test_xor_reset", "test_pp_rescue", "test_pp_fail", "test_pp_off", "test_pp_limits", "test_pp_one_row", "test_pp_errors", "test_pp_random", "test_pp_reset", "test_pp_bound", "test_pp_escalate", "test_ms_chain"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput", "test_xor_stripe", "test_xor_mismatch", "test_xor_sizes", "test_xor_errors", "test_xor_abort", "test_xor_bad", "test_xor_reorder", "test_ms_wait", "test_xor_random", "test_xor_reset", "test_pp_rescue", "test_pp_fail", "test_pp_off", "test_pp_limits", "test_pp_one_row", "test_pp_errors", "test_pp_random", "test_pp_reset", "test_pp_bound", "test_pp_escalate", "test_ms_chain", "test_enc_latency"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -1161,6 +1183,8 @@ module tb_top;
   `TB_TEST(test_pp_bound, "test_pp_bound")
   `TB_TEST(test_pp_escalate, "test_pp_escalate")
   `TB_TEST(test_ms_chain, "test_ms_chain")
+  `include "tb_tests_enc_latency.svh"
+  `TB_TEST(test_enc_latency, "test_enc_latency")
 
   // POST-PROCESSOR COVER POINTS
   `DGN_COVER(PpRescue_C, pp_cov[PP_COV_RESCUE] != $past(pp_cov[PP_COV_RESCUE]))
