@@ -172,7 +172,7 @@ TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full
   est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
   est_throughput xor_stripe xor_mismatch xor_sizes xor_errors xor_abort xor_bad xor_reorder ms_wait \
   xor_random xor_reset pp_rescue pp_fail pp_off pp_limits pp_one_row pp_errors pp_random pp_reset pp_bound \
-  pp_escalate ms_chain
+  pp_escalate ms_chain enc_latency
 
 define top_test
 TOP_TESTS += top_$(1)
@@ -376,7 +376,9 @@ unit-tests: $(addprefix sim-,$(UNIT_TESTS))
 
 # Tests that fail and stay in the suite as known issues (README). They run with every
 # test target, and their failure is printed but does not fail it.
-KNOWN_ISSUE_TESTS :=
+# top_enc_latency: the last parity beat leaves the block more than 40 cycles after the last
+# source beat at MB 16 and 20.
+KNOWN_ISSUE_TESTS := top_enc_latency
 
 top-tests: $(addprefix sim-,$(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS)))
 

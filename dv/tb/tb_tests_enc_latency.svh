@@ -1,0 +1,201 @@
+// ENCODER PARITY LATENCY AT THE PORTS
+// A job's figure is the number of cycles from its last source R beat (encoder input) to the
+// last W beat that carries one of its parity bytes. The requirement allows 40.
+localparam int ENC_PARITY_DEADLINE = 40;
+localparam int ENC_READ_LATENCY = 20;
+localparam int ENC_WRITE_LATENCY = 4;
+
+// Where a 512-byte boundary falls in the parity beats of the destination
+typedef enum int {
+  ENC_SPLIT_AT_PARITY,  // on the first parity beat
+  ENC_SPLIT_AFTER_FIRST,  // on the second
+  ENC_SPLIT_MIDDLE,
+  ENC_SPLIT_AT_LAST,  // the last parity beat starts a burst
+  ENC_SPLIT_AT_END,  // the image ends on the boundary
+  ENC_SPLITS
+} enc_split_e;
+
+// JOB ON WATCH
+bit enc_watch = 1'b0;
+longint unsigned enc_parity_lo;  // parity bytes of the job, [lo, hi)
+longint unsigned enc_parity_hi;
+int unsigned enc_src_beats;
+longint unsigned enc_src_first;
+longint unsigned enc_src_last;
+int unsigned enc_parity_beats;
+int unsigned enc_parity_bursts;
+longint unsigned enc_parity_first;
+longint unsigned enc_parity_last;
+
+// W BEATS AGAINST AW BURSTS
+// W may run ahead of its AW, so beats wait here until the AW of their burst is seen.
+typedef struct {
+  logic [AXI_ID_W-1:0] id;
+  longint unsigned addr;
+  int beats;
+  int sent;
+  bit parity;  // a beat of the burst carried parity of the job on watch
+} enc_aw_t;
+
+enc_aw_t enc_aw_q[$];
+longint unsigned enc_w_cycle[$];
+logic [AXI_STRB_W-1:0] enc_w_strb[$];
+
+function automatic bit enc_parity_beat(longint unsigned addr, logic [AXI_STRB_W-1:0] strb);
+  for (int k = 0; k < AXI_STRB_W; k++)
+    if (strb[k] && addr + 64'(k) >= enc_parity_lo && addr + 64'(k) < enc_parity_hi) return 1'b1;
+  return 1'b0;
+endfunction
+
+always @(posedge clk_i) begin
+  if (!rst_ni) begin
+    enc_aw_q.delete();
+    enc_w_cycle.delete();
+    enc_w_strb.delete();
+  end else begin
+    if (enc_watch && rvalid && rready && rid[3:2] == 2'(RD_ENC)) begin
+      if (enc_src_beats == 0) enc_src_first = cycle;
+      enc_src_beats++;
+      enc_src_last = cycle;
+    end
+    if (awvalid && awready) begin
+      enc_aw_t burst;
+      burst.id = awid;
+      burst.addr = 64'(awaddr);
+      burst.beats = int'(awlen) + 1;
+      burst.sent = 0;
+      burst.parity = 1'b0;
+      enc_aw_q.push_back(burst);
+    end
+    if (wvalid && wready) begin
+      enc_w_cycle.push_back(cycle);
+      enc_w_strb.push_back(wstrb);
+    end
+
+    while (enc_aw_q.size() > 0 && enc_w_cycle.size() > 0) begin
+      automatic longint unsigned beat_cycle = enc_w_cycle.pop_front();
+      automatic logic [AXI_STRB_W-1:0] strb = enc_w_strb.pop_front();
+      automatic longint unsigned addr = enc_aw_q[0].addr + 64'(32 * enc_aw_q[0].sent);
+      if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_ENC) && enc_parity_beat(addr, strb)) begin
+        if (enc_parity_beats == 0) enc_parity_first = beat_cycle;
+        enc_parity_last = beat_cycle;
+        enc_parity_beats++;
+        if (!enc_aw_q[0].parity) enc_parity_bursts++;
+        enc_aw_q[0].parity = 1'b1;
+      end
+      enc_aw_q[0].sent++;
+      if (enc_aw_q[0].sent == enc_aw_q[0].beats) void'(enc_aw_q.pop_front());
+    end
+  end
+end
+
+// OFFSETS
+// Window position (beat 0 to 15 of its 512-byte window) of the first parity beat that puts
+// the boundary where the split asks
+function automatic int enc_split_position(enc_split_e split, int parity_beats);
+  case (split)
+    ENC_SPLIT_AT_PARITY: return 0;
+    ENC_SPLIT_AFTER_FIRST: return 15;
+    ENC_SPLIT_MIDDLE: return (16 - (parity_beats / 2) % 16) % 16;
+    ENC_SPLIT_AT_LAST: return (16 - (parity_beats - 1) % 16) % 16;
+    default: return (16 - parity_beats % 16) % 16;
+  endcase
+endfunction
+
+// RESULTS
+int enc_best[int];  // by MB
+int enc_worst[int];
+int enc_jobs[int];
+logic [15:0] enc_offsets[int];  // destination beats in a 512-byte window, by MB
+int enc_over = 0;
+
+// One encode alone: source anywhere, destination placed so that a 512-byte boundary falls as
+// the split asks
+task automatic enc_latency_job(int slot, int size, int mq, int pq, enc_split_e split);
+  sqe_t e;
+  int s = 512 * (size + 1);
+  int m = 8 * mq;
+  int len = dgn_dpi_image_bytes(slot, s, m, 8 * pq);
+  int mb = dgn_dpi_code_get_cfg(slot) & 32'h1F;
+  int first = (s + m) / 32;  // image beat of the first parity byte
+  int parity_beats = (len + 31) / 32 - first;
+  int src_beats = (s + m + 31) / 32;
+  int position = enc_split_position(split, parity_beats);
+  int offset = 32 * ((position - first % 16 + 16) % 16);
+  int figure;
+  string what;
+
+  // make_encode's own destination is left unused
+  e = make_encode(slot, size, mq, pq);
+  e.dst = ((data_next + 511) & ~64'd511) + 64'(offset);
+  data_next = (e.dst + 64'(len) + 63) & ~64'd31;
+  mem_fill_random(e.dst, len);
+  what = $sformatf("MB %0d S %0d M %0d P %0d, destination at %0d in its 512-byte window, %0d parity beats from window beat %0d",
+                   mb, s, m, 8 * pq, offset, parity_beats, position);
+
+  enc_parity_lo = e.dst + 64'(s + m);
+  enc_parity_hi = e.dst + 64'(len);
+  enc_src_beats = 0;
+  enc_parity_beats = 0;
+  enc_parity_bursts = 0;
+  enc_watch = 1'b1;
+  submit(e);
+  wait_all();
+  enc_watch = 1'b0;
+
+  if (enc_src_beats != src_beats || enc_parity_beats != parity_beats) begin
+    fail($sformatf("%s: %0d source beats and %0d parity beats seen, expected %0d and %0d", what,
+                   enc_src_beats, enc_parity_beats, src_beats, parity_beats));
+    return;
+  end
+  figure = int'(longint'(enc_parity_last) - longint'(enc_src_last));
+  $display("tb: %s: source beats over %0d cycles, %0d parity bursts, parity beats %0d to %0d cycles after the last source beat",
+           what, int'(enc_src_last - enc_src_first) + 1, enc_parity_bursts,
+           int'(longint'(enc_parity_first) - longint'(enc_src_last)), figure);
+  if (figure > ENC_PARITY_DEADLINE) begin
+    fail($sformatf("%s: last parity beat %0d cycles after the last source beat, limit %0d", what,
+                   figure, ENC_PARITY_DEADLINE));
+    enc_over++;
+  end
+  if (!enc_best.exists(mb) || figure < enc_best[mb]) enc_best[mb] = figure;
+  if (!enc_worst.exists(mb) || figure > enc_worst[mb]) enc_worst[mb] = figure;
+  enc_jobs[mb] = enc_jobs.exists(mb) ? enc_jobs[mb] + 1 : 1;
+  if (!enc_offsets.exists(mb)) enc_offsets[mb] = '0;
+  enc_offsets[mb][offset / 32] = 1'b1;
+endtask
+
+// Each code runs every geometry (4,160 bytes, 1,048 bytes, 512 bytes and a random metadata
+// length) at P 0, 256 and a random value between, then more offsets of the two longest parity
+// tails. The split moves on by one for each job and each code, so every code meets all of them.
+task automatic test_enc_latency();
+  int sizes[3] = '{7, 1, 0};
+  int plan[12][2] = '{'{0, 0}, '{1, 0}, '{2, 0}, '{0, 1}, '{1, 1}, '{2, 1},
+                      '{0, 2}, '{1, 2}, '{2, 2}, '{0, 0}, '{1, 0}, '{0, 0}};  // geometry, P
+  int worst = 0;
+  standard_setup();
+  memory_fixed(ENC_READ_LATENCY, ENC_WRITE_LATENCY);
+
+  for (int slot = 0; slot < 3; slot++) begin
+    for (int j = 0; j < 12; j++) begin
+      int geometry;
+      int mq;
+      int pq;
+      geometry = plan[j][0];
+      mq = geometry == 0 ? 8 : geometry == 1 ? 3 : $urandom_range(8);
+      pq = plan[j][1] == 0 ? 0 : plan[j][1] == 1 ? 32 : $urandom_range(1, 31);
+      enc_latency_job(slot, sizes[geometry], mq, pq, enc_split_e'((j + slot) % ENC_SPLITS));
+    end
+  end
+
+  foreach (enc_worst[mb]) begin
+    $display("tb: encoder parity latency at MB %0d: worst %0d cycles, best %0d, over %0d jobs and %0d destination offsets",
+             mb, enc_worst[mb], enc_best[mb], enc_jobs[mb], $countones(enc_offsets[mb]));
+    if ($countones(enc_offsets[mb]) < 4)
+      fail($sformatf("MB %0d ran only %0d destination offsets", mb, $countones(enc_offsets[mb])));
+    if (enc_worst[mb] > worst) worst = enc_worst[mb];
+  end
+  if (enc_worst.num() != 3) fail($sformatf("%0d codes measured, expected 3", enc_worst.num()));
+  $display("tb: encoder parity latency: worst %0d cycles, %0d jobs over the limit of %0d", worst,
+           enc_over, ENC_PARITY_DEADLINE);
+  finish_checks();
+endtask
