@@ -382,10 +382,8 @@ test-reg-header:
 unit-tests: $(addprefix sim-,$(UNIT_TESTS))
 
 # Tests that fail and stay in the suite as known issues (README). They run with every
-# test target, and their failure is printed but does not fail it.
-# top_enc_latency: the last parity beat leaves the block more than 40 cycles after the last
-# source beat at MB 20 when a 512-byte boundary falls on the first or second parity beat.
-KNOWN_ISSUE_TESTS := top_enc_latency
+# test target, and their failure is printed but does not fail it. None at present.
+KNOWN_ISSUE_TESTS :=
 
 top-tests: $(addprefix sim-,$(filter-out $(KNOWN_ISSUE_TESTS),$(TOP_TESTS)))
 

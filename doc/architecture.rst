@@ -414,8 +414,15 @@ beat, and the encoder's stream depends only on buffer room, so nothing behind W 
 The W register still loads a beat only when the client's buffer has one. The count of
 buffered beats not yet granted (``free_beats_q``) goes below zero while such a burst waits
 for its data. The granted burst is loaded into the AW register and queued for W in the same
-cycle, so its W beats can go out before, with or after its AW handshake. W bursts keep the AW order and are never
-interleaved. B responses are counted per transfer, and each transfer gets one response
+cycle, so its W beats can go out before, with or after its AW handshake. W bursts keep the
+AW order and are never interleaved.
+
+Encoder bursts are cut at 256-byte boundaries (``ENC_WR_WINDOW`` = 8 beats), half the
+window of the other clients. The data beats of the destination arrive at the read rate, so
+when the last source beat comes, the burst it completes can still hold up to a window less
+one of data that W must carry ahead of the parity. With 16-beat bursts that was 15 beats,
+and at MB = 20 the last parity beat left up to 47 cycles after the last source beat. With
+8-beat bursts it is at most 34 (``make test-top_enc_latency``). B responses are counted per transfer, and each transfer gets one response
 with an error flag. At most 16 write bursts are outstanding. Each error response also
 produces a one-cycle event for the error log.
 

@@ -1095,7 +1095,8 @@ AXI transactions of the block have these attributes:
      - 0
 
 A burst starts on a 32-byte boundary and does not cross a 512-byte boundary (so
-never a 4 KiB one). A completion write is one beat at the 32-byte aligned address that
+never a 4 KiB one). An encoder output burst does not cross a 256-byte boundary either, so
+it has at most 8 beats. A completion write is one beat at the 32-byte aligned address that
 contains the entry, with ``WSTRB`` set for the entry's 16 bytes only.
 
 .. list-table::

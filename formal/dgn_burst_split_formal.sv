@@ -4,7 +4,8 @@
 module dgn_burst_split_formal
   import dgn_pkg::*;
 #(
-    parameter bit GRANT_ALWAYS = 1'b0
+    parameter bit          GRANT_ALWAYS = 1'b0,
+    parameter int unsigned WINDOW_BEATS = AXI_MAX_BURST
 ) (
     input logic      clk_i,
     input logic      rst_ni,
@@ -14,7 +15,7 @@ module dgn_burst_split_formal
 );
 
   localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8);
-  localparam int unsigned WINDOW_BEATS_W = $clog2(AXI_BURST_BOUNDARY) - BEAT_BYTES_W;
+  localparam int unsigned WINDOW_BEATS_W = $clog2(WINDOW_BEATS);
   localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
   localparam int unsigned BURSTS_W = XFER_BEATS_W + 1;
@@ -26,7 +27,9 @@ module dgn_burst_split_formal
   logic                  burst_last;
   logic                  burst_take;
 
-  dgn_burst_split u_dut (
+  dgn_burst_split #(
+      .WINDOW_BEATS(WINDOW_BEATS)
+  ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_valid_i  (req_valid_i),
@@ -57,7 +60,7 @@ module dgn_burst_split_formal
   assign beats = (LEN_W + 1)'(burst_len) + (LEN_W + 1)'(1);
   // Windows the transfer touches
   assign req_span = (BURSTS_W'(req_i.addr[BEAT_BYTES_W+:WINDOW_BEATS_W]) + BURSTS_W'(req_i.beats)
-                     + BURSTS_W'(AXI_MAX_BURST - 1)) >> WINDOW_BEATS_W;
+                     + BURSTS_W'(WINDOW_BEATS - 1)) >> WINDOW_BEATS_W;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,7 +88,7 @@ module dgn_burst_split_formal
   // PROPERTIES
   // A burst is offered exactly while a transfer is open
   logic prop_open;
-  // The burst stays inside its 512-byte window
+  // The burst stays inside its window
   logic prop_window;
   // It starts where the previous one ended, or at the transfer's start
   logic prop_order;
@@ -100,7 +103,7 @@ module dgn_burst_split_formal
 
   assign prop_open = (burst_valid == open_q);
   assign prop_window = !burst_valid ||
-      (32'(burst_addr[BEAT_BYTES_W+:WINDOW_BEATS_W]) + 32'(burst_len) < AXI_MAX_BURST);
+      (32'(burst_addr[BEAT_BYTES_W+:WINDOW_BEATS_W]) + 32'(burst_len) < WINDOW_BEATS);
   assign prop_order = !burst_valid || (burst_addr == {next_q, BEAT_BYTES_W'(0)});
   assign prop_no_excess = !burst_valid || (XFER_BEATS_W'(beats) <= left_q);
   assign prop_last = !burst_valid || (burst_last == (XFER_BEATS_W'(beats) == left_q));
@@ -144,7 +147,7 @@ module dgn_burst_split_formal
   `DGN_ASSERT(Open_A, burst_valid == open_q)
   `DGN_ASSERT(
       Window_A,
-      burst_valid |-> (32'(burst_addr[BEAT_BYTES_W+:WINDOW_BEATS_W]) + 32'(burst_len) < AXI_MAX_BURST))
+      burst_valid |-> (32'(burst_addr[BEAT_BYTES_W+:WINDOW_BEATS_W]) + 32'(burst_len) < WINDOW_BEATS))
   `DGN_ASSERT(Order_A, burst_valid |-> burst_addr == {next_q, BEAT_BYTES_W'(0)})
   `DGN_ASSERT(NoExcess_A, burst_valid |-> XFER_BEATS_W'(beats) <= left_q)
   `DGN_ASSERT(Last_A, burst_valid |-> burst_last == (XFER_BEATS_W'(beats) == left_q))

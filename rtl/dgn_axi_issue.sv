@@ -8,6 +8,7 @@ module dgn_axi_issue
     parameter int unsigned CLIENTS = 4,
     parameter int unsigned PRIORITY[CLIENTS],  // clients, highest first
     parameter int unsigned INFO_DEPTH[CLIENTS] = '{default: AXI_MAX_OUTSTANDING},
+    parameter int unsigned WINDOW_BEATS[CLIENTS] = '{default: AXI_MAX_BURST},  // burst window
     parameter int unsigned WAIT_CLIENT = CLIENTS - 1,  // lowest client, its wait is bounded
     parameter logic [CLIENTS-1:0] WAIT_CLIENTS = CLIENTS'(1) << WAIT_CLIENT,  // waits bounded
     localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8),
@@ -95,7 +96,9 @@ module dgn_axi_issue
 
     logic [$clog2(DEPTH+1)-1:0] info_count;
 
-    dgn_burst_split u_split (
+    dgn_burst_split #(
+        .WINDOW_BEATS(WINDOW_BEATS[c])
+    ) u_split (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_valid_i  (req_valid_i[c]),

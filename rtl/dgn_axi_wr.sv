@@ -67,6 +67,12 @@ module dgn_axi_wr
   localparam int unsigned B_SLICE_DEPTH = 2;
   localparam int unsigned SLICE_COUNT_W = $clog2(B_SLICE_DEPTH + 1);
   localparam int unsigned PRIORITY[WR_CLIENTS] = '{WR_FAST, WR_CPL, WR_ENC, WR_MS};
+  // Encoder bursts stay within ENC_WR_WINDOW beats, so that the data beats buffered when its last
+  // source beat arrives, which W carries ahead of the parity, are at most ENC_WR_WINDOW - 1.
+  localparam int unsigned WINDOW[WR_CLIENTS] = '{
+      WR_ENC: ENC_WR_WINDOW,
+      default: AXI_MAX_BURST
+  };
   localparam logic [WR_CLIENTS-1:0] WAIT_CLIENTS = (WR_CLIENTS'(1) << WR_CPL)
                                                    | (WR_CLIENTS'(1) << WR_MS);
 
@@ -224,6 +230,7 @@ module dgn_axi_wr
   dgn_axi_issue #(
       .CLIENTS     (WR_CLIENTS),
       .PRIORITY    (PRIORITY),
+      .WINDOW_BEATS(WINDOW),
       .WAIT_CLIENTS(WAIT_CLIENTS)
   ) u_issue (
       .clk_i        (clk_i),

@@ -1,13 +1,14 @@
-// Splits one client transfer into INCR bursts that stay inside a 512-byte window.
+// Splits one client transfer into INCR bursts that stay inside an aligned window.
 
 `include "dgn_assert.svh"
 
 module dgn_burst_split
   import dgn_pkg::*;
 #(
-    localparam int unsigned BEAT_BYTES_W = $clog2(AXI_DATA_W / 8),
-    localparam int unsigned WINDOW_BEATS_W = $clog2(AXI_BURST_BOUNDARY) - BEAT_BYTES_W,
-    localparam int unsigned LEN_W = $clog2(AXI_MAX_BURST)
+    parameter  int unsigned WINDOW_BEATS   = AXI_MAX_BURST,  // power of two, at most 16
+    localparam int unsigned BEAT_BYTES_W   = $clog2(AXI_DATA_W / 8),
+    localparam int unsigned WINDOW_BEATS_W = $clog2(WINDOW_BEATS),
+    localparam int unsigned LEN_W          = $clog2(AXI_MAX_BURST)
 ) (
     input  logic                       clk_i,
     // The assertions' disable iff reads rst_ni on the clock, which lint reports as mixed use.
@@ -25,7 +26,7 @@ module dgn_burst_split
 );
 
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_BYTES_W;
-  localparam int unsigned SPAN_W = WINDOW_BEATS_W + 1;  // 1..16 beats
+  localparam int unsigned SPAN_W = WINDOW_BEATS_W + 1;  // 1..WINDOW_BEATS beats
 
   logic                    run_q;
   logic                    busy_d;
@@ -54,7 +55,7 @@ module dgn_burst_split
   // BURST SIZE
   // The size of the next burst is worked out a cycle ahead from registers alone, so the
   // take, which comes late out of the arbiter, only selects.
-  assign req_to_boundary = SPAN_W'(AXI_MAX_BURST) -
+  assign req_to_boundary = SPAN_W'(WINDOW_BEATS) -
       SPAN_W'(req_i.addr[BEAT_BYTES_W+:WINDOW_BEATS_W]);
   assign req_final = (req_i.beats <= XFER_BEATS_W'(req_to_boundary));
   assign req_beats = req_final ? SPAN_W'(req_i.beats) : req_to_boundary;
@@ -63,8 +64,8 @@ module dgn_burst_split
     addr_q[BEAT_ADDR_W-1:WINDOW_BEATS_W] + (BEAT_ADDR_W - WINDOW_BEATS_W)'(1), WINDOW_BEATS_W'(0)
   };
   assign next_left = left_q - XFER_BEATS_W'(len_q) - XFER_BEATS_W'(1);
-  assign next_final = (next_left <= XFER_BEATS_W'(AXI_MAX_BURST));
-  assign next_beats = next_final ? SPAN_W'(next_left) : SPAN_W'(AXI_MAX_BURST);
+  assign next_final = (next_left <= XFER_BEATS_W'(WINDOW_BEATS));
+  assign next_beats = next_final ? SPAN_W'(next_left) : SPAN_W'(WINDOW_BEATS);
 
   assign burst_valid_o = busy_q;
   assign burst_addr_o = {addr_q, BEAT_BYTES_W'(0)};
@@ -122,10 +123,10 @@ module dgn_burst_split
   `DGN_ASSERT(ReqAligned_A, req_valid_i |-> (req_i.addr[BEAT_BYTES_W-1:0] == '0))
   `DGN_ASSERT(TakeOnlyValid_A, burst_take_i |-> burst_valid_o)
   `DGN_ASSERT(BurstInWindow_A,
-              burst_valid_o |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) < AXI_MAX_BURST))
+              burst_valid_o |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) < WINDOW_BEATS))
   `DGN_ASSERT(
       CutAtWindowEnd_A,
-      burst_valid_o && !final_q |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) == AXI_MAX_BURST - 1))
+      burst_valid_o && !final_q |-> (int'(addr_q[WINDOW_BEATS_W-1:0]) + int'(len_q) == WINDOW_BEATS - 1))
   `DGN_ASSERT(FinalTakesRest_A, burst_valid_o && final_q |-> (int'(len_q) + 1 == int'(left_q)))
   `DGN_ASSERT(MoreThanBurst_A, burst_valid_o && !final_q |-> (int'(len_q) + 1 < int'(left_q)))
   `DGN_COVER(WindowCut_C,

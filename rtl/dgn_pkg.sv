@@ -149,6 +149,9 @@ package dgn_pkg;
   localparam int unsigned WR_ENC = 2;
   localparam int unsigned WR_CPL = 3;
 
+  // Encoder output bursts stay inside an aligned window of this many beats (256 bytes)
+  localparam int unsigned ENC_WR_WINDOW = 8;
+
   // Cycles without a beat from the encoder while its stream flag is high
   localparam int unsigned ENC_STREAM_GAPS = 3;
 

@@ -165,25 +165,24 @@ task automatic enc_latency_job(int slot, int size, int mq, int pq, enc_split_e s
 endtask
 
 // Each code runs every geometry (4,160 bytes, 1,048 bytes, 512 bytes and a random metadata
-// length) at P 0, 256 and a random value between, then more offsets of the two longest parity
-// tails. The split moves on by one for each job and each code, so every code meets all of them.
+// length) at P 0, 256 and a random value between, each with every split.
 task automatic test_enc_latency();
   int sizes[3] = '{7, 1, 0};
-  int plan[12][2] = '{'{0, 0}, '{1, 0}, '{2, 0}, '{0, 1}, '{1, 1}, '{2, 1},
-                      '{0, 2}, '{1, 2}, '{2, 2}, '{0, 0}, '{1, 0}, '{0, 0}};  // geometry, P
   int worst = 0;
   standard_setup();
   memory_fixed(ENC_READ_LATENCY, ENC_WRITE_LATENCY);
 
   for (int slot = 0; slot < 3; slot++) begin
-    for (int j = 0; j < 12; j++) begin
-      int geometry;
-      int mq;
-      int pq;
-      geometry = plan[j][0];
-      mq = geometry == 0 ? 8 : geometry == 1 ? 3 : $urandom_range(8);
-      pq = plan[j][1] == 0 ? 0 : plan[j][1] == 1 ? 32 : $urandom_range(1, 31);
-      enc_latency_job(slot, sizes[geometry], mq, pq, enc_split_e'((j + slot) % ENC_SPLITS));
+    for (int geometry = 0; geometry < 3; geometry++) begin
+      for (int puncture = 0; puncture < 3; puncture++) begin
+        for (int split = 0; split < int'(ENC_SPLITS); split++) begin
+          int mq;
+          int pq;
+          mq = geometry == 0 ? 8 : geometry == 1 ? 3 : $urandom_range(8);
+          pq = puncture == 0 ? 0 : puncture == 1 ? 32 : $urandom_range(1, 31);
+          enc_latency_job(slot, sizes[geometry], mq, pq, enc_split_e'(split));
+        end
+      end
     end
   end
 

@@ -109,6 +109,10 @@ module tb_axi_mem
     if ((addr / BOUNDARY) != ((addr + (addr_t'(len) + 1) * BEAT_BYTES - 1) / BOUNDARY)) begin
       fail($sformatf("%s: burst at %0h of %0d beats crosses 512 bytes", channel, addr, len + 1));
     end
+    if ((channel == "AW") && (32'(id[AXI_ID_W-1-:2]) == WR_ENC)
+        && ((addr / 256) != ((addr + (addr_t'(len) + 1) * BEAT_BYTES - 1) / 256))) begin
+      fail($sformatf("AW: encoder burst at %0h of %0d beats crosses 256 bytes", addr, len + 1));
+    end
     if (size != 3'd5) fail($sformatf("%s: size %0d", channel, size));
     if (burst != 2'b01) fail($sformatf("%s: burst type %0d", channel, burst));
     if (lock || (cache != 4'b0011) || (prot != 3'd0) || (qos != 4'd0)) begin

@@ -276,7 +276,7 @@ module tb_axi_mgr;
     a       = addr;
     left    = beats;
     while (left != 0) begin
-      n     = burst_beats(a, left);
+      n     = burst_beats(a, left, write_window(c));
       first = AXI_RESP_OKAY;
       for (int unsigned k = 0; k < n; k++) begin
         resp = resp_at(1'b1, a + addr_t'(k) * BEAT_BYTES);
@@ -830,7 +830,7 @@ module tb_axi_mgr;
         queue_write(c, a, n, i);
         left = n;
         while (left != 0) begin
-          left -= burst_beats(a + addr_t'(n - left) * BEAT_BYTES, left);
+          left -= burst_beats(a + addr_t'(n - left) * BEAT_BYTES, left, write_window(c));
           bursts++;
         end
       end
@@ -1045,7 +1045,8 @@ module tb_axi_mgr;
     set_bus_knobs(100, 80);
     drain("priority");
     expect_ar = '{4'h4, 4'h4, 4'h0, 4'h0, 4'hC, 4'hC, 4'h8, 4'h8};
-    expect_aw = '{4'h0, 4'hC, 4'h8, 4'h4};
+    // The encoder's 16 beats go out as two bursts of its 256-byte window
+    expect_aw = '{4'h0, 4'hC, 4'h8, 4'h8, 4'h4};
     if (ar_log != expect_ar) fail($sformatf("AR order %p, expected %p", ar_log, expect_ar));
     if (aw_log != expect_aw) fail($sformatf("AW order %p, expected %p", aw_log, expect_aw));
     set_bus_knobs(70, 80);

@@ -43,11 +43,17 @@ package tb_axi_pkg;
     return AXI_RESP_OKAY;
   endfunction
 
-  // Reference burst rule: INCR bursts of at most 16 beats inside 512-byte windows
-  function automatic int unsigned burst_beats(input addr_t addr, input int unsigned left);
+  // Reference burst rule: INCR bursts inside aligned windows, 512 bytes for reads and for most
+  // write clients, 256 bytes for the encoder's writes
+  function automatic int unsigned burst_beats(input addr_t addr, input int unsigned left,
+                                              input addr_t window = WINDOW_BEATS);
     int unsigned room;
-    room = 32'(WINDOW_BEATS - (addr / BEAT_BYTES) % WINDOW_BEATS);
+    room = 32'(window - (addr / BEAT_BYTES) % window);
     return (left < room) ? left : room;
+  endfunction
+
+  function automatic addr_t write_window(input int c);
+    return (c == WR_ENC) ? addr_t'(ENC_WR_WINDOW) : WINDOW_BEATS;
   endfunction
 
   // MEMORY CONTENTS
