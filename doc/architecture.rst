@@ -419,10 +419,10 @@ AW order and are never interleaved.
 
 Encoder bursts are cut at 256-byte boundaries (``ENC_WR_WINDOW`` = 8 beats), half the
 window of the other clients. The data beats of the destination arrive at the read rate, so
-when the last source beat comes, the burst it completes can still hold up to a window less
-one of data that W must carry ahead of the parity. With 16-beat bursts that was 15 beats,
-and at MB = 20 the last parity beat left up to 47 cycles after the last source beat. With
-8-beat bursts it is at most 34 (``make test-top_enc_latency``). B responses are counted per transfer, and each transfer gets one response
+when the last source beat comes, the burst it completes can still hold up to seven data
+beats that W must carry ahead of the parity. A 16-beat window would leave up to 15, too
+many for the 40-cycle parity bound at MB = 20. The last parity beat leaves at most 34
+cycles after the last source beat (``make test-top_enc_latency``). B responses are counted per transfer, and each transfer gets one response
 with an error flag. At most 16 write bursts are outstanding. Each error response also
 produces a one-cycle event for the error log.
 
