@@ -570,8 +570,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 767,052 bits (236,556 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 948 under the limit. The stores as built:
+``make synth`` counts 767,057 bits (236,561 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 943 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -619,13 +619,13 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
    * - AXI manager
      - four 16 x 288 write buffers (18,432), issue queues and slices, wait counters of
        the min-sum client on both channels and of the completion writer
-     - 23,623
+     - 23,627
    * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
-     - 15,565
+     - 15,566
    * - Total
      - 
-     - 767,052
+     - 767,057
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -633,7 +633,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 941 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 943 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -659,43 +659,43 @@ units of the top kept as modules):
      - 34,651
      - 83
      - 15,322
-     - 46,203
+     - 46,103
    * - ``dgn_bf_decoder``
      - 65,877
      - 19,273
      - 8
      - 2,202
-     - 59,728
+     - 59,492
    * - ``dgn_axi_mgr``
-     - 23,623
-     - 6,963
+     - 23,627
+     - 6,965
      - 0
      - 0
-     - 5,640
+     - 5,613
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,354
+     - 3,348
    * - ``dgn_encoder``
-     - 7,025
+     - 7,026
      - 2,082
      - 0
      - 0
-     - 4,350
+     - 4,488
    * - ``dgn_job_engine``
      - 5,055
      - 1,528
      - 16
      - 1,319
-     - 1,630
+     - 1,622
    * - ``dgn_result_writer``
      - 2,644
      - 831
      - 0
      - 0
-     - 1,233
+     - 1,206
    * - ``dgn_regs``
      - 435
      - 165
@@ -703,8 +703,10 @@ units of the top kept as modules):
      - 0
      - 152
 
-The block's cell area is 212,053 um2, 91 um2 of it in the port and fanout buffers that
-synthesis puts at the top, outside the units. The minima limit (*Soft-bit codes*) took 7
+The block's cell area is 211,794 um2, 96 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. The encoder's stream flag and the signed
+counts of buffered beats on the AXI write side added 5 flops, and the 8-beat window of
+the encoder's bursts only changes a constant of its splitter. The minima limit (*Soft-bit codes*) took 7
 flops and about 430 um2 of logic out of the min-sum engine, because the message table's
 entries and the message units behind it no longer reach above 15, and the block went from
 212,142 um2 to 212,053 um2. The registered column compare of the XOR output reader (*XOR

@@ -46,7 +46,9 @@ start.
 - CRC-32 over data and metadata on every encode and decode
 - Double-buffered fast path that builds the syndrome while the sector loads and flips
   eight block columns a cycle
-- Encoder that accumulates parity one column a cycle
+- Encoder that accumulates parity one column a cycle and starts its parity write bursts
+  before they are whole, so the parity leaves the AXI port within 40 cycles of the last
+  input beat
 - Layered offset min-sum decoder: 7-bit posteriors in register-file macros, stored minima
   in a 4-bit soft-bit code, one circulant a cycle with a scoreboard that reorders within
   a row, early termination with a check pass, a hard iteration cap
@@ -85,9 +87,8 @@ corruption is known. Two sectors interleaved in the min-sum pipeline and an 8 Ki
 codeword are not built. Releases 1.1 and 1.2 read `0x0001_0000`, before `VERSION` named
 the release.
 
-Every check below ran on the RTL of this release, with the exceptions named here.
-`.ci/run` ran on a clean clone of commit b60f93b. Main has changed two things since, and
-`VERSION` still reads `0x0001_0003`, because no release has been made of them:
+Main has changed four things since release 1.3, and `VERSION` still reads `0x0001_0003`,
+because no release has been made of them:
 
 - The min-sum decoder's stored minima are limited to 15 APP units (*Min-sum saturation*).
   This changes the constant table `MS_DEQUANT` in `ms_cnu`, adds two assertions to
@@ -95,15 +96,17 @@ Every check below ran on the RTL of this release, with the exceptions named here
   stage where a posterior used to clip, in the model and the RTL alike.
 - The XOR output reader of the min-sum shell decides a cycle ahead whether a column is
   left to read (*Known issues*), with no cycle of behaviour changed.
+- A min-sum result that ends as `READ_ERROR` or `WRITE_ERROR` after its post-processor
+  started reports PP to the statistics, so `STAT_PP_RUNS` counts it. The completion still
+  shows PP = 0 for these statuses.
+- The encoder raises a stream flag once its last information column is out, and its write
+  bursts then start before all their data is buffered. Its bursts are cut at 256-byte
+  boundaries. The last parity beat now leaves the AXI port within 34 cycles of the last
+  source beat (*Measured results*), where it took up to 47.
 
-`.ci/run` ran on a clean clone of commit bae5d3f, which holds both changes, and `make synth`
-ran on their final RTL. The one later commit adds the four mutant rows M78 to M81 to `make
-mutants`, which ran them alone on the final tree and killed all four. `make gate-sim` ran after the shell change and before the minima limit. Each unit's layout came from the commit named in *Layout*,
-*Results*. The layouts of `ms_shell` and `ms_cnu` predate these changes and were not made
-again, so `make pnr-equiv` no longer proves those two units. `ms_pass` gained only the
-assertion signals, and `make pnr-equiv` was not run on it again. It proves the other ten,
-whose RTL did not change. `make pnr-budget` and `make pnr-wiring` ran on the RTL before the
-changes, which keep every port of every unit.
+The figures below come from the RTL of commit fc5c0ab, which later commits leave
+unchanged. `make synth`, `make gate-sim` and `make pnr-equiv` ran on that RTL, and every
+layout was made from a commit whose RTL of that unit equals it (*Layout*, *Results*).
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -112,10 +115,10 @@ changes, which keep every port of every unit.
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: 72 of 79 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,052 bits, clock met with 253 ps to spare | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass on the RTL of each layout: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` (*Layout*); the layout of `ms_shell` predates the final RTL of its XOR output reader | `make pnr` |
-| Every routed unit equal to its RTL | open: twelve of the thirteen routed units proved against the final RTL, the planted change caught; the layout of `ms_shell` predates the final RTL of its XOR output reader, and `make pnr-equiv` no longer proves it | `make pnr-equiv` |
-| Both ends of every crossing between units use budgets that add up to one period | pass: 19,006 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,057 bits, clock met with 268 ps to spare | `make synth` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` and the least hold slack +8.4 ps at BC in `axi_mgr` (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | pass: all thirteen routed units proved against the RTL of fc5c0ab, the planted change caught | `make pnr-equiv` |
+| Both ends of every crossing between units use budgets that add up to one period | pass: 19,007 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass: the job mix with its post-processed rescue on seeds 1 and 2, every control output known after reset | `make gate-sim` |
 
@@ -124,13 +127,13 @@ changes, which keep every port of every unit.
 | Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB on the bit-exact model with the minima limit | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,052 bits, 19.98 per bit | `make synth` |
-| Encoder parity within 40 cycles of the last beat | at most 30 cycles | `make test-encoder` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,057 bits, 19.98 per bit | `make synth` |
+| Encoder parity within 40 cycles of the last beat | at most 34 cycles from the last source R beat to the last parity W beat at the AXI port, with the memory always ready | `make test-top_enc_latency` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 253 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*), `ms_shell` on its RTL before the last change | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 268 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -164,7 +167,8 @@ Each figure names the make target that measured it. Synthesis figures are before
 | The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.03 and 4.97 GB/s against 5.42 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,730 and 13,888 cycles from the first load to the last result write, as many as alone (in-order memory at a fixed 80-cycle latency, seeds 1 and 2, simulator) | `make test-top_throughput_soft` |
 | The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources, and beside a post-processing soft job with seven soft jobs | | 13,730 and 13,888 cycles, as many as alone, in both cases; three of the four XOR jobs still ran when the last sector ended | `make test-top_throughput_soft` |
 | Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.15 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
-| Encoder parity after the last input beat, from the last source R beat to the last parity W beat at the AXI port, with the memory always ready | within 40 cycles | at most 30 cycles (27 on seed 2) | `make test-encoder` |
+| Encoder parity after the last input beat, from the last source R beat to the last parity W beat at the AXI port, with the memory always ready (R 20 cycles after AR, B 4 cycles after the last W beat) | within 40 cycles | at most 26, 30 and 34 cycles at MB 12, 16 and 20, over 45 jobs a code (4 KiB + 64 B, 1,048 B and 512 B sectors, P of 0, 256 and between, the destination placed so that a 512-byte boundary falls on each part of the parity), seeds 1 and 2 | `make test-top_enc_latency` |
+| Encoder hand-over of the last parity beat to the AXI manager | | at most 30 cycles after the last input beat (27 on seed 2) | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
 | Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
@@ -174,15 +178,15 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Parity chain on clean hard input (one unsatisfied check), rate 0.890, 4 KiB + 64 B | the model's outcome, bit for bit | the stage holds the one check at caps 5 and 30, alone and after a bit-flipping stage, as the model and floating-point BP do; seeds 1 and 2 | `make test-top_ms_chain` |
 | The same chain with the minima of release 1.3 | | 361 unsatisfied checks at cap 30, 33,260 of 33,280 information bits wrong | `make ms-trace MS_RULE=clip` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code), minima without the limit | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 253 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +126.3 ps, from the source counter of the min-sum intake (`img_req_q`) through the list step of an XOR job into the image 0 address (`cmd_q.img0`); the path into the read-region register of the APP memory, -34.7 ps before, now starts at the registered column compare of the XOR output reader (see *Known issues*) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,052 bits (236,556 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 212,053 um2, macros included (per unit in `doc/architecture.rst`); the post-processor and the completion wait added about 1,250 um2 and 602 flops, 293 of them in the min-sum engine, the registered column compare of the XOR output reader one flop and 19 um2, and the minima limit took out 7 flops and about 430 um2 of the min-sum engine's logic | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 268 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +207.9 ps, from the code table's flipping-core copy (`bf_info_q`) into the flips of a bit-flipping lane | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,057 bits (236,561 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 211,794 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
-| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | all thirteen units meet every criterion on the RTL of their layouts, the least setup slack +5.8 ps at WC (`code_table`) and the least hold slack +6.6 ps at BC (`ms_shell`); twelve of them on the final RTL, and `ms_shell` on its RTL before the registered column compare of the XOR output reader (see *Layout*) | `make pnr` |
-| Equivalence of every routed unit to its RTL | every unit proved | twelve of the thirteen routed units proved against the final RTL, and a planted change caught; `ms_shell` was proved against its RTL before the registered column compare of the XOR output reader, and its layout is no longer proved (see *Gate-level runs and equivalence*) | `make pnr-equiv` |
-| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (9 jobs with a checked XOR job, an estimate and a post-processed rescue, 15,130 cycles on seed 1); all 8 control outputs known from reset on (netlist of the final RTL) | `make gate-sim` |
+| Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | as in *Release status* (table in *Layout*, *Results*) | `make pnr` |
+| Equivalence of every routed unit to its RTL | every unit proved | as in *Release status* (table in *Gate-level runs and equivalence*) | `make pnr-equiv` |
+| Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (9 jobs with a checked XOR job, an estimate and a post-processed rescue, 15,096 cycles on seed 1); all 8 control outputs known from reset on | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
 | Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,946 cycles against a bound of 26,607 (15,822 alone); the loads at 6.83 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
 | XOR engine time, from acceptance to response, at a fixed read latency and no other client | within the bound of the interface specification, *Engine time* | 64 sources of 4 KiB + 64 B: 11,242 cycles at a 21-cycle latency (bound 27,144) and 29,015 at 81 (bound 62,904); 1 source of 512 B: 90 and 150 cycles (bounds 276 and 516) (seed 1) | `make test-ms_decoder` |
@@ -191,7 +195,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 79 rows: 72 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
-| Formal proofs of the burst splitter (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
+| Formal proofs of the burst splitter at windows of 16 and 8 beats (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
 | Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 246 of 246 cover points | `make coverage` |
 
 ### Read-threshold estimate
@@ -934,44 +938,42 @@ them than metal spacing.
 
 ### Results
 
-The thirteen units were laid out by four calls of `make pnr`, each on a tree whose RTL of
-that unit equalled the RTL of release 1.3, which `make pnr-equiv` proved. Since then the
-XOR output reader of `ms_shell` registers its column compare a cycle ahead (*Known
-issues*). The layout of `ms_shell` predates that RTL and was not made again, so `make
-pnr-equiv` no longer proves it, and its row below is that of the older RTL. The RTL of the
-other twelve units did not change:
+The thirteen units were laid out by three calls of `make pnr` with the settings of
+`syn/pnr/`:
 
-- ten units (`ms_cnu`, `bf_core`, `ms_pass`, `bf_flip_plane`, `ms_seq`, `ms_shell`,
-  `code_table`, `encoder`, `result_writer` and a `bf_control` since replaced) in one call
-  on commit c2884d9 (`PNR_JOBS=2`, `PNR_CORES=2`, 2,872 s), and `axi_mgr` alone on the
-  same commit;
-- `regs` on commit d3dcf2a, after `VERSION` named the release;
-- `job_engine` on commit 22856e9, after the ring fetch took the second beat of an entry
-  only while a check stage is empty, so that `rd_beat_ready_o`, which had missed setup by
-  3.0 ps at WC in two layouts, leaves from flops and meets with +460.3 ps;
-- `bf_control` on commit d5f3672, after the loader lookahead took in a decode's last pass.
+- ten units (`ms_cnu`, `bf_core`, `ms_pass`, `bf_control`, `bf_flip_plane`, `ms_seq`,
+  `code_table`, `job_engine`, `result_writer` and `regs`) on commit ca5c1fd
+  (`PNR_JOBS=2`, `PNR_CORES=3`),
+- `ms_shell` on commit 1d874e4, after its response reported PP on `READ_ERROR` and
+  `WRITE_ERROR`,
+- `axi_mgr` and `encoder` on commit fc5c0ab, after the encoder's stream flag and write
+  window.
 
-Every unit meets every criterion. The table comes from `scripts/pnr_table.py` over the
-reports of those calls, while other jobs shared the machine:
+Each unit's RTL at its commit equals the RTL of fc5c0ab, against which `make pnr-equiv`
+proved all thirteen. Every unit meets every criterion. The table comes from
+`scripts/pnr_table.py` over the reports of those calls, while other jobs shared the
+8-core machine:
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ms_cnu | 479,019 | 16 | 131,760 | 71,462 | 54 | 214.6 | 0.0 | 21.9 | 703.4 | 39.9 | 643/370 | 166-655 | 0 | 0 | 0 | 1007 | met |
-| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 1535 | met |
-| ms_pass | 86,019 | 67 | 44,500 | 21,960 | 49 | 33.5 | 0.0 | 8.9 | 263.9 | 18.8 | 522/280 | 136-532 | 0 | 0 | 0 | 573 | met |
-| bf_control | 57,716 | 8 | 19,282 | 10,475 | 54 | 47.8 | 0.0 | 13.5 | 153.3 | 54.4 | 342/179 | 85-347 | 0 | 0 | 0 | 99 | met |
-| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 936 | met |
-| axi_mgr | 102,754 | 0 | 26,437 | 14,508 | 55 | 168.1 | 0.0 | 10.0 | 309.3 | 61.5 | 244/129 | 127-251 | 0 | 0 | 0 | 143 | met |
-| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 277 | met |
-| ms_shell | 48,450 | 0 | 9,723 | 5,504 | 57 | 46.8 | 0.0 | 6.6 | 152.4 | 46.8 | 139/75 | 73-144 | 0 | 0 | 0 | 331 | met |
-| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 311 | met |
-| encoder | 52,977 | 0 | 13,069 | 7,031 | 54 | 57.2 | 0.0 | 13.1 | 157.6 | 63.7 | 194/106 | 102-199 | 0 | 0 | 0 | 326 | met |
-| job_engine | 27,277 | 16 | 9,622 | 5,267 | 55 | 17.4 | 0.0 | 12.3 | 133.8 | 58.5 | 275/143 | 70-283 | 0 | 0 | 0 | 66 | met |
-| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 125 | met |
-| regs | 3,271 | 0 | 625 | 420 | 67 | 247.8 | 0.0 | 9.9 | 358.7 | 51.2 | 84/43 | 41-84 | 0 | 0 | 0 | 83 | met |
+| ms_cnu | 477,109 | 16 | 131,212 | 70,691 | 54 | 198.9 | 0.0 | 19.3 | 719.3 | 27.1 | 636/361 | 160-663 | 0 | 0 | 0 | 649 | met |
+| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 890 | met |
+| ms_pass | 86,019 | 67 | 44,500 | 21,960 | 49 | 33.5 | 0.0 | 8.9 | 263.9 | 18.8 | 522/280 | 136-532 | 0 | 0 | 0 | 275 | met |
+| bf_control | 57,716 | 8 | 19,282 | 10,475 | 54 | 47.8 | 0.0 | 13.5 | 153.3 | 54.4 | 342/179 | 85-347 | 0 | 0 | 0 | 110 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 288 | met |
+| axi_mgr | 99,310 | 0 | 25,678 | 14,095 | 55 | 183.6 | 0.0 | 8.4 | 321.5 | 36.8 | 234/127 | 124-244 | 0 | 0 | 0 | 166 | met |
+| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 89 | met |
+| ms_shell | 49,419 | 0 | 9,888 | 5,579 | 56 | 48.0 | 0.0 | 8.7 | 152.7 | 41.8 | 149/82 | 75-152 | 0 | 0 | 0 | 139 | met |
+| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 133 | met |
+| encoder | 51,327 | 0 | 13,573 | 7,301 | 54 | 37.3 | 0.0 | 12.3 | 143.2 | 61.9 | 176/97 | 91-179 | 0 | 0 | 0 | 112 | met |
+| job_engine | 27,277 | 16 | 9,622 | 5,267 | 55 | 17.4 | 0.0 | 12.3 | 133.8 | 58.5 | 275/143 | 70-283 | 0 | 0 | 0 | 97 | met |
+| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 71 | met |
+| regs | 3,271 | 0 | 625 | 420 | 67 | 247.8 | 0.0 | 9.9 | 358.7 | 51.2 | 84/43 | 41-84 | 0 | 0 | 0 | 39 | met |
 
-Total: 1,605,443 cells and 234,832 um2 of cells and macros. Times are synthesis and layout
-of each unit, 5,812 s together.
+Total: 1,599,408 cells, 233,993 um2 of cells and macros, 3058 s
+
+Times are synthesis and layout of each unit. `make pnr-wiring` found that the four parents
+only wire their children, and `make pnr-budget` passed on the netlists of these calls.
 
 The earlier layouts below are kept for reference.
 
@@ -1256,39 +1258,34 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 7 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 5 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 9 jobs checked against the model (8 `OK`, one of them the post-processed rescue of `w16`, and 1 `ESTIMATED`), 15,130 cycles | 73 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 9 jobs as on seed 1, 14,502 cycles | 81 s |
+| Reset from X, netlist of `make synth` (1.36 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 5 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 4 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 9 jobs checked against the model (8 `OK`, one of them the post-processed rescue of `w16`, and 1 `ESTIMATED`), 15,096 cycles | 67 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 9 jobs as on seed 1, 14,554 cycles | 66 s |
 
-These figures come from a run on the netlist of the final RTL by `make synth`, on the
-8-core machine while other work kept it at a load of about 12. The run before the
-registered column compare of the XOR output reader gave the same results and cycles.
+These figures come from a run on the netlist of fc5c0ab by `make synth`.
 
-The thirteen units of *Layout*, *Results* were proved against the RTL of release 1.3 by
-one call of `make pnr-equiv` on three threads, over a status file that names each unit's
-layout, and the checker found the planted change in a copy of `regs`. The RTL of
-`ms_shell` has changed since (its XOR output reader registers its column compare a cycle
-ahead), and its layout was not made again, so `make pnr-equiv` no longer proves that unit.
-The other twelve units are unchanged, and their proofs hold for the final RTL. Times are
-those of `build/pnr-equiv/summary.txt`.
+The thirteen units of *Layout*, *Results* were proved against the RTL of fc5c0ab by one
+call of `make pnr-equiv` on three threads, over a status file that names each unit's
+layout, and the checker found the planted change in a copy of `regs`. Times are those of
+`build/pnr-equiv/summary.txt`.
 
 | Unit | Top | Result | Time |
 |---|---|---|---|
-| ms_cnu | `dgn_ms_cnu` | proved | 141 s |
-| bf_core | `dgn_bf_core` | proved (reference findings: x) | 142 s |
-| ms_pass | `dgn_ms_pass` | proved | 16 s |
-| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 13 s |
-| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 16 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | proved | 46 s |
-| code_table | `dgn_code_table` | proved | 12 s |
+| ms_cnu | `dgn_ms_cnu` | proved | 173 s |
+| bf_core | `dgn_bf_core` | proved (reference findings: x) | 176 s |
+| ms_pass | `dgn_ms_pass` | proved | 21 s |
+| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 16 s |
+| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 20 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | proved | 44 s |
+| code_table | `dgn_code_table` | proved | 15 s |
 | encoder | `dgn_encoder` | proved (reference findings: x) | 27 s |
-| result_writer | `dgn_result_writer` | proved (reference findings: x) | 10 s |
-| axi_mgr | `dgn_axi_mgr` | proved | 23 s |
+| result_writer | `dgn_result_writer` | proved (reference findings: x) | 9 s |
+| axi_mgr | `dgn_axi_mgr` | proved | 25 s |
 | regs | `dgn_regs` | proved | 2 s |
 | bf_control | `dgn_bf_control` | proved (reference findings: x) | 15 s |
 | job_engine | `dgn_job_engine` | proved | 8 s |
-| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 5 s |
+| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 6 s |
 
 The references of `dgn_bf_core`, `dgn_bf_control`, `dgn_layer_seq`, `dgn_ms_shell`,
 `dgn_encoder` and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such
@@ -1353,23 +1350,11 @@ Features not built yet, weaknesses and open checks:
   The budget of the memory word was split for it.
 - `ms_cnu` (479,019 routed cells) and `bf_core` (404,448) stay above the size we aim at
   for one layout. A split into lane slices is not done for either.
-- The layout of `ms_shell` predates the final RTL, and `make pnr-equiv` no longer proves
-  that unit. Its XOR output reader now decides a cycle ahead whether a column is left to
-  read (`out_left_q`), and the shell's read enable and address of the APP memory
-  (`app_re_o`, `app_raddr_o`) leave it a few gates after registers instead of after the
-  compare of `out_col_q` with the intake's last-column register (`last_info_q`). That
-  path, through a gate that drives the read enables of the 39 tail register files and the
-  read-region register of the APP memory (40 loads, unbuffered before placement, 1,371 ps
-  on that one gate), missed by 34.7 ps before placement. `make synth` now gives +126.3 ps
-  before placement on another path, and the read-region register is no longer among the
-  ten worst endpoints (the tenth at +138.8 ps). The figure before placement still moves
-  with what synthesis makes of unchanged logic: the paths from the intake's source counter
-  into the image 0 address had +192.6 ps at worst in the run before the change. The
-  cycles are the same: the simulator's log of the min-sum unit test on seed 1, with the
-  cycles of every job, equals that of the RTL before, and so does that of `test_xor_sizes`.
-  The crossing from `ms_shell` to `ms_pass` keeps its ports and its default budget, and
-  only the logic ahead of it in `ms_shell` is shorter. The 40-load gate is still left to
-  the layout's buffering, and `ms_shell` has not been laid out again.
+- The 40-load gate behind the shell's read enable and address of the APP memory
+  (`app_re_o`, `app_raddr_o`, driving the read enables of the 39 tail register files and
+  the read-region register) is left to the layout's buffering. The XOR output reader's
+  registered column compare (`out_left_q`) shortened the logic ahead of it, and `ms_shell`
+  meets its layout with +48.0 ps at WC.
 - `syn/pnr/unit.sdc` still budgets the `rd_beat_ready_o` output of `job_engine` as a
   feedthrough (valid by 950 ps), although it now leaves from flops at 757 ps. The budget is
   looser than the unit needs and was kept so that `job_engine` and `axi_mgr` were laid out
@@ -1390,7 +1375,7 @@ Features not built yet, weaknesses and open checks:
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
   takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
-- The storage count is 767,052 bits, 948 under the limit, so no store can move from
+- The storage count is 767,057 bits, 943 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
@@ -1445,6 +1430,21 @@ Features not built yet, weaknesses and open checks:
   shared read data path and hold back the fast path's loads.
 - When the read latency is shorter than the parity phase (MB + 8 cycles), the encoder's
   first beats can still hold the shared read data path for that long.
+- `test_enc_latency` measures the encoder's parity at the ports with one job at a time on
+  an idle block. Other writers ahead of it on W are not in that test, and the requirement's
+  input rate of 256 bits a cycle is printed there but not judged. Every 4 KiB + 64 B source
+  of that test took 130 cycles for its 130 beats.
+- An encoder burst that starts early holds W while it waits for its remaining beats. The
+  encoder's assertion `StreamGaps_A` bounds those gaps to three cycles, which the three
+  buffered beats cover, and the AXI manager's unit test shows W waiting only for a client
+  that breaks its stream, which the encoder never does. No formal proof covers the early
+  start.
+- No mutant rows were drawn on the lines of the encoder's stream flag, the early start of
+  its bursts, the splitter's window parameter or the PP flag of the min-sum response's
+  error statuses.
+- The 0.25 dB check of the soft path runs only in `make soft-target`, outside CI. The
+  model's check in CI (`make test-ms-model`) decodes four frames a point and checks only
+  the order of the curves.
 - The top-level memory model takes a burst's last W beat only after its AW. W bursts that
   finish before their AW are exercised in the AXI manager's unit test only.
 - An estimate aborted after the job engine has decided to hand over its first image still
