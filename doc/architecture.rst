@@ -408,8 +408,9 @@ beat.
 
 The write path stages each client's data until a whole burst is buffered and then
 arbitrates per burst (fast path, completion, encoder, min-sum). An encoder burst also
-competes while ``wr_stream_o`` is high and three of its beats are buffered. Those three
-cover every cycle in which the encoder can lag behind W, so W never waits for an encoder
+competes while ``wr_stream_o`` is high and three of its beats are buffered. A granted
+burst reaches the W register a cycle after its grant, through the W order queue, so those
+three cover every cycle in which the encoder can lag behind W, so W never waits for an encoder
 beat, and the encoder's stream depends only on buffer room, so nothing behind W holds it.
 The W register still loads a beat only when the client's buffer has one. The count of
 buffered beats not yet granted (``free_beats_q``) goes below zero while such a burst waits
@@ -421,8 +422,10 @@ Encoder bursts are cut at 256-byte boundaries (``ENC_WR_WINDOW`` = 8 beats), hal
 window of the other clients. The data beats of the destination arrive at the read rate, so
 when the last source beat comes, the burst it completes can still hold up to seven data
 beats that W must carry ahead of the parity. A 16-beat window would leave up to 15, too
-many for the 40-cycle parity bound at MB = 20. The last parity beat leaves at most 34
-cycles after the last source beat (``make test-top_enc_latency``). B responses are counted per transfer, and each transfer gets one response
+many for the 40-cycle parity bound at MB = 20. With no other client writing, the last
+parity beat leaves at most 34 cycles after the last source beat (``make
+test-top_enc_latency``). Fast-path and completion bursts go ahead of the encoder's on W,
+and each one adds its beats to that figure. B responses are counted per transfer, and each transfer gets one response
 with an error flag. At most 16 write bursts are outstanding. Each error response also
 produces a one-cycle event for the error log.
 

@@ -25,7 +25,12 @@ on a near-codeword, and rows 62 to 66 come from a review of the rule that fixed 
 minima's values limited to 15. That reviewer also recomputed the quantizer edges and the
 bounds of the parity columns, and worked fresh rows, columns without a last writer, writers
 two groups back, the check and output passes, escalation from the hard to the soft stage,
-punctured bits and the tie rule, and found no fault there.
+punctured bits and the tie rule, and found no fault there. Rows 67 to 70 come from a
+review of the encoder's early write bursts and 256-byte write window, made after their RTL
+had been written and measured. That reviewer also recounted the beats that W carries after
+the last source beat, the signed count of buffered beats and the storage, and worked
+deadlock through the write buffer, the min-sum hold rule and wait bound, error responses
+on B and reset, and found no fault there.
 
 .. list-table::
    :header-rows: 1
@@ -611,3 +616,38 @@ punctured bits and the tie rule, and found no fault there.
      - Minor
      - The README's *Min-sum saturation* says so. The choice stands.
      - ``make ms-trace`` (the wider posterior still diverges on the chain)
+   * - 67
+     - An encode at MB = 20 with S + M = 4,104 B and its destination at 224 mod 256 leaves
+       7 data and 21 parity beats for W after the last source beat. A fast-path result
+       burst of 16 beats that becomes whole in that cycle is granted first, so the last
+       parity beat leaves at cycle 44 or later, and more fast-path or completion bursts
+       push it further
+     - Major
+     - Not fixed. The encoder's figure holds with no other client writing, and the README
+       lists the miss under write traffic. Giving the encoder's last bursts priority over
+       the fast path would change the write arbitration and the wait bounds, and needs a
+       decision of its own.
+     - test_enc_latency (idle block only); no test under write traffic
+   * - 68
+     - The three buffered beats cover the encoder's three gaps only because a granted burst
+       reaches the W register a cycle after its grant, through the W order queue. A W
+       register that loaded at the grant edge would leave WVALID low inside the burst
+     - Minor
+     - The architecture states the one-cycle latency that the threshold relies on.
+     - axi_mgr unit test, phase enc-stream (no W wait on a streaming encoder)
+   * - 69
+     - With WREADY held low, the encoder's buffer fills and the encoder stops offering
+       beats while its stream flag is high, which the rule "one beat a cycle" did not allow
+     - Minor
+     - The encoder keeps its beat valid while the buffer is full, so the gap count of
+       ``StreamGaps_A`` counts only cycles without a beat offered. The specification now
+       says the encoder offers its beats at that rate.
+     - top-level tests with random W backpressure and encode jobs, with assertions on
+   * - 70
+     - An abort or a write error on an earlier burst of the job after an encoder burst has
+       been issued early would leave that burst short of WLAST if the encoder stopped,
+       and W would block every client
+     - Not a fault
+     - The encoder has no abort input and completes every transfer it has begun. After a
+       read error it sends the rest with no byte enabled. The specification now says so.
+     - test_abort and test_axi_err (encode jobs under abort and error responses)

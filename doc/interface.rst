@@ -1124,9 +1124,11 @@ Ordering and limits:
   write bursts (AW issued, B not yet received) are outstanding,
 * a write burst's AW is issued only when all of its data is buffered in the block, except
   an encoder output burst, which may be issued once the encoder has taken its last
-  information column and three of the burst's beats are buffered. The encoder then
-  delivers the rest at one beat a cycle with at most three cycles without one, so W has no
-  gap inside the burst while ``m_axi_wready_i`` is high. W beats may go out before, with or
+  information column and three of the burst's beats are buffered. The encoder then offers
+  the rest at one beat a cycle, with at most three cycles in which it offers none, and it
+  completes every transfer it has begun whatever an abort or an error does to its job, so
+  W has no gap inside such a burst while ``m_axi_wready_i`` is high and the burst always
+  reaches its last beat. W beats may go out before, with or
   after their AW handshake, and never wait for ``m_axi_awready_i``. W bursts keep the
   order of their AW addresses, with no beats of another burst in between,
 * read arbitration is loader, ring fetch, encoder, min-sum in that priority, with at most

@@ -128,7 +128,7 @@ layout was made from a commit whose RTL of that unit equals it (*Layout*, *Resul
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB on the bit-exact model with the minima limit | `make soft-target` |
 | Storage at most 20 bits per bit of the rate-0.867 codeword | 767,057 bits, 19.98 per bit | `make synth` |
-| Encoder parity within 40 cycles of the last beat | at most 34 cycles from the last source R beat to the last parity W beat at the AXI port, with the memory always ready | `make test-top_enc_latency` |
+| Encoder parity within 40 cycles of the last beat | at most 34 cycles from the last source R beat to the last parity W beat at the AXI port, with the memory always ready and no other client writing; not met when fast-path or completion bursts go ahead on W (*Known issues*) | `make test-top_enc_latency` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
@@ -1430,6 +1430,12 @@ Features not built yet, weaknesses and open checks:
   shared read data path and hold back the fast path's loads.
 - When the read latency is shorter than the parity phase (MB + 8 cycles), the encoder's
   first beats can still hold the shared read data path for that long.
+- The encoder's parity leaves within 40 cycles of its last source beat only while no other
+  client writes. The fast path and the completion writer come before the encoder in the
+  write arbitration, so a 16-beat fast-path burst that becomes whole with the encoder's
+  last source beat puts the last parity beat at 44 cycles or later at MB = 20, and more
+  such bursts push it further (`doc/design_review.rst`, row 67). No test measures the
+  encoder under write traffic.
 - `test_enc_latency` measures the encoder's parity at the ports with one job at a time on
   an idle block. Other writers ahead of it on W are not in that test, and the requirement's
   input rate of 256 bits a cycle is printed there but not judged. Every 4 KiB + 64 B source
