@@ -162,6 +162,8 @@ module dgn_ms_decoder_formal
   logic prop_pp_weight;
   logic prop_pp_iterations;
   logic prop_pp_off;
+  logic prop_pp_error;
+  logic pp_decoded;
 
   assign answered_ok = rsp_valid && (rsp.status == ST_OK);
   assign crc_matched = (crc_h == crc_cmd_h) && (rsp.crc == crc_cmd_h);
@@ -174,15 +176,21 @@ module dgn_ms_decoder_formal
   assign prop_flag   = !rsp_valid || (rsp_xor == xor_h);
 
   // Post-processed answers
-  assign prop_pp_redecode = !(rsp_valid && rsp.pp) || ((results_h == 3'd4) && !last_h.aborted
+  // A post-processor that started and then met a read or write error reports PP with its
+  // error status and no decode fields.
+  assign pp_decoded = rsp_valid && rsp.pp && decoded;
+  assign prop_pp_redecode = !pp_decoded || ((results_h == 3'd4) && !last_h.aborted
       && ((rsp.status == ST_UNCORRECTABLE)
           ? (!last_h.converged && (rsp.synd_weight == last_h.synd_weight))
           : last_h.converged));
   assign prop_pp_trigger = !(rsp_valid && rsp.pp) || (pp_h && !xor_h && first_trigger);
-  assign prop_pp_weight = !(rsp_valid && rsp.pp)
+  assign prop_pp_weight = !pp_decoded
       || (SYND_WEIGHT_W'(rsp.pp_weight) == first_h.synd_weight);
-  assign prop_pp_iterations = !(rsp_valid && rsp.pp)
+  assign prop_pp_iterations = !pp_decoded
       || (rsp.iterations == ITER_COUNT_W'(cap_h) + last_h.iterations);
+  assign prop_pp_error = !(rsp_valid && rsp.pp && !decoded)
+      || ((rsp.status inside {ST_READ_ERROR, ST_WRITE_ERROR}) && (rsp.pp_weight == '0)
+          && (rsp.iterations == '0));
 
   // Answers without the post-processor
   assign prop_pp_off = !(rsp_valid && no_pp)
@@ -219,6 +227,7 @@ module dgn_ms_decoder_formal
       pp_weight_f : assert (prop_pp_weight);
       pp_iterations_f : assert (prop_pp_iterations);
       pp_off_f : assert (prop_pp_off);
+      pp_error_f : assert (prop_pp_error);
 
       ok_c : cover (answered_ok && !xor_h);
       crc_mismatch_c : cover (rsp_valid && !xor_h && (rsp.status == ST_CRC_MISMATCH));
@@ -228,6 +237,7 @@ module dgn_ms_decoder_formal
       pp_ok_c : cover (answered_ok && rsp.pp);
       pp_mismatch_c : cover (rsp_valid && rsp.pp && (rsp.status == ST_CRC_MISMATCH));
       pp_failed_c : cover (rsp_valid && rsp.pp && (rsp.status == ST_UNCORRECTABLE));
+      pp_error_c : cover (rsp_valid && rsp.pp && !decoded);
       pp_off_c : cover (rsp_valid && pp_h && !xor_h && (rsp.status == ST_UNCORRECTABLE) && !rsp.pp);
     end
   end
@@ -239,5 +249,6 @@ module dgn_ms_decoder_formal
   `DGN_ASSERT(PpWeight_A, prop_pp_weight)
   `DGN_ASSERT(PpIterations_A, prop_pp_iterations)
   `DGN_ASSERT(PpOff_A, prop_pp_off)
+  `DGN_ASSERT(PpError_A, prop_pp_error)
 
 endmodule
