@@ -101,31 +101,25 @@ static int reread_count;
 static range_t count_ranges[MAX_RANGES];
 static int count_err_count;
 
-void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write) {
-  if (err_count < MAX_RANGES) {
-    err_ranges[err_count].lo = lo;
-    err_ranges[err_count].hi = hi;
-    err_ranges[err_count].write = write;
-    err_count++;
+static void add_range(range_t *ranges, int *count, uint64_t lo, uint64_t hi, int write) {
+  if (*count < MAX_RANGES) {
+    ranges[*count].lo = lo;
+    ranges[*count].hi = hi;
+    ranges[*count].write = write;
+    (*count)++;
   }
+}
+
+void dgn_tlm_error_range(uint64_t lo, uint64_t hi, int write) {
+  add_range(err_ranges, &err_count, lo, hi, write);
 }
 
 void dgn_tlm_error_range_reread(uint64_t lo, uint64_t hi) {
-  if (reread_count < MAX_RANGES) {
-    reread_ranges[reread_count].lo = lo;
-    reread_ranges[reread_count].hi = hi;
-    reread_ranges[reread_count].write = 0;
-    reread_count++;
-  }
+  add_range(reread_ranges, &reread_count, lo, hi, 0);
 }
 
 void dgn_tlm_error_range_count(uint64_t lo, uint64_t hi) {
-  if (count_err_count < MAX_RANGES) {
-    count_ranges[count_err_count].lo = lo;
-    count_ranges[count_err_count].hi = hi;
-    count_ranges[count_err_count].write = 0;
-    count_err_count++;
-  }
+  add_range(count_ranges, &count_err_count, lo, hi, 0);
 }
 
 void dgn_tlm_error_clear(void) {
