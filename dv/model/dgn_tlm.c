@@ -129,25 +129,23 @@ void dgn_tlm_error_clear(void) {
 }
 
 /* Bursts move whole 32-byte beats, so a range hits an error if any of its beats does */
-static int range_hits_error(uint64_t addr, int len, int write) {
+static int ranges_hit(const range_t *ranges, int count, uint64_t addr, int len, int write) {
   uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
-  for (int i = 0; i < err_count; i++)
-    if (err_ranges[i].write == write && lo < err_ranges[i].hi && err_ranges[i].lo < hi) return 1;
+  for (int i = 0; i < count; i++)
+    if (ranges[i].write == write && lo < ranges[i].hi && ranges[i].lo < hi) return 1;
   return 0;
+}
+
+static int range_hits_error(uint64_t addr, int len, int write) {
+  return ranges_hit(err_ranges, err_count, addr, len, write);
 }
 
 static int range_hits_reread_error(uint64_t addr, int len) {
-  uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
-  for (int i = 0; i < reread_count; i++)
-    if (lo < reread_ranges[i].hi && reread_ranges[i].lo < hi) return 1;
-  return 0;
+  return ranges_hit(reread_ranges, reread_count, addr, len, 0);
 }
 
 static int range_hits_count_error(uint64_t addr, int len) {
-  uint64_t lo = addr & ~31ull, hi = (addr + (uint64_t)len + 31) & ~31ull;
-  for (int i = 0; i < count_err_count; i++)
-    if (lo < count_ranges[i].hi && count_ranges[i].lo < hi) return 1;
-  return 0;
+  return ranges_hit(count_ranges, count_err_count, addr, len, 0);
 }
 
 /* JOBS */
