@@ -422,12 +422,52 @@ Encoder bursts are cut at 256-byte boundaries (``ENC_WR_WINDOW`` = 8 beats), hal
 window of the other clients. The data beats of the destination arrive at the read rate, so
 when the last source beat comes, the burst it completes can still hold up to seven data
 beats that W must carry ahead of the parity. A 16-beat window would leave up to 15, too
-many for the 40-cycle parity bound at MB = 20. With no other client writing, the last
-parity beat leaves at most 34 cycles after the last source beat (``make
-test-top_enc_latency``). Fast-path and completion bursts go ahead of the encoder's on W,
-and each one adds its beats to that figure. B responses are counted per transfer, and each transfer gets one response
-with an error flag. At most 16 write bursts are outstanding. Each error response also
-produces a one-cycle event for the error log.
+many for the 40-cycle parity bound at MB = 20.
+
+Other clients' bursts would still go ahead of the parity on W. W carries one beat a cycle
+and the encoder takes its source at the same rate, so every beat that another client puts
+on W while the encoder streams stays ahead of the encoder until its source stops. At
+MB = 20 the parity beats and the pipeline leave room for about a dozen such beats, and one
+fast-path burst has 16. The encoder's tail therefore closes the write channel to the
+others and drains it before the last source beat comes in:
+
+* The encoder counts the source beats it takes. When ``ENC_TAIL_SRC`` = 3 are left it
+  raises ``wr_tail_o`` (a flop) until its last beat is taken by the write side.
+* The write side locks on ``wr_tail_o`` while the encoder's transfer has a burst left to
+  grant and no wait count is full, and holds the lock in ``enc_lock_q`` until it grants
+  the last burst of that transfer. The tail flag can drop first, because the last burst
+  of one to three beats only becomes ready once its beats are buffered. While locked it
+  grants only encoder bursts, and the grant of the wait bound waits too.
+* The write side counts in ``other_q`` the bursts of other clients that are granted and
+  whose last beat has not yet been loaded into the W register, including a grant of the
+  same cycle. It registers ``enc_clear_o`` when it is locked, that count is zero and at most
+  ``ENC_TAIL_BEATS`` = 7 encoder beats are buffered.
+* The encoder takes the third-last source beat only when it registered ``enc_clear_o`` a
+  cycle before. The gate sits on the encoder's ``rd_beat_ready_o``, ahead of the input
+  rate matcher, and the last two beats pass freely.
+
+The R slice holds two beats, so the port cannot take the last source beat before the
+encoder has taken the third-last under a clear channel. From then on W holds at most the
+W register's beat of another client and the encoder's own beats, seven buffered, the
+few in its pipeline and the last three, and nothing else is granted until the encoder's
+last burst. Seven buffered beats are the most that a partial burst can hold while its
+next beat is held back, so the clear cannot wait on the encoder's own buffer. The clear
+waits only on W, never on R or AW, so the held beat at the head of R cannot close a loop
+through the read channel. The encoder finishes every transfer it has begun, whatever a
+read error does to its job, so every tail ends.
+
+A tail holds the channel for at most 128 cycles (``ENC_TAIL_HOLD`` in the testbench),
+not counting cycles in which the memory holds AW or W, all 16 write bursts are
+outstanding, or the encoder waits for a source beat that has not reached it: the other
+clients' granted bursts (four in the W order queue, 64 beats), the encoder's buffer down
+to seven beats, the two registers of the clear, and the last three source beats and the
+parity. A lock does not start while a wait count is full, so the waiting burst goes
+first, and a count that fills during a lock is served right after it. The next encode
+takes at least 13 source beats before its own tail, so a waiting burst meets at most one
+lock. While the third-last beat waits, R waits behind it for the drain of W.
+B responses are counted per transfer, and each transfer gets one response with an error
+flag. At most 16 write bursts are outstanding. Each error response also produces a
+one-cycle event for the error log.
 
 Min-sum bursts take only what the fast path leaves. Fixed priority alone is not enough,
 because most memories answer in order: a min-sum read burst issued a few cycles before the

@@ -30,7 +30,11 @@ review of the encoder's early write bursts and 256-byte write window, made after
 had been written and measured. That reviewer also recounted the beats that W carries after
 the last source beat, the signed count of buffered beats and the storage, and worked
 deadlock through the write buffer, the min-sum hold rule and wait bound, error responses
-on B and reset, and found no fault there.
+on B and reset, and found no fault there. Rows 71 to 80 come from a review of the encoder's
+tail, which closes the write channel to the other clients before the encoder's last source
+beat, made before its RTL was committed. That reviewer also checked the AXI ordering rules,
+the count of seven buffered beats, the 13 source beats before a second tail, read errors on
+source beats, tiny jobs and back-to-back encodes, and found no fault there.
 
 .. list-table::
    :header-rows: 1
@@ -623,11 +627,10 @@ on B and reset, and found no fault there.
        parity beat leaves at cycle 44 or later, and more fast-path or completion bursts
        push it further
      - Major
-     - Not fixed. The encoder's figure holds with no other client writing, and the README
-       lists the miss under write traffic. Giving the encoder's last bursts priority over
-       the fast path would change the write arbitration and the wait bounds, and needs a
-       decision of its own.
-     - test_enc_latency (idle block only); no test under write traffic
+     - Fixed by the encoder's tail (rows 71 to 80), which grants only encoder bursts from
+       three source beats before the end until the encoder's last burst and lets the
+       third-last beat in only once W holds no other client's burst.
+     - test_enc_contend (encodes beside fast-path decodes) and test_enc_latency
    * - 68
      - The three buffered beats cover the encoder's three gaps only because a granted burst
        reaches the W register a cycle after its grant, through the W order queue. A W
@@ -651,3 +654,83 @@ on B and reset, and found no fault there.
      - The encoder has no abort input and completes every transfer it has begun. After a
        read error it sends the rest with no byte enabled. The specification now says so.
      - test_abort and test_axi_err (encode jobs under abort and error responses)
+   * - 71
+     - The tail flag drops when the encoder's last beat is buffered. A last burst of one to
+       three beats becomes ready only then, so a fast-path burst granted in that cycle goes
+       first: at MB = 16 with the destination 256-byte aligned the last burst has 2 beats
+       and the parity ends 49 cycles after the last source beat
+     - Critical
+     - Fixed. The write side holds the lock in ``enc_lock_q`` until it grants the last
+       burst of the encoder's transfer.
+     - test_enc_contend; axi_mgr unit test, phase enc-tail, with a tail that drops before
+       the last grant; the planted lock without its flop is caught there
+   * - 72
+     - Starting the tail only once every source burst was issued holds the third-last beat
+       at the head of R while the last source burst waits for AR. With a memory that takes
+       at most 8 open reads and loader bursts behind that beat, nothing on R completes and
+       every read stops
+     - Critical
+     - Fixed. The tail starts at three source beats left, and the clear waits only on W, so
+       the held beat never waits on R or AR. The lock may now also cover the wait for the
+       last source burst, which the hold bound leaves out as a cycle in which the encoder
+       waits for a source beat.
+     - test_enc_contend, test_random and test_axi_err under random backpressure with the
+       tail-hold check of every top-level test
+   * - 73
+     - The clear is registered from a count that leaves out a grant of the same cycle, and
+       the count stops once a burst's first beat is in the W register, so a 16-beat burst
+       can still be ahead of the parity
+     - Major
+     - Not a fault as built, and the plan now says so. The count takes the grant of the same
+       cycle (``other_d``) and drops a burst when its last beat is loaded into the W
+       register. The clear also requires the lock, so no other burst is granted in the
+       cycle it is taken.
+     - axi_mgr unit test, phase enc-tail (no other burst left on W when the clear is
+       seen); the planted count of beats instead of bursts is caught there
+   * - 74
+     - A register between the R slice and the gate would let the last source beat reach the
+       port before the clear
+     - Major
+     - Not a fault as built. The gate is on the encoder's ``rd_beat_ready_o``, ahead of the
+       input rate matcher, and the plan now says where it sits.
+     - encoder unit test (the third-last beat waits for the clear); test_enc_contend
+   * - 75
+     - ``WaitGrantAlone_A`` and ``WaitGrantNext_A`` fail during a lock. A memory that holds
+       AWREADY at a tail's end lets back-to-back encodes lock the channel again before the
+       waiting burst is granted. The completion writer's bound leaves out the tail
+     - Major
+     - Fixed. Both assertions take only the clients the lock allows, a lock does not start
+       while a wait count is full, and the specification's wait bounds add
+       ``ENC_TAIL_HOLD`` = 128 cycles. The count saturates at ``MS_WAIT`` and cannot wrap.
+     - the tail-hold check of every top-level test; axi_mgr unit test, phase enc-tail;
+       test_ms_wait
+   * - 76
+     - Gating the last two source beats as well adds cycles after the last source beat
+     - Minor
+     - Fixed. Only the third-last beat waits.
+     - encoder unit test (the last two beats are never held); test_enc_latency
+   * - 77
+     - "About 125 cycles" leaves out the wait for the last source burst, which can be a
+       whole read latency
+     - Minor
+     - The bound now leaves out the cycles in which the encoder waits for a source beat,
+       and the testbench checks it in every top-level test.
+     - the tail-hold check of every top-level test
+   * - 78
+     - The beat held at the head of R makes every client's reads wait for W to drain
+     - Minor
+     - Accepted and stated in the architecture. The wait is the drain of at most four
+       granted bursts, and the fast-path target runs no encode.
+     - test_enc_contend (fast-path completions printed); test_throughput
+   * - 79
+     - No rule covers abort or a read error during a tail
+     - Not a fault
+     - The encoder has no abort input and finishes every transfer it has begun, and a
+       source beat with an error response is taken like any other, so every tail ends.
+     - test_abort and test_axi_err with encode jobs, under the tail-hold check
+   * - 80
+     - The plan left "issued", "taken by the write side" and the W order queue depth open
+     - Minor
+     - The plan names the grant, the buffer and the four-entry W order queue. The
+       condition on issued source bursts is gone (row 72).
+     - none needed
