@@ -1140,10 +1140,20 @@ Ordering and limits:
 * write arbitration is per burst, fast path, completion, encoder, min-sum in that
   priority, and a min-sum write burst is also held back while the fast path has a write
   transfer waiting, bursts not yet issued or beats buffered, except for the grant of
-  `Min-sum wait bound`_,
+  `Min-sum wait bound`_ and during an encoder tail,
+* an encoder tail starts when the encoder has three source beats left to take and no
+  burst has waited ``MS_WAIT`` cycles (`Min-sum wait bound`_). From then until the
+  encoder's last write burst is granted, no write burst of another client is granted, and
+  that includes the grant of the wait bound. The encoder takes the third-last source beat
+  only once every write burst of another client has all its beats on W or in the W
+  output register and at most seven of its own beats wait in the block. With a memory that
+  takes every AW and W beat at once, the last parity beat of an encode goes out within 40
+  cycles of its last source beat on R, whatever the other clients write,
 * responses are matched by ID, and responses with different IDs may arrive in any order
   AXI4 allows, including R beats of different IDs interleaved,
-* ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy.
+* ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy. The
+  block takes up to two R beats ahead of their client, so during an encoder tail the last
+  source beat of the encode waits on R until the third-last has been taken.
 
 Error responses:
 
@@ -1182,7 +1192,12 @@ next grant. The limit of 16 outstanding bursts per direction still applies.
 
 A min-sum burst therefore waits at most ``MS_WAIT`` cycles plus the time until the
 channel can take a burst (a free slot of the 16 outstanding, and for writes the end of
-the W burst in progress and a completion write that went first). Under a saturated
+the W burst in progress, a completion write that went first and the end of an encoder
+tail). An encoder tail holds the write channel for at most ``ENC_TAIL_HOLD`` = 128 cycles,
+not counting cycles in which the memory holds AW or W, all 16 write bursts are
+outstanding, or the encoder waits for a source beat that has not reached it. A tail
+does not start while a count is full, so a burst whose count fills during a tail goes
+first after it and meets at most that one tail. Under a saturated
 channel the fast path gives up at most one burst of at most 16 beats in every ``MS_WAIT``
 cycles, and on the write channel one completion beat as well, 0.2% of the channel.
 
@@ -1191,7 +1206,7 @@ and holds at most 64 of them, one for each tag. Each entry is a one-beat burst, 
 most four cycles after the later of the job's answer and the grant of the entry ahead of
 it. A job's completion write is therefore granted within
 
-  64 (MS_WAIT + 4) = 524,544 cycles
+  64 (MS_WAIT + 4 + ENC_TAIL_HOLD) = 532,736 cycles
 
 of the job's answer. Not counted are the cycles in which the memory or software holds the
 writer: a completion write whose count is full waits for the channel to take a burst, or
