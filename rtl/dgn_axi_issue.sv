@@ -31,10 +31,13 @@ module dgn_axi_issue
     output logic [CLIENTS-1:0][LEN_W-1:0] split_len_o,
     output logic [CLIENTS-1:0]            grant_o,
     output logic [CLIENTS-1:0]            open_o,         // bursts of an accepted transfer remain
+    output logic [CLIENTS-1:0]            last_o,         // the burst split off is the transfer's last
     input  logic [CLIENTS-1:0]            burst_ready_i,  // direction's own condition
     input  logic [CLIENTS-1:0]            hold_i,         // held back below its priority
+    input  logic [CLIENTS-1:0]            only_i,         // when set, the only clients granted
     input  logic                          issue_en_i,
     output logic                          wait_grant_o,   // grant forced by the wait bound
+    output logic                          wait_full_o,    // a burst has waited MS_WAIT cycles
 
     // Address channel
     output logic [  AXI_ID_W-1:0] a_id_o,
@@ -67,6 +70,7 @@ module dgn_axi_issue
   logic [   CLIENTS-1:0]                 info_pop;
 
   // Arbitration and address register
+  logic [   CLIENTS-1:0]                 allowed;
   logic [   CLIENTS-1:0]                 eligible;
   logic [   CLIENTS-1:0]                 winner;
   logic [   CLIENTS-1:0]                 grant;
@@ -136,18 +140,21 @@ module dgn_axi_issue
 
   assign split_len_o = split_len;
   assign open_o = split_valid;
+  assign last_o = split_last;
   assign info_valid_o = info_valid;
 
   // ARBITRATION
-  assign eligible = split_valid & info_ready & burst_ready_i & ~hold_i;
+  assign allowed = (only_i == '0) ? '1 : only_i;
+  assign eligible = split_valid & info_ready & burst_ready_i & ~hold_i & allowed;
   assign a_free = !a_valid_q || a_ready_i;
 
   // A burst of a bounded client that has waited MS_WAIT cycles takes the next grant alone,
-  // past the priorities and its hold-back. Of two such bursts the higher client goes first.
+  // past the priorities and its hold-back, but not past only_i. Of two such bursts the higher
+  // client goes first.
   always_comb begin
     wait_first = '0;
     for (int unsigned i = 0; i < CLIENTS; i++) begin
-      if (wait_full[PRIORITY[i]] && (wait_first == '0)) begin
+      if (wait_full[PRIORITY[i]] && allowed[PRIORITY[i]] && (wait_first == '0)) begin
         wait_first[PRIORITY[i]] = 1'b1;
       end
     end
@@ -171,6 +178,7 @@ module dgn_axi_issue
   assign grant_any = |grant;
   assign grant_o = grant;
   assign wait_grant_o = (grant & wait_full) != '0;
+  assign wait_full_o = wait_full != '0;
 
   // WAIT BOUND
   // Counts the cycles in which a bounded client has a burst it could issue but for the other
@@ -274,23 +282,25 @@ module dgn_axi_issue
   // A waiting burst stays ready until it is granted, so a full count always has one to send.
   `DGN_ASSERT(WaitReadyHeld_A, (wait_full & ~wait_ready) == '0)
   `DGN_ASSERT(WaitOnlyBounded_A, (wait_full & ~WAIT_CLIENTS) == '0)
-  `DGN_ASSERT(WaitGrantAlone_A, (wait_full != '0) |-> ((grant & ~wait_first) == '0))
-  `DGN_ASSERT(WaitGrantNext_A, ((wait_full != '0) && issue_ok) |-> (grant == wait_first))
+  `DGN_ASSERT(WaitGrantAlone_A, ((wait_full & allowed) != '0) |-> ((grant & ~wait_first) == '0))
+  `DGN_ASSERT(WaitGrantNext_A, (((wait_full & allowed) != '0) && issue_ok) |-> (grant == wait_first))
+  `DGN_ASSERT(OnlyAllowed_A, (grant & ~allowed) == '0)
+  `DGN_COVER(WaitPastOnly_C, (wait_full & ~allowed) != '0)
   `DGN_COVER(WaitGrant_C, wait_grant_o)
 
 `ifndef SYNTHESIS
   // A ready burst is granted within MS_WAIT + N cycles, where N counts the cycles in which the
   // channel could not take a burst: the address register held by a low ready, all bursts
-  // outstanding, issue disabled (the W order queue full), or a higher bounded client going
-  // first after its own wait. With none of these, N = 0 and the grant comes in the cycle the
-  // count reaches MS_WAIT, with the address valid a cycle later.
+  // outstanding, issue disabled (the W order queue full), a higher bounded client going first
+  // after its own wait, or only_i leaving the client out. With none of these, N = 0 and the
+  // grant comes in the cycle the count reaches MS_WAIT, with the address valid a cycle later.
   for (genvar c = 0; c < CLIENTS; c++) begin : g_wait_check
     if (WAIT_CLIENTS[c]) begin : g_bounded
       int unsigned ready_age_q;
       int unsigned ready_blocked_q;
       logic        blocked;
 
-      assign blocked = !issue_ok || (wait_full[c] && !wait_first[c]);
+      assign blocked = !issue_ok || (wait_full[c] && !wait_first[c]) || !allowed[c];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin

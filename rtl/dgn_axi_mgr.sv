@@ -28,6 +28,8 @@ module dgn_axi_mgr
     input  dgn_wbeat_t [WR_CLIENTS-1:0] wr_beat_i,
     output logic       [WR_CLIENTS-1:0] wr_beat_ready_o,
     input  logic                        enc_stream_i,     // encoder offers its beats one a cycle
+    input  logic                        enc_tail_i,       // encoder's last source beats are due
+    output logic                        enc_clear_o,      // W holds no other client's burst
     output logic       [WR_CLIENTS-1:0] wr_rsp_valid_o,
     output logic       [WR_CLIENTS-1:0] wr_rsp_err_o,
     input  logic       [WR_CLIENTS-1:0] wr_rsp_ready_i,
@@ -141,6 +143,8 @@ module dgn_axi_mgr
       .wr_beat_i      (wr_beat_i),
       .wr_beat_ready_o(wr_beat_ready_o),
       .enc_stream_i   (enc_stream_i),
+      .enc_tail_i     (enc_tail_i),
+      .enc_clear_o    (enc_clear_o),
       .wr_rsp_valid_o (wr_rsp_valid_o),
       .wr_rsp_err_o   (wr_rsp_err_o),
       .wr_rsp_ready_i (wr_rsp_ready_i),

@@ -47,7 +47,7 @@ module dgn_axi_rd
   localparam int unsigned COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
   localparam int unsigned INFO_W = BEAT_ADDR_W + 1;  // burst address, final burst flag
   localparam int unsigned R_SLICE_W = AXI_ID_W + AXI_DATA_W + 2 + 1;
-  localparam int unsigned R_SLICE_DEPTH = 2;
+  localparam int unsigned R_SLICE_DEPTH = AXI_R_SLICE_DEPTH;
   localparam int unsigned SLICE_COUNT_W = $clog2(R_SLICE_DEPTH + 1);
   localparam int unsigned PRIORITY[RD_CLIENTS] = '{RD_LOAD, RD_RING, RD_ENC, RD_MS};
   // The min-sum reader is capped by the depth of its record queue.
@@ -123,9 +123,12 @@ module dgn_axi_rd
       .split_len_o  (),
       .grant_o      (),
       .open_o       (xfer_open),
+      .last_o       (),
+      .wait_full_o  (),
       /* verilator lint_on PINCONNECTEMPTY */
       .burst_ready_i('1),
       .hold_i       (hold),
+      .only_i       ('0),
       .issue_en_i   (1'b1),
       .wait_grant_o (wait_grant),
       .a_id_o       (ar_id_o),

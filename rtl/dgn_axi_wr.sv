@@ -19,6 +19,8 @@ module dgn_axi_wr
     input  dgn_wbeat_t [WR_CLIENTS-1:0] wr_beat_i,
     output logic       [WR_CLIENTS-1:0] wr_beat_ready_o,
     input  logic                        enc_stream_i,     // encoder offers its beats one a cycle
+    input  logic                        enc_tail_i,       // encoder's last source beats are due
+    output logic                        enc_clear_o,      // W holds no other client's burst
     output logic       [WR_CLIENTS-1:0] wr_rsp_valid_o,
     output logic       [WR_CLIENTS-1:0] wr_rsp_err_o,
     input  logic       [WR_CLIENTS-1:0] wr_rsp_ready_i,
@@ -63,6 +65,7 @@ module dgn_axi_wr
   localparam int unsigned ORDER_W = CLIENT_W + LEN_W;
   localparam int unsigned ORDER_DEPTH = 4;  // bursts granted and not yet through W
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned ENC_COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam int unsigned B_SLICE_W = AXI_ID_W + 2;
   localparam int unsigned B_SLICE_DEPTH = 2;
   localparam int unsigned SLICE_COUNT_W = $clog2(B_SLICE_DEPTH + 1);
@@ -84,8 +87,10 @@ module dgn_axi_wr
   logic [WR_CLIENTS-1:0] burst_ready;
   logic [WR_CLIENTS-1:0] hold;
   logic wait_grant;
+  logic wait_full;
   logic order_room;
   logic [WR_CLIENTS-1:0] xfer_open;
+  logic [WR_CLIENTS-1:0] xfer_last;
   logic grant_any;
   logic [CLIENT_W-1:0] grant_client;
   logic [LEN_W-1:0] grant_len;
@@ -101,6 +106,18 @@ module dgn_axi_wr
   logic signed [FREE_W-1:0] free_beats_q[WR_CLIENTS];  // buffered, less granted
   logic [WR_CLIENTS-1:0] burst_full;
   logic enc_early;
+  logic [ENC_COUNT_W-1:0] enc_count;
+
+  // Encoder tail
+  logic enc_final_grant;
+  logic enc_lock_q;
+  logic enc_lock;
+  logic [WR_CLIENTS-1:0] only;
+  logic other_grant;
+  logic other_done;
+  logic [ORDER_COUNT_W-1:0] other_d;
+  logic [ORDER_COUNT_W-1:0] other_q;  // other clients' bursts granted, not yet in W
+  logic enc_clear_q;
 
   // W order queue and W register
   logic order_ready;
@@ -172,6 +189,10 @@ module dgn_axi_wr
     assign wr_beat_ready_o[c] = buffer_ready[c] && run_q;
     assign buffer_push[c] = wr_beat_valid_i[c] && wr_beat_ready_o[c];
 
+    if (c == WR_ENC) begin : g_count
+      assign enc_count = buffer_count;
+    end
+
     `DGN_ASSERT(FreeBeatsBound_A, free_beats_q[c] <= $signed(FREE_W'(buffer_count)))
     if (c == WR_ENC) begin : g_early
       `DGN_ASSERT(FreeBeatsFloor_A, free_beats_q[c] > -$signed(FREE_W'(AXI_MAX_BURST)))
@@ -227,6 +248,41 @@ module dgn_axi_wr
 
   assign order_room = 32'(order_count) < ORDER_DEPTH;
 
+  // ENCODER TAIL
+  // From the tail until the encoder's last burst is granted, no other burst is granted, so
+  // W drains the others' bursts and then carries only the encoder's beats up to its parity.
+  // The tail flag drops when the encoder's last beat is buffered, which can come before that
+  // grant, so the lock is held in a flop of its own. A lock starts only while no burst has
+  // waited MS_WAIT cycles, so that a waiting burst meets at most one lock even while the
+  // memory holds AW.
+  assign enc_final_grant = grant[WR_ENC] && xfer_last[WR_ENC];
+  assign enc_lock = enc_lock_q || (enc_tail_i && xfer_open[WR_ENC] && !wait_full);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_lock_q <= 1'b0;
+    end else begin
+      enc_lock_q <= enc_lock && !enc_final_grant;
+    end
+  end
+  assign only = enc_lock ? (WR_CLIENTS'(1) << WR_ENC) : '0;
+
+  assign other_grant = grant_any && !grant[WR_ENC];
+  assign other_done = w_load && w_final && (w_client != CLIENT_W'(WR_ENC));
+  assign other_d = other_q + ORDER_COUNT_W'(other_grant) - ORDER_COUNT_W'(other_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_q     <= '0;
+      enc_clear_q <= 1'b0;
+    end else begin
+      other_q     <= other_d;
+      enc_clear_q <= enc_lock && (other_d == '0) && (32'(enc_count) <= ENC_TAIL_BEATS);
+    end
+  end
+
+  assign enc_clear_o = enc_clear_q;
+
   dgn_axi_issue #(
       .CLIENTS     (WR_CLIENTS),
       .PRIORITY    (PRIORITY),
@@ -241,10 +297,13 @@ module dgn_axi_wr
       .split_len_o  (split_len),
       .grant_o      (grant),
       .open_o       (xfer_open),
+      .last_o       (xfer_last),
       .burst_ready_i(burst_ready),
       .hold_i       (hold),
+      .only_i       (only),
       .issue_en_i   (order_room),
       .wait_grant_o (wait_grant),
+      .wait_full_o  (wait_full),
       .a_id_o       (aw_id_o),
       .a_addr_o     (aw_addr_o),
       .a_len_o      (aw_len_o),
@@ -421,6 +480,9 @@ module dgn_axi_wr
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
   `DGN_ASSERT(SliceCountBound_A, int'(slice_count) <= B_SLICE_DEPTH)
   `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
+  `DGN_ASSERT(OtherCountBound_A, other_q <= order_count)
+  `DGN_ASSERT(LockOnlyEncoder_A, enc_lock |-> !other_grant)
+  `DGN_ASSERT(LockInTransfer_A, enc_lock |-> xfer_open[WR_ENC])
 
   `DGN_COVER(OrderFull_C, !order_ready)
   `DGN_COVER(RspStall_C, slice_valid && head_final && !rsp_room)
@@ -429,6 +491,9 @@ module dgn_axi_wr
   `DGN_COVER(CompletionWaitGrant_C, wait_grant && grant[WR_CPL])
   `DGN_COVER(EncoderEarlyGrant_C, grant[WR_ENC] && !burst_full[WR_ENC])
   `DGN_COVER(FastBehindEarlyEncoder_C, grant[WR_FAST] && (free_beats_q[WR_ENC] < 0))
+  `DGN_COVER(TailDrainsOther_C, enc_lock && (other_q != '0))
+  `DGN_COVER(LockAfterTail_C, enc_lock && !enc_tail_i)
+  `DGN_COVER(TailWaitsForWaitGrant_C, enc_tail_i && xfer_open[WR_ENC] && !enc_lock)
   `DGN_COVER(EncoderBeatWait_C,
              order_valid && w_free && (w_client == CLIENT_W'(WR_ENC)) && !buffer_valid[WR_ENC])
 

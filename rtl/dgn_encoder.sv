@@ -42,6 +42,8 @@ module dgn_encoder
     output dgn_wbeat_t wr_beat_o,
     input  logic       wr_beat_ready_i,
     output logic       wr_stream_o,      // every beat left follows one a cycle
+    output logic       wr_tail_o,        // the last source beats wait for a clear channel
+    input  logic       wr_clear_i,       // W holds no other client's burst
     input  logic       wr_rsp_valid_i,
     input  logic       wr_rsp_err_i,
     output logic       wr_rsp_ready_o
@@ -120,6 +122,48 @@ module dgn_encoder
   assign wr_req_o.addr = cmd_q.dst;
   assign wr_req_o.beats = XFER_BEATS_W'((image_len + IMAGE_LEN_W'(COL_BYTES - 1)) >> BYTE_IDX_W);
 
+  // SOURCE TAIL
+  // The source beat ENC_TAIL_SRC from the end is taken only once the write side has been clear
+  // for a cycle under the tail. The R slice then keeps the last beat off the port until this
+  // one is taken, so W holds no other client's burst and at most ENC_TAIL_BEATS of ours when
+  // the last beat arrives, and nothing else is granted until our last burst.
+  logic [COL_W-1:0] src_left_q;
+  logic             src_zone;
+  logic             src_gate;
+  logic             src_open_q;
+  logic             src_hold;
+  logic             src_ready;
+  logic             src_take;
+  logic             tail_q;
+
+  assign src_zone = (state_q == INFO) && (32'(src_left_q) <= ENC_TAIL_SRC);
+  assign src_gate = (state_q == INFO) && (32'(src_left_q) == ENC_TAIL_SRC);
+  assign src_hold = src_gate && !src_open_q;
+  assign rd_beat_ready_o = src_ready && !src_hold;
+  assign src_take = rd_beat_valid_i && rd_beat_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_left_q <= '0;
+      src_open_q <= 1'b0;
+      tail_q     <= 1'b0;
+    end else begin
+      if (start) begin
+        src_left_q <= info_cols(next_cmd_q.geom);
+      end else if (src_take) begin
+        src_left_q <= src_left_q - COL_W'(1);
+      end
+      src_open_q <= tail_q && wr_clear_i;
+      if (wr_beat_valid_o && wr_beat_ready_i && wr_beat_o.last) begin
+        tail_q <= 1'b0;
+      end else if (src_zone) begin
+        tail_q <= 1'b1;
+      end
+    end
+  end
+
+  assign wr_tail_o = tail_q;
+
   // INPUT SIDE
   logic     in_col_valid;
   dgn_col_t in_col;
@@ -132,9 +176,9 @@ module dgn_encoder
       .geom_i      (next_cmd_q.geom),
       .mb_i        (next_cmd_q.code.mb),
       .parity_i    (1'b0),
-      .beat_valid_i(rd_beat_valid_i),
+      .beat_valid_i(rd_beat_valid_i && !src_hold),
       .beat_i      (rd_beat_i),
-      .beat_ready_o(rd_beat_ready_o),
+      .beat_ready_o(src_ready),
       .col_valid_o (in_col_valid),
       .col_o       (in_col),
       .col_ready_i (in_col_ready)
@@ -526,6 +570,10 @@ module dgn_encoder
   `DGN_ASSERT_NEVER(StartWithBeatsOut_A, start && (out_pending_q || out_beat_valid))
   `DGN_ASSERT_KNOWN(WrStreamKnown_A, wr_stream_o)
   `DGN_ASSERT(StreamInTransfer_A, wr_stream_o |-> (out_pending_q && !wr_req_pending_q))
+  `DGN_ASSERT(TailInTransfer_A, wr_tail_o |-> (out_pending_q && !wr_req_pending_q))
+  `DGN_ASSERT(TailBeatOpen_A, (src_take && src_gate) |-> (tail_q && src_open_q))
+  `DGN_ASSERT(TailBeforeLast_A, (src_take && src_zone) |-> tail_q)
+  `DGN_ASSERT(SourceCount_A, src_take |-> (state_q == INFO && src_left_q != '0))
 
   `DGN_COVER(ReadError_C, rsp_valid_o && rsp_o.status == ST_READ_ERROR)
   `DGN_COVER(WriteError_C, rsp_valid_o && rsp_o.status == ST_WRITE_ERROR)
@@ -534,6 +582,7 @@ module dgn_encoder
   `DGN_COVER(WriteResponseWhileEncoding_C, wr_rsp_valid_i && wr_rsp_ready_o && state_q != IDLE)
   `DGN_COVER(QueueFull_C, done_count == JOBS_W'(JOBS_MAX))
   `DGN_COVER(StreamStall_C, wr_stream_o && !wr_beat_ready_i)
+  `DGN_COVER(TailWaitsClear_C, src_gate && tail_q && rd_beat_valid_i && !src_open_q)
 
 `ifndef SYNTHESIS
   // Tags in command order, to check that responses keep it

@@ -130,6 +130,7 @@ package dgn_pkg;
   localparam int unsigned AXI_MAX_BURST = 16;  // beats
   localparam int unsigned AXI_BURST_BOUNDARY = 512;  // bytes, no burst crosses it
   localparam int unsigned AXI_MAX_OUTSTANDING = 16;  // per direction
+  localparam int unsigned AXI_R_SLICE_DEPTH = 2;  // R beats taken ahead of their client
   localparam int unsigned XFER_BEATS_W = 8;  // beats of one transfer, 1..255
   localparam int unsigned RD_CLIENTS = 4;
   localparam int unsigned WR_CLIENTS = 4;
@@ -154,6 +155,12 @@ package dgn_pkg;
 
   // Cycles without a beat from the encoder while its stream flag is high
   localparam int unsigned ENC_STREAM_GAPS = 3;
+
+  // Encoder tail: its last source beats wait for a write channel that holds no other client's
+  // burst and at most ENC_TAIL_BEATS of its own beats. One more than the R slice holds keeps
+  // the last beat off the port until the first of them is taken.
+  localparam int unsigned ENC_TAIL_SRC = AXI_R_SLICE_DEPTH + 1;
+  localparam int unsigned ENC_TAIL_BEATS = ENC_WR_WINDOW - 1;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;

@@ -129,6 +129,8 @@ module dgn_top
   dgn_job_rsp_t                      enc_rsp;
   logic                              enc_rsp_ready;
   logic                              enc_wr_stream;
+  logic                              enc_wr_tail;
+  logic                              enc_wr_clear;
   logic                              ms_cmd_valid;
   dgn_ms_cmd_t                       ms_cmd;
   logic                              ms_cmd_ready;
@@ -386,6 +388,8 @@ module dgn_top
       .wr_beat_o      (wr_beat[WR_ENC]),
       .wr_beat_ready_i(wr_beat_ready[WR_ENC]),
       .wr_stream_o    (enc_wr_stream),
+      .wr_tail_o      (enc_wr_tail),
+      .wr_clear_i     (enc_wr_clear),
       .wr_rsp_valid_i (wr_rsp_valid[WR_ENC]),
       .wr_rsp_err_i   (wr_rsp_err[WR_ENC]),
       .wr_rsp_ready_o (wr_rsp_ready[WR_ENC]),
@@ -453,6 +457,8 @@ module dgn_top
       .wr_beat_i      (wr_beat),
       .wr_beat_ready_o(wr_beat_ready),
       .enc_stream_i   (enc_wr_stream),
+      .enc_tail_i     (enc_wr_tail),
+      .enc_clear_o    (enc_wr_clear),
       .wr_rsp_valid_o (wr_rsp_valid),
       .wr_rsp_err_o   (wr_rsp_err),
       .wr_rsp_ready_i (wr_rsp_ready),
