@@ -1015,6 +1015,34 @@ module tb_top;
   end
 `endif
 
+  // ENCODER TAIL HOLD
+  // An encoder tail may hold the write channel for ENC_TAIL_HOLD cycles, not counting those
+  // in which the memory holds AW or W, all write bursts are outstanding, or the encoder
+  // waits for a source beat (interface specification, Min-sum wait bound).
+  localparam int ENC_TAIL_HOLD = 128;
+  int enc_tail_cycles = 0;
+  int enc_tail_worst = 0;
+  int enc_tails = 0;
+
+`ifndef GATE_LEVEL
+  always @(posedge clk_i) begin
+    automatic bit held = (awvalid && !awready) || (wvalid && !wready)
+                         || (u_dut.u_axi_mgr.u_wr.u_issue.count_q == AXI_MAX_OUTSTANDING)
+                         || (u_dut.u_encoder.src_left_q != 0 && !u_dut.rd_beat_valid[RD_ENC]);
+    if (!rst_ni || !u_dut.u_axi_mgr.u_wr.enc_lock) begin
+      enc_tail_cycles <= 0;
+    end else begin
+      if (enc_tail_cycles == 0) enc_tails <= enc_tails + 1;
+      if (!held) enc_tail_cycles <= enc_tail_cycles + 1;
+      if (enc_tail_cycles + int'(!held) > enc_tail_worst)
+        enc_tail_worst <= enc_tail_cycles + int'(!held);
+      if (enc_tail_cycles + int'(!held) == ENC_TAIL_HOLD + 1)
+        fail($sformatf("an encoder tail held the write channel for more than %0d cycles",
+                       ENC_TAIL_HOLD));
+    end
+  end
+`endif
+
   function automatic void check_no_wait_grant();
     $display("tb: wait-bound grants: %0d read, %0d write", wait_grants[0], wait_grants[1]);
     if (wait_grants[0] != 0 || wait_grants[1] != 0)
@@ -1037,6 +1065,9 @@ module tb_top;
     repeat (200) @(posedge clk_i);
     if (completed != submitted)
       fail($sformatf("%0d completions for %0d submissions after the drain", completed, submitted));
+    if (enc_tails != 0)
+      $display("tb: %0d encoder tails, the longest held the write channel %0d cycles, limit %0d",
+               enc_tails, enc_tail_worst, ENC_TAIL_HOLD);
     $display("tb: decodes ending at stages 0, 1, 2: %0d %0d %0d, %0d OK decodes checked for syndrome and CRC",
              stage_count[0], stage_count[1], stage_count[2], corrected_checked);
     $display("tb: %0d jobs, %0d completions checked, status counts OK %0d UNC %0d CRC %0d ABT %0d RD %0d WR %0d BAD %0d SLOT %0d EST %0d",

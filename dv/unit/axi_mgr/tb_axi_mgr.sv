@@ -91,6 +91,8 @@ module tb_axi_mgr;
   logic                          arvalid;
   logic                          load_soon = 1'b0;  // fast-path loader lookahead
   logic                          enc_stream;  // encoder beats one a cycle
+  logic                          enc_tail = 1'b0;  // encoder's last source beats due
+  logic                          enc_clear;
   logic                          arready;
   logic         [  AXI_ID_W-1:0] rid;
   logic         [AXI_DATA_W-1:0] rdata;
@@ -116,6 +118,8 @@ module tb_axi_mgr;
       .wr_beat_i      (wr_beat),
       .wr_beat_ready_o(wr_beat_ready),
       .enc_stream_i   (enc_stream),
+      .enc_tail_i     (enc_tail),
+      .enc_clear_o    (enc_clear),
       .wr_rsp_valid_o (wr_rsp_valid),
       .wr_rsp_err_o   (wr_rsp_err),
       .wr_rsp_ready_i (wr_rsp_ready),

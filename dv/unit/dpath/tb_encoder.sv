@@ -43,6 +43,7 @@ module tb_encoder;
   dgn_wbeat_t                 wr_beat;
   logic                       wr_beat_ready;
   logic                       wr_stream;
+  logic                       wr_tail;
   logic                       wr_rsp_valid;
   logic                       wr_rsp_err;
   logic                       wr_rsp_ready;
@@ -74,6 +75,8 @@ module tb_encoder;
       .wr_beat_o      (wr_beat),
       .wr_beat_ready_i(wr_beat_ready),
       .wr_stream_o    (wr_stream),
+      .wr_tail_o      (wr_tail),
+      .wr_clear_i     (1'b1),
       .wr_rsp_valid_i (wr_rsp_valid),
       .wr_rsp_err_i   (wr_rsp_err),
       .wr_rsp_ready_o (wr_rsp_ready)
