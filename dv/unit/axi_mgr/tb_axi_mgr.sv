@@ -230,6 +230,19 @@ module tb_axi_mgr;
   // encoder offers them, 2 the same beats with gaps, which the encoder never leaves
   int unsigned stream_mode = 0;
   int unsigned stream_tail = 20;
+  // Encoder tail (phase enc-tail). With tail_arm set, the encoder client acts as the encoder
+  // does around its last source beats: it holds its beats back once tail_at of them are left
+  // (or, with tail_by_cycle, until cycle tail_cycle), raises enc_tail, hands over tail_free more
+  // beats and then holds the rest until it has seen enc_clear high under the tail (the encoder
+  // takes its third-last source beat then), and drops enc_tail with its last beat. Its stream
+  // flag stays low until then, because the encoder raises it only after its last source beat.
+  bit tail_arm = 1'b0;
+  int unsigned tail_at = 3;
+  bit tail_by_cycle = 1'b0;
+  longint unsigned tail_cycle = 0;
+  int unsigned tail_free = 0;
+  bit tail_cleared;  // enc_clear seen under the tail
+  int unsigned tail_pushed;  // beats handed over under the tail
 
   // Statistics
   int unsigned rd_xfers, wr_xfers, rd_beats, wr_beats_sent, err_events, rd_err_beats, wr_err_rsps;
@@ -443,12 +456,16 @@ module tb_axi_mgr;
       wr_beat       <= '0;
       enc_stream    <= 1'b0;
       wr_rsp_ready  <= '0;
+      enc_tail      <= 1'b0;
       beat_hold     <= '0;
       rsp_hold      <= '0;
     end else begin
       bit    busy;
       bit    stream_next;
       bit    tail;
+      bit    enc_hold;
+      bit    enc_last_now;
+      bit    tail_next;
       xfer_t x;
       addr_t a;
       logic [1:0] resp;
@@ -606,6 +623,7 @@ module tb_axi_mgr;
 
         valid_next = wr_beat_valid[c];
         stream_next = (c == WR_ENC) && enc_stream;
+        enc_last_now = 1'b0;
         if (wr_beat_valid[c] && wr_beat_ready[c]) begin
           wbeat_t done;
           done = wbeat_todo[c].pop_front();
@@ -615,14 +633,24 @@ module tb_axi_mgr;
           if ((c == WR_ENC) && done.last) begin
             stream_next   = 1'b0;
             enc_last_push = cycle;
+            enc_last_now  = 1'b1;
           end
+          if ((c == WR_ENC) && tail_arm && enc_tail) tail_pushed++;
+        end
+        // Encoder tail: beats held back for the flag, then for a clear channel
+        enc_hold = 1'b0;
+        if ((c == WR_ENC) && tail_arm) begin
+          if (enc_tail && enc_clear) tail_cleared = 1'b1;
+          if (!enc_tail) enc_hold = (wbeat_todo[c].size() <= tail_at);
+          else enc_hold = !tail_cleared && (tail_pushed >= tail_free);
         end
         // The stream flag rises with a beat of an accepted transfer and then holds a beat in
         // every cycle up to the transfer's last one (mode 1).
         tail = (c == WR_ENC) && (stream_mode != 0) && (wbeat_todo[c].size() != 0)
                && (wbeat_todo[c][0].seq < wr_accepted[c])
-               && (stream_next || (head_xfer_beats(c) <= stream_tail));
-        if (!valid_next && (wbeat_todo[c].size() != 0)
+               && (stream_next || (head_xfer_beats(c) <= stream_tail))
+               && !(tail_arm && !tail_cleared);
+        if (!valid_next && (wbeat_todo[c].size() != 0) && !enc_hold
             && (wbeat_todo[c][0].seq < wr_accepted[c] + data_lead)
             && ((tail && stream_mode == 1) || chance(wbeat_pct))) begin
           valid_next = 1'b1;
@@ -633,6 +661,23 @@ module tb_axi_mgr;
         wr_beat_valid[c] <= valid_next;
         wr_rsp_ready[c]  <= chance(rsp_ready_pct);
         if (c == WR_ENC) enc_stream <= tail && (stream_next || valid_next);
+        // The tail flag rises once the transfer is accepted, as the encoder's does, and drops
+        // with the transfer's last beat, so it is low from the cycle after that handshake.
+        if (c == WR_ENC) begin
+          tail_next = enc_tail;
+          if (enc_last_now) begin
+            tail_next = 1'b0;
+            tail_arm  = 1'b0;
+          end else if (tail_arm && !enc_tail && (wbeat_todo[c].size() != 0)
+                       && (wbeat_todo[c][0].seq < wr_accepted[c])
+                       && (tail_by_cycle ? (cycle + 1 >= tail_cycle)
+                                         : (wbeat_todo[c].size() <= tail_at))) begin
+            tail_next    = 1'b1;
+            tail_pushed  = 0;
+            tail_cleared = 1'b0;
+          end
+          enc_tail <= tail_next;
+        end
       end
     end
   end
@@ -648,6 +693,255 @@ module tb_axi_mgr;
         enc_w_waits++;
       end
       if (wvalid && wready) last_w_cycle = cycle;
+    end
+  end
+
+  // ENCODER TAIL CHECKS
+  // From the client ports and the AXI bus only, never from inside the manager.
+  //
+  // Grant and address: the address register loads in the cycle of the grant, and a grant needs
+  // the register free (empty, or its address taken in that cycle). So an address first
+  // presented in cycle t (valid now, and not valid-and-waiting in t-1) was granted in cycle t-1,
+  // and every grant shows up that way. The AW order is the grant order.
+  //
+  // Bursts left: a transfer accepted in cycle t (request handshake) has its bursts (split by
+  // the testbench with the same window rule) open from t+1 until the cycle of the grant of its
+  // last one, which is known in the cycle that burst's AW is first presented.
+  //
+  // (a) Lock. The manager's lock is
+  //   lock(t) = lock_q(t) || (enc_tail(t) && encoder bursts left(t) && !wait_full(t)),
+  //   lock_q(t) = lock(t-1) && !(encoder's final grant in t-1),
+  // where wait_full is "a completion or min-sum burst has waited MS_WAIT cycles". The
+  // testbench knows wait_full exactly in the wait-bound cases of phase enc-tail, where it works
+  // out the cycle the count fills; everywhere else it checks that no such count can be full
+  // while enc_tail is high (no completion or min-sum burst has been open for MS_WAIT cycles),
+  // so wait_full is 0 there. If the lock starts in cycle t_l (t_r, the tail's first cycle,
+  // unless a count is full then), the first grant it holds back is the one in t_l, whose AW
+  // appears in t_l+1; the AW that appears in t_l was granted in t_l-1, before the lock, and may
+  // belong to anyone. The last grant it covers is the encoder's final one in t_f, whose AW
+  // appears in t_f+1, and from t_f+1 on anyone may be granted again (AW in t_f+2). So every AW
+  // first presented in [t_l+1, t_f+1] must be the encoder's, also after enc_tail has dropped
+  // (its last beat handed over before that final grant). Checked as: no AW of another client
+  // first presented in t while lock(t-1).
+  //
+  // W bookkeeping: W carries the bursts in AW order, and a burst's first beat reaches W two
+  // cycles after its grant at the earliest, so the beat on W belongs to the oldest burst whose
+  // AW has appeared and that W has not finished. The beat on W is the one in the W register.
+  //
+  // (b) and (c) enc_clear. The manager registers, in cycle t-1, "lock on, no other client's
+  // burst granted up to t-1 whose last beat is not yet loaded into the W register by the end
+  // of t-1, and at most ENC_TAIL_BEATS encoder beats buffered in t-1". At the bus in cycle t:
+  //   others(t): every other client's burst whose AW has appeared by t has all its beats through
+  //     W before t, or all but its last, and the last is on W now (WVALID in t, so it sits in
+  //     the W register; a beat is loaded only as the one before it is taken).
+  //   buf(t-1) <= 7, with buf(u) = encoder beats handed over before u, less encoder beats
+  //     through W before u, less one if the beat on W in u is the encoder's: the buffer holds
+  //     what was handed over and not yet loaded, and loaded beats are through W or in the W
+  //     register. This is exact, so no weaker bound is needed.
+  // (b) enc_clear(t) high needs lock(t-1), others(t) and buf(t-1) <= 7; (c) enc_clear(t) must
+  // be high whenever they hold: under the lock it rises in the cycle after the others' last
+  // beats are loaded and the encoder's buffer is down to seven. Both are checked in every
+  // cycle of every phase. As a coarse bound on top, every tail sees enc_clear within
+  // TAIL_CLEAR_LIMIT cycles of its start.
+  localparam longint unsigned TAIL_CLEAR_LIMIT = 1000;
+
+  typedef struct {
+    int unsigned client;
+    int unsigned len;   // AWLEN
+    int unsigned sent;  // beats through W
+  } wt_burst_t;
+
+  typedef struct {
+    longint unsigned pres;  // cycle first presented on AW
+    longint unsigned hs;    // cycle taken, 0 before
+    int unsigned     client;
+    bit              enc_final;
+  } aw_rec_t;
+
+  wt_burst_t       wt_bursts[$];  // AW presented, W not finished, in AW order
+  aw_rec_t         aw_recs[$];
+  bit              aw_rec_on = 1'b0;
+  bit              wt_known;  // a previous cycle out of reset is recorded
+  bit              aw_pend_q;  // AW valid and not taken in the previous cycle
+  int              enc_wr_left;  // encoder write bursts accepted, not yet granted
+  int              wait_left[WR_CLIENTS];  // bursts accepted, not yet granted, per client
+  longint unsigned wait_since[WR_CLIENTS];  // cycle from which the next of them can wait
+  int unsigned     enc_handed;  // encoder beats handed over
+  int unsigned     enc_through;  // encoder beats through W
+  int              enc_buf_q;  // buf(t-1)
+  bit              lock_q_tb;  // lock(t-1)
+  bit              tail_q_tb;  // enc_tail(t-1)
+  int unsigned     tail_errs[4];
+  // Tail records: tails, with bursts left at the start, begun with another client's burst not
+  // yet drained, dropped before the encoder's final grant, that saw enc_clear
+  int unsigned     tails, tails_locked, tails_behind, tails_early_drop, tails_cleared;
+  longint unsigned tail_start;
+  longint unsigned tail_clear_max;  // cycles from a tail's start to enc_clear
+  bit              tail_clear_seen;
+  int              wait_client = -1;  // handshakes recorded for the wait-bound case
+  longint unsigned wait_req_cycle;
+  longint unsigned wait_beat_cycle;
+  longint unsigned wait_due = 0;  // cycle its wait count is full, 0 while unknown
+  bit              wait_granted;  // its burst granted
+
+  function automatic int unsigned count_bursts(input addr_t addr, input int unsigned beats,
+                                               input addr_t window);
+    int unsigned n;
+    int unsigned k;
+    n = 0;
+    while (beats != 0) begin
+      k     = burst_beats(addr, beats, window);
+      addr  = addr + addr_t'(k) * BEAT_BYTES;
+      beats = beats - k;
+      n++;
+    end
+    return n;
+  endfunction
+
+  // Each kind of failure is printed a few times and counted always
+  function automatic void tail_fail(input int kind, input string msg);
+    if (tail_errs[kind] < 5) fail(msg);
+    else errors++;
+    tail_errs[kind]++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_bursts.delete();
+      wt_known    = 1'b0;
+      aw_pend_q   = 1'b0;
+      enc_wr_left = 0;
+      wait_left   = '{default: 0};
+      wait_since  = '{default: 0};
+      enc_handed  = 0;
+      enc_through = 0;
+      enc_buf_q   = 0;
+      lock_q_tb   = 1'b0;
+      tail_q_tb   = 1'b0;
+    end else begin
+      bit          new_aw;
+      bit          enc_final;
+      bit          lock_hold;
+      bit          lock_now;
+      bit          others;
+      bit          w_enc;
+      bit          want_clear;
+      bit          wait_full;
+      int          enc_buf;
+      int unsigned client;
+
+      // AW first presented in this cycle: its grant was in the previous one
+      new_aw    = awvalid && !aw_pend_q;
+      enc_final = 1'b0;
+      if (new_aw) begin
+        client = 32'(awid[AXI_ID_W-1-:2]);
+        if (client == WR_ENC) begin
+          if (enc_wr_left <= 0) tail_fail(0, $sformatf("cycle %0d: encoder AW with no burst left", cycle));
+          enc_wr_left--;
+          enc_final = (enc_wr_left == 0);
+        end else if (lock_q_tb) begin
+          tail_fail(1, $sformatf(
+                    "cycle %0d: AW of client %0d granted in cycle %0d, under the encoder tail (begun in cycle %0d, enc_tail now %0d) before the encoder's last burst",
+                    cycle, client, cycle - 1, tail_start, enc_tail));
+        end
+        if (client == WR_CPL || client == WR_MS) begin
+          wait_left[client]--;
+          wait_since[client] = cycle;
+        end
+        if (int'(client) == wait_client) wait_granted = 1'b1;
+        wt_bursts.push_back('{client: client, len: 32'(awlen), sent: 0});
+        if (aw_rec_on) begin
+          aw_recs.push_back('{pres: cycle, hs: 0, client: client, enc_final: enc_final});
+        end
+      end
+      if (aw_rec_on && awvalid && awready && (aw_recs.size() != 0) && (aw_recs[$].hs == 0)) begin
+        aw_recs[$].hs = cycle;
+      end
+      aw_pend_q = awvalid && !awready;
+
+      // The lock as specified, in this cycle. A wait count is full only in the wait-bound case
+      // that names it; elsewhere none can be full while the tail is up.
+      wait_full = (wait_due != 0) && (cycle >= wait_due) && !wait_granted;
+      if (enc_tail && (wait_due == 0)) begin
+        foreach (wait_left[c]) begin
+          if ((wait_left[c] > 0) && (cycle >= wait_since[c] + MS_WAIT)) begin
+            tail_fail(0, $sformatf("cycle %0d: enc_tail high while a wait count of client %0d may be full",
+                                   cycle, c));
+          end
+        end
+      end
+      lock_hold = lock_q_tb && !enc_final;
+      lock_now  = lock_hold || (enc_tail && (enc_wr_left > 0) && !wait_full);
+
+      // enc_clear against others(t) and buf(t-1)
+      others = 1'b1;
+      foreach (wt_bursts[i]) begin
+        if ((wt_bursts[i].client != WR_ENC)
+            && !((i == 0) && wvalid && (wt_bursts[0].sent == wt_bursts[0].len))) begin
+          others = 1'b0;
+        end
+      end
+      if (wvalid && (wt_bursts.size() == 0)) tail_fail(0, $sformatf("cycle %0d: W beat before its AW", cycle));
+      w_enc = wvalid && (wt_bursts.size() != 0) && (wt_bursts[0].client == WR_ENC);
+      enc_buf = int'(enc_handed) - int'(enc_through) - int'(w_enc);
+      want_clear = lock_q_tb && others && (enc_buf_q <= int'(ENC_TAIL_BEATS));
+      if (wt_known && enc_clear && !want_clear) begin
+        tail_fail(2, $sformatf(
+                  "cycle %0d: enc_clear high with the lock %0s in the cycle before, %s and %0d encoder beats buffered then",
+                  cycle, lock_q_tb ? "on" : "off",
+                  others ? "no other burst left" : "another client's burst not yet loaded into W",
+                  enc_buf_q));
+      end
+      if (wt_known && !enc_clear && want_clear) begin
+        tail_fail(3, $sformatf(
+                  "cycle %0d: enc_clear low with the lock on in the cycle before, the others' bursts loaded into W and %0d encoder beats buffered then",
+                  cycle, enc_buf_q));
+      end
+      wt_known  = 1'b1;
+      enc_buf_q = enc_buf;
+
+      // Tail records and the coarse bound on enc_clear
+      if (enc_tail && !tail_q_tb) begin
+        tails++;
+        tail_start      = cycle;
+        tail_clear_seen = 1'b0;
+        if (enc_wr_left > 0) tails_locked++;
+        if (!others) tails_behind++;
+      end
+      if (enc_tail && enc_clear && !tail_clear_seen) begin
+        tail_clear_seen = 1'b1;
+        tails_cleared++;
+        if (cycle - tail_start > tail_clear_max) tail_clear_max = cycle - tail_start;
+      end
+      if (enc_tail && !tail_clear_seen && (cycle - tail_start == TAIL_CLEAR_LIMIT)) begin
+        tail_fail(3, $sformatf("enc_clear not seen in %0d cycles of the tail begun in cycle %0d",
+                               TAIL_CLEAR_LIMIT, tail_start));
+      end
+      if (!enc_tail && tail_q_tb && lock_hold) tails_early_drop++;
+      tail_q_tb = enc_tail;
+      lock_q_tb = lock_now;
+
+      // Handshakes of this cycle
+      if (wvalid && wready && (wt_bursts.size() != 0)) begin
+        if (wt_bursts[0].client == WR_ENC) enc_through++;
+        wt_bursts[0].sent++;
+        if (wt_bursts[0].sent == wt_bursts[0].len + 1) void'(wt_bursts.pop_front());
+      end
+      if (wr_beat_valid[WR_ENC] && wr_beat_ready[WR_ENC]) enc_handed++;
+      if (wr_req_valid[WR_ENC] && wr_req_ready[WR_ENC]) begin
+        enc_wr_left += int'(count_bursts(wr_req[WR_ENC].addr, 32'(wr_req[WR_ENC].beats),
+                                         write_window(WR_ENC)));
+      end
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if ((c == WR_CPL || c == WR_MS) && wr_req_valid[c] && wr_req_ready[c]) begin
+          if (wait_left[c] == 0) wait_since[c] = cycle + 1;
+          wait_left[c] += int'(count_bursts(wr_req[c].addr, 32'(wr_req[c].beats), WINDOW_BEATS));
+        end
+      end
+      if (wait_client >= 0) begin
+        if (wr_req_valid[wait_client] && wr_req_ready[wait_client]) wait_req_cycle = cycle;
+        if (wr_beat_valid[wait_client] && wr_beat_ready[wait_client]) wait_beat_cycle = cycle;
+      end
     end
   end
 
@@ -1219,6 +1513,201 @@ module tb_axi_mgr;
     set_bus_knobs(70, 80);
   endtask
 
+  // ENCODER TAIL
+  // An encoder transfer competes with fast-path, completion and min-sum writes, and its client
+  // raises enc_tail part-way through, as the encoder does before its last source beats: once
+  // 1, 2, 3, 5, 9, 17 or 33 (then random) of its beats are left to hand over. It then holds
+  // its beats until it has seen enc_clear under the tail, and drops the flag with its last
+  // beat. Every fourth case stops AWREADY from two beats before the end until after the last
+  // beat, so the flag drops well before the encoder's final burst is granted and only the
+  // manager's own lock keeps the other clients' waiting bursts back. In every case the flag
+  // can also drop before that grant, since the final burst waits for its last beat. The checks
+  // (a) to (c) run in ENCODER TAIL CHECKS at all times; here the cases are counted, so that
+  // the phase fails if it did not make them.
+  //
+  // (d) Wait bound: the fast path fills every AW slot (the memory takes an AW every third
+  // cycle), so a completion or min-sum burst goes only by its wait count, and the encoder's
+  // transfer is starved just as well. The count fills MS_WAIT cycles after the burst is ready,
+  // worked out from its handshakes as in phase_wait_completion. The encoder raises enc_tail
+  // either 12 cycles before that, so that the count fills under the lock, or in the very cycle
+  // it fills. In the first case the lock holds the waiting burst back: it must be the next AW
+  // after the encoder's last one, granted in the cycle that AW is taken. In the second case a
+  // lock starts only once no count is full, so the waiting burst must be the first AW after
+  // the tail begins, and the lock then starts in the cycle after its grant (check (a) with
+  // wait_full known exactly). Each case runs about 27,000 cycles.
+  task automatic enc_tail_wait_case(input int unsigned c, input int unsigned lead);
+    string           name;
+    longint unsigned due;
+    int              fin;
+    int              w;
+    int              first;
+    name = $sformatf("enc-tail-wait-%0s-%0s", (c == WR_MS) ? "minsum" : "completion",
+                     (lead != 0) ? "under-lock" : "full-at-tail");
+    wait_bus_setup();
+    stream_mode    = 0;
+    u_mem.aw_every = 3;
+    aw_recs.delete();
+    aw_rec_on       = 1'b1;
+    wait_req_cycle  = 0;
+    wait_beat_cycle = 0;
+    wait_due        = 0;
+    wait_granted    = 1'b0;
+    wait_client     = int'(c);
+    queue_fast(1'b1, MS_WAIT + 400);
+    repeat (40) @(negedge clk);
+    tail_at       = 3;
+    tail_free     = 0;
+    tail_by_cycle = 1'b1;
+    tail_cycle    = '1;
+    tail_cleared  = 1'b0;
+    tail_pushed   = 0;
+    tail_arm      = 1'b1;
+    queue_write(WR_ENC, alloc_write(WR_ENC, 20, 1'b1), 20, 0);
+    queue_write(c, alloc_write(c, 1, 1'b0), 1, 0);
+    while (wait_req_cycle == 0 || wait_beat_cycle == 0) @(negedge clk);
+    // Ready from the cycle after both its request and its beat are handed over; the count is
+    // full MS_WAIT cycles later
+    due = ((wait_req_cycle > wait_beat_cycle) ? wait_req_cycle : wait_beat_cycle) + 1 + MS_WAIT;
+    wait_due   = due;
+    tail_cycle = due - lead;
+    drain(name);
+    aw_rec_on      = 1'b0;
+    wait_client    = -1;
+    wait_due       = 0;
+    tail_by_cycle  = 1'b0;
+    u_mem.aw_every = 1;
+
+    fin   = -1;
+    w     = -1;
+    first = -1;
+    foreach (aw_recs[i]) begin
+      if (aw_recs[i].enc_final && aw_recs[i].pres > tail_cycle) fin = i;
+      if (aw_recs[i].client == c) w = i;
+      if (first < 0 && aw_recs[i].pres > tail_cycle) first = i;
+    end
+    if (tail_start != tail_cycle) begin
+      fail($sformatf("%s: enc_tail rose in cycle %0d, expected %0d", name, tail_start,
+                     tail_cycle));
+    end else if (fin < 0 || w < 0) begin
+      fail($sformatf("%s: %0s", name, (fin < 0) ? "no final encoder AW after the tail"
+                                                 : "no AW of the waiting burst"));
+    end else if (aw_recs[w].pres <= tail_cycle) begin
+      fail($sformatf("%s: waiting burst granted in cycle %0d, before the tail of cycle %0d",
+                     name, aw_recs[w].pres - 1, tail_cycle));
+    end else if (lead != 0) begin
+      if (aw_recs[fin].pres <= due) begin
+        fail($sformatf("%s: encoder's last grant in cycle %0d, before the count was full in %0d",
+                       name, aw_recs[fin].pres - 1, due));
+      end else if (w != fin + 1 || aw_recs[w].pres != aw_recs[fin].hs + 1) begin
+        fail($sformatf(
+             "%s: waiting burst on AW in cycle %0d (AW %0d), encoder's last AW taken in cycle %0d (AW %0d)",
+             name, aw_recs[w].pres, w, aw_recs[fin].hs, fin));
+      end else begin
+        $display("%s: tail in cycle %0d, count full in %0d, encoder's last AW taken in %0d, waiting burst on AW in %0d",
+                 name, tail_cycle, due, aw_recs[fin].hs, aw_recs[w].pres);
+      end
+    end else begin
+      if (w != first || w > fin) begin
+        fail($sformatf(
+             "%s: waiting burst on AW in cycle %0d (AW %0d), first AW after the tail %0d, encoder's last %0d",
+             name, aw_recs[w].pres, w, first, fin));
+      end else begin
+        $display("%s: count full and tail in cycle %0d, waiting burst on AW in %0d, encoder's last AW in %0d",
+                 name, due, aw_recs[w].pres, aw_recs[fin].pres);
+      end
+    end
+    aw_recs.delete();
+  endtask
+
+  task automatic phase_enc_tail();
+    localparam int unsigned FIRST_AT[7] = '{1, 2, 3, 5, 9, 17, 33};
+    localparam int unsigned CASES = 24;
+    int unsigned saved_mode;
+    int unsigned saved_tail;
+    int unsigned base[5];
+    wait_bus_save();
+    saved_mode = stream_mode;
+    saved_tail = stream_tail;
+    base = '{tails, tails_locked, tails_behind, tails_early_drop, tails_cleared};
+    tail_clear_max = 0;
+    for (int i = 0; i < CASES; i++) begin
+      int unsigned n;
+      int unsigned at;
+      bit          stall;
+      at    = (i < 7) ? FIRST_AT[i] : $urandom_range(1, 40);
+      stall = (i % 4 == 0);
+      req_pct       = 100;
+      data_lead     = 1;
+      wbeat_pct     = $urandom_range(60, 100);
+      rsp_ready_pct = $urandom_range(50, 100);
+      set_bus_knobs($urandom_range(50, 100), $urandom_range(60, 100));
+      stream_mode = i % 2;
+      stream_tail = $urandom_range(4, 24);
+      // The others first, so that their bursts are on W or waiting when the tail begins
+      for (int k = 0; k < 2; k++) begin
+        int unsigned m;
+        m = random_beats();
+        queue_write(WR_FAST, alloc_write(WR_FAST, m, 1'b0), m, 0);
+        m = $urandom_range(1, 4);
+        queue_write(WR_CPL, alloc_write(WR_CPL, m, 1'b0), m, $urandom_range(2));
+        m = $urandom_range(1, 40);
+        queue_write(WR_MS, alloc_write(WR_MS, m, 1'b0), m, 0);
+      end
+      n = at + $urandom_range(4, 90);
+      queue_write(WR_ENC, alloc_write(WR_ENC, n, i % 3 == 0), n, $urandom_range(2));
+      tail_free     = $urandom_range(0, (at > 3) ? 3 : at - 1);
+      tail_at       = at;
+      tail_by_cycle = 1'b0;
+      tail_cleared  = 1'b0;
+      tail_pushed   = 0;
+      tail_arm      = 1'b1;
+      if (stall) begin
+        fork
+          begin
+            int unsigned saved_aw;
+            int unsigned guard;
+            while (tail_arm && !(enc_tail && tail_cleared && wbeat_todo[WR_ENC].size() <= 2)) begin
+              @(negedge clk);
+            end
+            saved_aw     = aw_ready_pct;
+            aw_ready_pct = 0;
+            guard        = 0;
+            while (tail_arm && guard < 40) begin
+              @(negedge clk);
+              guard++;
+            end
+            repeat (8) @(negedge clk);
+            aw_ready_pct = saved_aw;
+          end
+        join_none
+      end
+      drain($sformatf("enc-tail-%0d", i));
+      if (tails != base[0] + i + 1) begin
+        fail($sformatf("enc-tail-%0d: enc_tail raised %0d times, expected once", i,
+                       tails - base[0] - i));
+      end
+    end
+    $display("enc-tail: %0d tails, %0d with encoder bursts left, %0d begun with others' bursts to drain, %0d dropped before the encoder's last grant, %0d saw enc_clear, at most %0d cycles after the tail began",
+             tails - base[0], tails_locked - base[1], tails_behind - base[2],
+             tails_early_drop - base[3], tails_cleared - base[4], tail_clear_max);
+    if (tails_locked - base[1] != CASES) fail("enc-tail: a tail began with no encoder burst left");
+    if (tails_behind - base[2] < CASES / 4) begin
+      fail("enc-tail: too few tails began with other clients' bursts still to drain");
+    end
+    if (tails_early_drop - base[3] < CASES / 4) begin
+      fail("enc-tail: too few tails dropped before the encoder's last grant");
+    end
+    if (tails_cleared - base[4] != CASES) fail("enc-tail: a tail ended without enc_clear");
+
+    enc_tail_wait_case(WR_MS, 12);
+    enc_tail_wait_case(WR_CPL, 12);
+    enc_tail_wait_case(WR_MS, 0);
+    enc_tail_wait_case(WR_CPL, 0);
+    wait_bus_restore();
+    stream_mode = saved_mode;
+    stream_tail = saved_tail;
+  endtask
+
   task automatic phase_random(input string name, input int unsigned per_client);
     // A few error ranges inside the random read and write windows
     for (int c = 0; c < RD_CLIENTS; c++) begin
@@ -1652,6 +2141,7 @@ module tb_axi_mgr;
     phase_fast_first();
     phase_read_after_write();
     phase_enc_stream();
+    phase_enc_tail();
     phase_random("random-a", 30);
     r_interleave = 1'b0;
     req_pct      = 100;

@@ -44,6 +44,7 @@ module tb_encoder;
   logic                       wr_beat_ready;
   logic                       wr_stream;
   logic                       wr_tail;
+  logic                       wr_clear;
   logic                       wr_rsp_valid;
   logic                       wr_rsp_err;
   logic                       wr_rsp_ready;
@@ -76,7 +77,7 @@ module tb_encoder;
       .wr_beat_ready_i(wr_beat_ready),
       .wr_stream_o    (wr_stream),
       .wr_tail_o      (wr_tail),
-      .wr_clear_i     (1'b1),
+      .wr_clear_i     (wr_clear),
       .wr_rsp_valid_i (wr_rsp_valid),
       .wr_rsp_err_i   (wr_rsp_err),
       .wr_rsp_ready_o (wr_rsp_ready)
@@ -302,6 +303,121 @@ module tb_encoder;
         wr_job++;
         wr_beats_seen = 0;
       end
+    end
+  end
+
+  // SOURCE TAIL
+  // wr_clear_i comes from the write side, so here it is random: high or low for runs of 1 to
+  // clear_run_max cycles, high in clear_pct percent of them. For adv_pct percent of the jobs it
+  // is held low from the cycle after the third-last source beat is taken until the last one is,
+  // to show that the last two beats never wait for it.
+  //
+  // The testbench counts the source beats it hands over and the write beats it takes, and
+  // checks, with left(t) the source beats of the job on the write side not taken before t:
+  //  - wr_tail_o: tail(t) = !lastw(t-1) && (tail(t-1) || left(t-1) <= ENC_TAIL_SRC), lastw(t)
+  //    being the handshake of the job's last write beat in t. So the flag rises only, and at
+  //    once, when at most three source beats are left (the encoder raises it from its source
+  //    count, a cycle later), stays high up to its last write beat and drops right after it.
+  //    (The draft's rd_open_i condition is gone from the RTL.)
+  //  - the source beat taken with exactly ENC_TAIL_SRC left needs wr_tail_o and wr_clear_i
+  //    both high in the cycle before;
+  //  - a source beat with 2 or 1 left waits at most TAIL_SRC_WAIT_LIMIT cycles while offered,
+  //    also with wr_clear_i held low, where a hold by the tail would wait for ever.
+  localparam int unsigned TAIL_SRC_WAIT_LIMIT = 64;
+
+  int clear_pct;  // share of the runs with wr_clear_i high
+  int clear_run_max;  // longest run of one level
+  int adv_pct;  // jobs with wr_clear_i low over their last two source beats
+  int clear_run;
+  bit clear_level;
+  int tk_job;  // job whose source beats are taken
+  int tk_taken;  // of them, taken
+  int tw_job;  // job whose write beats are taken
+  bit tail_known;  // a previous cycle is recorded
+  bit tail_prev;
+  bit clear_prev;
+  int left_prev;  // left(t-1)
+  bit lastw_prev;
+  bit adv;  // wr_clear_i held low up to the job's last source beat
+  int src_wait;  // cycles the offered source beat has waited
+  int tail_rises, adv_jobs, gate_waits, gate_wait_sum, gate_wait_max, last_wait_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_known = 1'b0;
+      clear_run  = 0;
+      wr_clear <= 1'b0;
+    end else begin
+      int  left;
+      int  src_left;
+      bit  want;
+      bit  take;
+      left = (tw_job >= cmd_count) ? 1000 :
+             (tk_job > tw_job) ? 0 : job[tw_job%SLOTS].n_info - tk_taken;
+      src_left = (tk_job >= cmd_count) ? 1000 : job[tk_job%SLOTS].n_info - tk_taken;
+      take = rd_beat_valid && rd_beat_ready;
+
+      // wr_tail_o
+      if (tail_known) begin
+        want = !lastw_prev && (tail_prev || left_prev <= int'(ENC_TAIL_SRC));
+        if (wr_tail !== want) begin
+          $error("job %0d: wr_tail_o %0b, expected %0b (%0d source beats left and tail %0b in the cycle before, last write beat then %0b)",
+                 tw_job, wr_tail, want, left_prev, tail_prev, lastw_prev);
+          errors++;
+        end
+        if (wr_tail && !tail_prev) tail_rises++;
+      end
+
+      // Source beats near the end
+      if (take && src_left == int'(ENC_TAIL_SRC)) begin
+        if (!(tail_prev && clear_prev)) begin
+          $error("job %0d: source beat with %0d left taken with wr_tail_o %0b and wr_clear_i %0b in the cycle before",
+                 tk_job, src_left, tail_prev, clear_prev);
+          errors++;
+        end
+        gate_waits++;
+        gate_wait_sum += src_wait;
+        if (src_wait > gate_wait_max) gate_wait_max = src_wait;
+      end
+      if (rd_beat_valid && !rd_beat_ready && src_left >= 1 && src_left < int'(ENC_TAIL_SRC)) begin
+        if (src_wait == TAIL_SRC_WAIT_LIMIT) begin
+          $error("job %0d: source beat with %0d left held for %0d cycles (wr_clear_i %0b)",
+                 tk_job, src_left, src_wait, wr_clear);
+          errors++;
+        end
+      end
+      if (take && src_left >= 1 && src_left < int'(ENC_TAIL_SRC) && src_wait > last_wait_max) begin
+        last_wait_max = src_wait;
+      end
+      src_wait = (rd_beat_valid && !rd_beat_ready) ? src_wait + 1 : 0;
+
+      // Counters
+      tail_prev  = wr_tail;
+      clear_prev = wr_clear;
+      left_prev  = left;
+      lastw_prev = wr_beat_valid && wr_beat_ready && wr_beat.last;
+      tail_known = 1'b1;
+      if (take) begin
+        if (src_left == int'(ENC_TAIL_SRC) && $urandom_range(99) < adv_pct) begin
+          adv = 1'b1;
+          adv_jobs++;
+        end
+        tk_taken++;
+        if (tk_taken == job[tk_job%SLOTS].n_info) begin
+          tk_job++;
+          tk_taken = 0;
+          adv = 1'b0;
+        end
+      end
+      if (lastw_prev) tw_job++;
+
+      // Next wr_clear_i
+      if (clear_run == 0) begin
+        clear_level = ($urandom_range(99) < clear_pct);
+        clear_run   = $urandom_range(1, clear_run_max);
+      end
+      clear_run--;
+      wr_clear <= clear_level && !adv;
     end
   end
 
@@ -550,6 +666,20 @@ module tb_encoder;
     rd_latency = 0;
     b_min = 0;
     b_max = 40;
+    clear_pct = 50;
+    clear_run_max = 16;
+    adv_pct = 30;
+    tk_job = 0;
+    tk_taken = 0;
+    tw_job = 0;
+    adv = 1'b0;
+    src_wait = 0;
+    tail_rises = 0;
+    adv_jobs = 0;
+    gate_waits = 0;
+    gate_wait_sum = 0;
+    gate_wait_max = 0;
+    last_wait_max = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -609,6 +739,19 @@ module tb_encoder;
              rsp_count, errors, worst_parity);
     $display("tb_encoder: stream flag at most %0d cycles after the last read, %0d beats or more left",
              worst_stream, fewest_stream_beats);
+    $display("tb_encoder: %0d tails; the third-last source beat waited %0d.%0d cycles on average, at most %0d; the last two at most %0d, %0d jobs with wr_clear_i low over them",
+             tail_rises, gate_wait_sum / (gate_waits ? gate_waits : 1),
+             (gate_wait_sum * 10 / (gate_waits ? gate_waits : 1)) % 10, gate_wait_max,
+             last_wait_max, adv_jobs);
+    if (tail_rises != rsp_count || gate_waits != rsp_count) begin
+      $error("%0d tails and %0d third-last source beats for %0d jobs", tail_rises, gate_waits,
+             rsp_count);
+      errors++;
+    end
+    if (adv_jobs == 0 || gate_wait_max < 10) begin
+      $error("wr_clear_i never held low over the last source beats, or never held a tail for long");
+      errors++;
+    end
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     $finish;
