@@ -175,7 +175,7 @@ TOP_TEST_NAMES := smoke encode decode geometry erased abort slot axi_err cq_full
   est_sweep est_past_level est_clean est_one est_errors est_err_after_halt est_geometry est_mix \
   est_throughput xor_stripe xor_mismatch xor_sizes xor_errors xor_abort xor_bad xor_reorder ms_wait \
   xor_random xor_reset pp_rescue pp_fail pp_off pp_limits pp_one_row pp_errors pp_random pp_reset pp_bound \
-  pp_escalate ms_chain pp_error_stats enc_latency
+  pp_escalate ms_chain pp_error_stats enc_latency enc_contend
 
 define top_test
 TOP_TESTS += top_$(1)

@@ -26,6 +26,7 @@ int unsigned enc_parity_beats;
 int unsigned enc_parity_bursts;
 longint unsigned enc_parity_first;
 longint unsigned enc_parity_last;
+longint unsigned enc_fast_w[$];  // W beats of fast-path bursts while on watch
 
 // W BEATS AGAINST AW BURSTS
 // W may run ahead of its AW, so beats wait here until the AW of their burst is seen.
@@ -76,6 +77,7 @@ always @(posedge clk_i) begin
       automatic longint unsigned beat_cycle = enc_w_cycle.pop_front();
       automatic logic [AXI_STRB_W-1:0] strb = enc_w_strb.pop_front();
       automatic longint unsigned addr = enc_aw_q[0].addr + 64'(32 * enc_aw_q[0].sent);
+      if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_FAST)) enc_fast_w.push_back(beat_cycle);
       if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_ENC) && enc_parity_beat(addr, strb)) begin
         if (enc_parity_beats == 0) enc_parity_first = beat_cycle;
         enc_parity_last = beat_cycle;
@@ -106,8 +108,50 @@ endfunction
 int enc_best[int];  // by MB
 int enc_worst[int];
 int enc_jobs[int];
+int enc_over_mb[int];
 logic [15:0] enc_offsets[int];  // destination beats in a 512-byte window, by MB
 int enc_over = 0;
+
+// The watch on one encode of S + M source bytes and an image of len bytes at its destination.
+// Its source beats are the R beats of the encoder input (one encode at a time), its parity beats
+// the W beats of encoder output bursts that carry a byte of [DST + S + M, DST + len).
+function automatic void enc_watch_arm(sqe_t e, int s, int m, int len);
+  enc_parity_lo = e.dst + 64'(s + m);
+  enc_parity_hi = e.dst + 64'(len);
+  enc_src_beats = 0;
+  enc_parity_beats = 0;
+  enc_parity_bursts = 0;
+  enc_fast_w.delete();
+  enc_watch = 1'b1;
+endfunction
+
+// Ends the watch once the encode has completed; the figure is the cycles from the last source
+// R beat to the last parity W beat. False, with a failure, when the beats are not those expected.
+function automatic bit enc_watch_end(string what, int src_beats, int parity_beats,
+                                     output int figure);
+  enc_watch = 1'b0;
+  figure = 0;
+  if (enc_src_beats != src_beats || enc_parity_beats != parity_beats) begin
+    fail($sformatf("%s: %0d source beats and %0d parity beats seen, expected %0d and %0d", what,
+                   enc_src_beats, enc_parity_beats, src_beats, parity_beats));
+    return 1'b0;
+  end
+  figure = int'(longint'(enc_parity_last) - longint'(enc_src_last));
+  return 1'b1;
+endfunction
+
+// A figure against the requirement, kept by MB
+function automatic void enc_record(int mb, int figure, string what);
+  if (figure > ENC_PARITY_DEADLINE) begin
+    fail($sformatf("%s: last parity beat %0d cycles after the last source beat, limit %0d", what,
+                   figure, ENC_PARITY_DEADLINE));
+    enc_over++;
+    enc_over_mb[mb] = enc_over_mb.exists(mb) ? enc_over_mb[mb] + 1 : 1;
+  end
+  if (!enc_best.exists(mb) || figure < enc_best[mb]) enc_best[mb] = figure;
+  if (!enc_worst.exists(mb) || figure > enc_worst[mb]) enc_worst[mb] = figure;
+  enc_jobs[mb] = enc_jobs.exists(mb) ? enc_jobs[mb] + 1 : 1;
+endfunction
 
 // One encode alone: source anywhere, destination placed so that a 512-byte boundary falls as
 // the split asks
@@ -133,33 +177,14 @@ task automatic enc_latency_job(int slot, int size, int mq, int pq, enc_split_e s
   what = $sformatf("MB %0d S %0d M %0d P %0d, destination at %0d in its 512-byte window, %0d parity beats from window beat %0d",
                    mb, s, m, 8 * pq, offset, parity_beats, position);
 
-  enc_parity_lo = e.dst + 64'(s + m);
-  enc_parity_hi = e.dst + 64'(len);
-  enc_src_beats = 0;
-  enc_parity_beats = 0;
-  enc_parity_bursts = 0;
-  enc_watch = 1'b1;
+  enc_watch_arm(e, s, m, len);
   submit(e);
   wait_all();
-  enc_watch = 1'b0;
-
-  if (enc_src_beats != src_beats || enc_parity_beats != parity_beats) begin
-    fail($sformatf("%s: %0d source beats and %0d parity beats seen, expected %0d and %0d", what,
-                   enc_src_beats, enc_parity_beats, src_beats, parity_beats));
-    return;
-  end
-  figure = int'(longint'(enc_parity_last) - longint'(enc_src_last));
+  if (!enc_watch_end(what, src_beats, parity_beats, figure)) return;
   $display("tb: %s: source beats over %0d cycles, %0d parity bursts, parity beats %0d to %0d cycles after the last source beat",
            what, int'(enc_src_last - enc_src_first) + 1, enc_parity_bursts,
            int'(longint'(enc_parity_first) - longint'(enc_src_last)), figure);
-  if (figure > ENC_PARITY_DEADLINE) begin
-    fail($sformatf("%s: last parity beat %0d cycles after the last source beat, limit %0d", what,
-                   figure, ENC_PARITY_DEADLINE));
-    enc_over++;
-  end
-  if (!enc_best.exists(mb) || figure < enc_best[mb]) enc_best[mb] = figure;
-  if (!enc_worst.exists(mb) || figure > enc_worst[mb]) enc_worst[mb] = figure;
-  enc_jobs[mb] = enc_jobs.exists(mb) ? enc_jobs[mb] + 1 : 1;
+  enc_record(mb, figure, what);
   if (!enc_offsets.exists(mb)) enc_offsets[mb] = '0;
   enc_offsets[mb][offset / 32] = 1'b1;
 endtask

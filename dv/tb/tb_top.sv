@@ -1138,7 +1138,7 @@ module tb_top;
   `TB_TEST(test_one, "test_one")
 
   initial begin
-    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput", "test_xor_stripe", "test_xor_mismatch", "test_xor_sizes", "test_xor_errors", "test_xor_abort", "test_xor_bad", "test_xor_reorder", "test_ms_wait", "test_xor_random", "test_xor_reset", "test_pp_rescue", "test_pp_fail", "test_pp_off", "test_pp_limits", "test_pp_one_row", "test_pp_errors", "test_pp_random", "test_pp_reset", "test_pp_bound", "test_pp_escalate", "test_ms_chain", "test_pp_error_stats", "test_enc_latency"};
+    string known[] = '{"test_smoke", "test_encode", "test_decode", "test_geometry", "test_erased", "test_abort", "test_slot", "test_axi_err", "test_cq_full", "test_reg_midjob", "test_crc_mismatch", "test_reset", "test_bad_desc", "test_throughput", "test_ct_ram", "test_random", "test_one", "test_spec", "test_ms_hard", "test_ms_soft", "test_escalate", "test_ms_layer_share", "test_ms_erased", "test_ms_abort", "test_ms_slot", "test_ms_short", "test_ms_reset", "test_ms_random", "test_throughput_soft", "test_ct_window_wait", "test_gate_mix", "test_est_sweep", "test_est_past_level", "test_est_clean", "test_est_one", "test_est_errors", "test_est_err_after_halt", "test_est_geometry", "test_est_mix", "test_est_throughput", "test_xor_stripe", "test_xor_mismatch", "test_xor_sizes", "test_xor_errors", "test_xor_abort", "test_xor_bad", "test_xor_reorder", "test_ms_wait", "test_xor_random", "test_xor_reset", "test_pp_rescue", "test_pp_fail", "test_pp_off", "test_pp_limits", "test_pp_one_row", "test_pp_errors", "test_pp_random", "test_pp_reset", "test_pp_bound", "test_pp_escalate", "test_ms_chain", "test_pp_error_stats", "test_enc_latency", "test_enc_contend"};
     bit found = 1'b0;
     // Without +SEED the simulator's own seed picks one, so every seed of a run differs
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = int'($urandom_range(1_000_000, 1));
@@ -1217,6 +1217,8 @@ module tb_top;
   `TB_TEST(test_pp_error_stats, "test_pp_error_stats")
   `include "tb_tests_enc_latency.svh"
   `TB_TEST(test_enc_latency, "test_enc_latency")
+  `include "tb_tests_enc_contend.svh"
+  `TB_TEST(test_enc_contend, "test_enc_contend")
 
   // POST-PROCESSOR COVER POINTS
   `DGN_COVER(PpRescue_C, pp_cov[PP_COV_RESCUE] != $past(pp_cov[PP_COV_RESCUE]))
