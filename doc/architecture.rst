@@ -465,6 +465,11 @@ parity. A lock does not start while a wait count is full, so the waiting burst g
 first, and a count that fills during a lock is served right after it. The next encode
 takes at least 13 source beats before its own tail, so a waiting burst meets at most one
 lock. While the third-last beat waits, R waits behind it for the drain of W.
+
+With the tail, the last parity beat leaves at most 26, 30 and 34 cycles after the last
+source beat at MB = 12, 16 and 20, alone (``make test-top_enc_latency``) and beside one to
+four fast-path decodes placed so that their writes fall into the tail (``make
+test-top_enc_contend``).
 B responses are counted per transfer, and each transfer gets one response with an error
 flag. At most 16 write bursts are outstanding. Each error response also produces a
 one-cycle event for the error log.
@@ -613,8 +618,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 767,057 bits (236,561 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 943 under the limit. The stores as built:
+``make synth`` counts 767,072 bits (236,576 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 928 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -661,14 +666,15 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - 28,607
    * - AXI manager
      - four 16 x 288 write buffers (18,432), issue queues and slices, wait counters of
-       the min-sum client on both channels and of the completion writer
-     - 23,627
+       the min-sum client on both channels and of the completion writer, the encoder
+       tail's lock
+     - 23,632
    * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
-     - 15,566
+     - 15,576
    * - Total
      - 
-     - 767,057
+     - 767,072
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -676,7 +682,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 943 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 928 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -698,56 +704,58 @@ units of the top kept as modules):
      - Macros um2
      - Logic um2
    * - ``dgn_ms_decoder``
-     - 118,376
-     - 34,651
+     - 118,375
+     - 34,650
      - 83
      - 15,322
-     - 46,103
+     - 46,062
    * - ``dgn_bf_decoder``
-     - 65,877
-     - 19,273
+     - 65,878
+     - 19,274
      - 8
      - 2,202
-     - 59,492
+     - 59,613
    * - ``dgn_axi_mgr``
-     - 23,627
-     - 6,965
+     - 23,632
+     - 6,966
      - 0
      - 0
-     - 5,613
+     - 5,656
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,348
+     - 3,378
    * - ``dgn_encoder``
-     - 7,026
-     - 2,082
+     - 7,036
+     - 2,086
      - 0
      - 0
-     - 4,488
+     - 4,496
    * - ``dgn_job_engine``
      - 5,055
      - 1,528
      - 16
      - 1,319
-     - 1,622
+     - 1,623
    * - ``dgn_result_writer``
      - 2,644
      - 831
      - 0
      - 0
-     - 1,206
+     - 1,222
    * - ``dgn_regs``
      - 435
      - 165
      - 0
      - 0
-     - 152
+     - 150
 
-The block's cell area is 211,794 um2, 96 um2 of it in the port and fanout buffers that
-synthesis puts at the top, outside the units. The encoder's stream flag and the signed
+The block's cell area is 211,978 um2, 98 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. The encoder's tail added 15 flops (its
+source count, tail flag and open flag in the encoder, the count of other bursts, the clear
+and the lock on the AXI write side) and 184 um2 to the 211,794 um2 before it. The encoder's stream flag and the signed
 counts of buffered beats on the AXI write side added 5 flops, and the 8-beat window of
 the encoder's bursts only changes a constant of its splitter. The minima limit (*Soft-bit codes*) took 7
 flops and about 430 um2 of logic out of the min-sum engine, because the message table's

@@ -46,9 +46,9 @@ start.
 - CRC-32 over data and metadata on every encode and decode
 - Double-buffered fast path that builds the syndrome while the sector loads and flips
   eight block columns a cycle
-- Encoder that accumulates parity one column a cycle and starts its parity write bursts
-  before they are whole, so the parity leaves the AXI port within 40 cycles of the last
-  input beat
+- Encoder that accumulates parity one column a cycle, starts its parity write bursts
+  before they are whole and keeps the other writers off the AXI write channel for its
+  tail, so the parity leaves the AXI port within 40 cycles of the last input beat
 - Layered offset min-sum decoder: 7-bit posteriors in register-file macros, stored minima
   in a 4-bit soft-bit code, one circulant a cycle with a scoreboard that reorders within
   a row, early termination with a check pass, a hard iteration cap
@@ -101,8 +101,12 @@ because no release has been made of them:
   shows PP = 0 for these statuses.
 - The encoder raises a stream flag once its last information column is out, and its write
   bursts then start before all their data is buffered. Its bursts are cut at 256-byte
-  boundaries. The last parity beat now leaves the AXI port within 34 cycles of the last
-  source beat (*Measured results*), where it took up to 47.
+  boundaries. From three source beats before its end until its last write burst, only
+  the encoder's bursts are granted on the write channel, and its third-last source beat
+  waits until no other client's burst is left ahead on W. The last parity beat leaves the
+  AXI port within 34 cycles of the last source beat, alone or beside fast-path decodes
+  (*Measured results*). The wait bounds of the min-sum engine and the completion writer
+  allow for one such tail (`ENC_TAIL_HOLD` = 128 cycles).
 
 The figures below come from the RTL of commit fc5c0ab, which later commits leave
 unchanged. `.ci/run` passed on a clean clone of commit 936b95d, and the later commits
@@ -116,7 +120,7 @@ layout was made from a commit whose RTL of that unit equals it (*Layout*, *Resul
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: 72 of 79 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,057 bits, clock met with 268 ps to spare | `make synth` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,072 bits, clock met with 266 ps to spare | `make synth` |
 | Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` and the least hold slack +8.4 ps at BC in `axi_mgr` (*Layout*) | `make pnr` |
 | Every routed unit equal to its RTL | pass: all thirteen routed units proved against the RTL of fc5c0ab, the planted change caught | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass: 19,007 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
@@ -125,16 +129,16 @@ layout was made from a commit whose RTL of that unit equals it (*Layout*, *Resul
 
 | Target of the requirements | Figure | Measured by |
 |---|---|---|
-| Fast path at least 3.0 GB/s per instance | 4.94 and 4.95 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
+| Fast path at least 3.0 GB/s per instance | 4.89 and 4.94 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB on the bit-exact model with the minima limit | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,057 bits, 19.98 per bit | `make synth` |
-| Encoder parity within 40 cycles of the last beat | at most 34 cycles from the last source R beat to the last parity W beat at the AXI port, with the memory always ready and no other client writing; not met when fast-path or completion bursts go ahead on W (*Known issues*) | `make test-top_enc_latency` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,072 bits, 19.98 per bit | `make synth` |
+| Encoder parity within 40 cycles of the last beat | at most 34 cycles from the last source R beat to the last parity W beat at the AXI port, with the memory always ready, alone and beside one to four fast-path decodes | `make test-top_enc_latency`, `make test-top_enc_contend` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 268 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 266 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -162,11 +166,13 @@ Each figure names the make target that measured it. Synthesis figures are before
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them, counted as 4,096 user bytes a sector over the cycles from the doorbell to the last sector's completion | at least 3.0 GB/s at 400 MHz | 4.94 GB/s (seed 1, simulator), 4.95 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
-| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.03 and 4.97 GB/s against 5.42 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 13,730 and 13,888 cycles from the first load to the last result write, as many as alone (in-order memory at a fixed 80-cycle latency, seeds 1 and 2, simulator) | `make test-top_throughput_soft` |
-| The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources, and beside a post-processing soft job with seven soft jobs | | 13,730 and 13,888 cycles, as many as alone, in both cases; three of the four XOR jobs still ran when the last sector ended | `make test-top_throughput_soft` |
-| Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.15 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
+| Fast-path throughput, back-to-back 4 KiB + 64 B sectors at rate 0.890, raw BER 1e-3, 80-cycle read latency, random backpressure, with a 64-source 4 KiB + 64 B XOR job reading beside them, counted as 4,096 user bytes a sector over the cycles from the doorbell to the last sector's completion | at least 3.0 GB/s at 400 MHz | 4.89 GB/s (seed 1, simulator), 4.94 GB/s (seed 2); no grant forced by the wait bound | `make test-top_throughput` |
+| The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.01 and 4.99 GB/s against 5.39 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 14,114 and 13,683 cycles from the first load to the last result write, as many as alone (in-order memory at a fixed 80-cycle latency, seeds 1 and 2, simulator) | `make test-top_throughput_soft` |
+| The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources, and beside a post-processing soft job with seven soft jobs | | 14,114 and 13,683 cycles, as many as alone, in both cases; three of the four XOR jobs still ran when the last sector ended | `make test-top_throughput_soft` |
+| Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.11 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
 | Encoder parity after the last input beat, from the last source R beat to the last parity W beat at the AXI port, with the memory always ready (R 20 cycles after AR, B 4 cycles after the last W beat) | within 40 cycles | at most 26, 30 and 34 cycles at MB 12, 16 and 20, over 45 jobs a code (4 KiB + 64 B, 1,048 B and 512 B sectors, P of 0, 256 and between, the destination placed so that a 512-byte boundary falls on each part of the parity), seeds 1 and 2 | `make test-top_enc_latency` |
+| The same beside fast-path decodes: one 4 KiB + 64 B encode at a time, with one to four 4 KiB + 64 B sectors at rate 0.890 and raw BER 1e-3 submitted together every 5 cycles from 500 before the encode to 50 after it, and 100 random placements of one to four sectors within 500 cycles either side | within 40 cycles | at most 26, 30 and 34 cycles at MB 12, 16 and 20, over 544 encodes a code, with no fast-path W beat between the last source beat and the last parity beat (seeds 1 and 2, simulator) | `make test-top_enc_contend` |
+| Write channel held by an encoder tail, not counting cycles held by the memory or spent waiting for a source beat | at most `ENC_TAIL_HOLD` = 128 cycles | at most 59 cycles over 1,640 tails beside the fast path, 36 over 135 alone; checked in every top-level test | `make test-top_enc_contend`, `make test` |
 | Encoder hand-over of the last parity beat to the AXI manager | | at most 30 cycles after the last input beat (27 on seed 2) | `make test-encoder` |
 | Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
 | Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
@@ -177,20 +183,20 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Parity chain on clean hard input (one unsatisfied check), rate 0.890, 4 KiB + 64 B | the model's outcome, bit for bit | the stage holds the one check at caps 5 and 30, alone and after a bit-flipping stage, as the model and floating-point BP do; seeds 1 and 2 | `make test-top_ms_chain` |
 | The same chain with the minima of release 1.3 | | 361 unsatisfied checks at cap 30, 33,260 of 33,280 information bits wrong | `make ms-trace MS_RULE=clip` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code), minima without the limit | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 268 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +207.9 ps, from the code table's flipping-core copy (`bf_info_q`) into the flips of a bit-flipping lane | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,057 bits (236,561 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 211,794 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 266 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +115.9 ps, between two entry registers of the layer sequencer (`entry_q`) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,072 bits (236,576 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 211,978 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
 | Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | as in *Release status* (table in *Layout*, *Results*) | `make pnr` |
 | Equivalence of every routed unit to its RTL | every unit proved | as in *Release status* (table in *Gate-level runs and equivalence*) | `make pnr-equiv` |
 | Synthesized `dgn_top` in the simulator: job mix, and reset from X | passes, every control output known after reset | passes on seeds 1 and 2 (9 jobs with a checked XOR job, an estimate and a post-processed rescue, 15,096 cycles on seed 1); all 8 control outputs known from reset on | `make gate-sim` |
 | Read-threshold estimate on a drifted channel: five reads a step apart (step 0.1 of the level distance 2, sigma 0.35), six drift points at each rate, against the threshold of least raw BER from the Gaussian model | mean error under half a step and worst under one step at every point | mean 0.072 to 0.304 steps a point, worst 0.500 (1,000 frames a point, 0.124 steps over all 18,000); the points whose best threshold lies half a step inside the last read have the largest mean, because the edge flag stops the refinement there | `make est-track-full` (`make est-track` checks the same bounds at 20 frames a point) |
-| Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 24,946 cycles against a bound of 26,607 (15,822 alone); the loads at 6.83 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
+| Fast path with estimates among the sectors: 64 sectors of 4 KiB + 64 B and eight five-read estimates | within five sector times and the list read latency for each estimate | 25,300 cycles against a bound of 27,182 (16,176 alone); the loads at 6.73 GB/s (seed 1, simulator) | `make test-top_est_throughput` |
 | XOR engine time, from acceptance to response, at a fixed read latency and no other client | within the bound of the interface specification, *Engine time* | 64 sources of 4 KiB + 64 B: 11,242 cycles at a 21-cycle latency (bound 27,144) and 29,015 at 81 (bound 62,904); 1 source of 512 B: 90 and 150 cycles (bounds 276 and 516) (seed 1) | `make test-ms_decoder` |
 | XOR destination bytes and completions against the model | byte for byte | every XOR job of the unit and top-level tests, and the rebuilt sector of `test_xor_stripe` equal to the lost member's user data at 4 KiB + 64 B, 2 KiB + 40 B and 512 B + 8 B | `make test` |
-| Min-sum wait bound, a memory so slow that the fast path keeps a request on both channels, 220 sectors back to back beside a soft decode and an XOR job | both jobs complete within the bound that MS_WAIT = 8,192 gives, and every completion within 64 (MS_WAIT + 4) cycles of its answer | soft decode in 116,228 cycles (bound 711,428), XOR job in 155,268 (bound 917,786); every completion within 524,544 cycles of its answer, longest 50,620, 17 completion writes went first; the fast path lost 544 of 177,953 cycles (seed 1; 119,908, 165,108, 50,266, 15 and 544 of 176,033 on seed 2) | `make test-top_ms_wait` |
+| Min-sum wait bound, a memory so slow that the fast path keeps a request on both channels, 220 sectors back to back beside a soft decode and an XOR job | both jobs complete within the bound that MS_WAIT = 8,192 gives, and every completion within 64 (MS_WAIT + 4 + ENC_TAIL_HOLD) cycles of its answer | soft decode in 127,668 cycles (bound 719,574), XOR job in 167,748 (bound 926,024); every completion within 532,736 cycles of its answer, longest 50,540, 16 completion writes went first; the fast path lost 544 of 177,857 cycles (seed 1; 118,868, 173,268, 50,334, 20 and 608 of 177,521 on seed 2) | `make test-top_ms_wait` |
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 79 rows: 72 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
@@ -255,8 +261,8 @@ it, programs the nine pages in the flash model, makes one member fail every stag
 decodes the other eight, and rebuilds the lost member with a checked XOR job, which
 completes `OK` with every byte equal to the original. The engine time of the unit test
 and the cost beside the fast path are in *Measured results*. A 64-source XOR job reading
-beside back-to-back sectors under random backpressure takes the fast path from 5.37 to
-4.93 GB/s on seed 1 (*Known issues*). With an in-order memory at a fixed latency it costs
+beside back-to-back sectors under random backpressure takes the fast path from 5.39 to
+4.89 GB/s on seed 1 (*Known issues*). With an in-order memory at a fixed latency it costs
 no cycle (`make test-top_throughput_soft`).
 
 The min-sum engine's reads and writes have the lowest priority. A min-sum burst that has
@@ -1372,9 +1378,9 @@ Features not built yet, weaknesses and open checks:
   cycles before a sector failed at its cap of 20 iterations, whose beats held R until the
   next sector's first beats, which came 11 cycles late.
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
-  takes the fast path from 5.37 to 4.93 GB/s on seed 1 (5.43 to 4.99 on seed 2), still
+  takes the fast path from 5.39 to 4.89 GB/s on seed 1 (5.38 to 4.94 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
-- The storage count is 767,057 bits, 943 under the limit, so no store can move from
+- The storage count is 767,072 bits, 928 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
@@ -1429,24 +1435,23 @@ Features not built yet, weaknesses and open checks:
   shared read data path and hold back the fast path's loads.
 - When the read latency is shorter than the parity phase (MB + 8 cycles), the encoder's
   first beats can still hold the shared read data path for that long.
-- The encoder's parity leaves within 40 cycles of its last source beat only while no other
-  client writes. The fast path and the completion writer come before the encoder in the
-  write arbitration, so a 16-beat fast-path burst that becomes whole with the encoder's
-  last source beat puts the last parity beat at 44 cycles or later at MB = 20, and more
-  such bursts push it further (`doc/design_review.rst`, row 67). No test measures the
-  encoder under write traffic.
-- `test_enc_latency` measures the encoder's parity at the ports with one job at a time on
-  an idle block. Other writers ahead of it on W are not in that test, and the requirement's
-  input rate of 256 bits a cycle is printed there but not judged. Every 4 KiB + 64 B source
-  of that test took 130 cycles for its 130 beats.
+- `test_enc_latency` and `test_enc_contend` measure the encoder's parity at the ports with
+  one encode at a time, alone and beside fast-path decodes. No test runs the encoder beside
+  min-sum writes or completion bursts under a tail. The requirement's input rate of 256
+  bits a cycle is printed by `test_enc_latency` but not judged. The encoder's tail holds
+  its third-last source beat, and with it every R beat behind it, until W has drained the
+  other clients' bursts, at most four.
 - An encoder burst that starts early holds W while it waits for its remaining beats. The
   encoder's assertion `StreamGaps_A` bounds those gaps to three cycles, which the three
   buffered beats cover, and the AXI manager's unit test shows W waiting only for a client
   that breaks its stream, which the encoder never does. No formal proof covers the early
-  start.
+  start or the tail's lock, and the tail's hold bound of 128 cycles comes from a count by
+  hand, which the testbench checks in every top-level test.
 - No mutant rows were drawn on the lines of the encoder's stream flag, the early start of
-  its bursts, the splitter's window parameter or the PP flag of the min-sum response's
-  error statuses.
+  its bursts, the splitter's window parameter, the encoder's tail or the PP flag of the
+  min-sum response's error statuses. The tail's checks in the unit tests caught three
+  planted changes applied by hand (the lock without its flop, no hold of the third-last
+  beat, and a count of beats instead of bursts), but those are not rows of the table.
 - The 0.25 dB check of the soft path runs only in `make soft-target`, outside CI. The
   model's check in CI (`make test-ms-model`) decodes four frames a point and checks only
   the order of the curves.
@@ -1462,9 +1467,9 @@ Features not built yet, weaknesses and open checks:
   out in each module rather than shared.
 - A finished job's completion write has only a loose bound behind a fast path that
   saturates the write channel. The completion writer writes one entry at a time and each
-  may wait `MS_WAIT` cycles, so the interface specification (*Min-sum wait bound*) allows
-  64 (`MS_WAIT` + 4) = 524,544 cycles from a job's answer, not counting cycles held by the
-  memory or software. In `make test-top_ms_wait` the longest completion wait was 50,620
+  may wait `MS_WAIT` cycles and one encoder tail, so the interface specification (*Min-sum
+  wait bound*) allows 64 (`MS_WAIT` + 4 + `ENC_TAIL_HOLD`) = 532,736 cycles from a job's
+  answer, not counting cycles held by the memory or software. In `make test-top_ms_wait` the longest completion wait was 50,620
   cycles (seed 1; 50,266 on seed 2), and 17 (15) completion writes went first after
   `MS_WAIT`.
 - After a read error, a bad list entry or an abort, an XOR job still reads the rest of
