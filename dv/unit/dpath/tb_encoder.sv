@@ -318,7 +318,6 @@ module tb_encoder;
   //    being the handshake of the job's last write beat in t. So the flag rises only, and at
   //    once, when at most three source beats are left (the encoder raises it from its source
   //    count, a cycle later), stays high up to its last write beat and drops right after it.
-  //    (The draft's rd_open_i condition is gone from the RTL.)
   //  - the source beat taken with exactly ENC_TAIL_SRC left needs wr_tail_o and wr_clear_i
   //    both high in the cycle before;
   //  - a source beat with 2 or 1 left waits at most TAIL_SRC_WAIT_LIMIT cycles while offered,
