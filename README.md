@@ -108,10 +108,11 @@ because no release has been made of them:
   (*Measured results*). The wait bounds of the min-sum engine and the completion writer
   allow for one such tail (`ENC_TAIL_HOLD` = 128 cycles).
 
-The figures below come from the RTL of commit fc5c0ab, which later commits leave
-unchanged. `.ci/run` passed on a clean clone of commit 936b95d, and the later commits
-change only documents, the formal mutant table (outside CI) and a helper of the model. `make synth`, `make gate-sim` and `make pnr-equiv` ran on that RTL, and every
-layout was made from a commit whose RTL of that unit equals it (*Layout*, *Results*).
+The figures below come from the RTL of commit 1d0f1a6, which later commits leave
+unchanged. `.ci/run` passed on a clean clone of commit d4b7489, and the later commits
+change only documents. `make synth`, `make gate-sim` and `make pnr-equiv` ran on that
+RTL, and every layout was made from commit 2cf1414, whose RTL equals it (*Layout*,
+*Results*).
 
 | Criterion | Status | Measured by |
 |---|---|---|
@@ -121,9 +122,9 @@ layout was made from a commit whose RTL of that unit equals it (*Layout*, *Resul
 | Mutants, every row killed or proved equivalent, at most two waived | pass: 72 of 79 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
 | Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,072 bits, clock met with 266 ps to spare | `make synth` |
-| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` and the least hold slack +8.4 ps at BC in `axi_mgr` (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass: all thirteen routed units proved against the RTL of fc5c0ab, the planted change caught | `make pnr-equiv` |
-| Both ends of every crossing between units use budgets that add up to one period | pass: 19,007 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
+| Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` and the least hold slack +8.7 ps at BC in `ms_shell` (*Layout*) | `make pnr` |
+| Every routed unit equal to its RTL | pass: all thirteen routed units proved against the RTL of 1d0f1a6, the planted change caught | `make pnr-equiv` |
+| Both ends of every crossing between units use budgets that add up to one period | pass: 19,009 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass: the job mix with its post-processed rescue on seeds 1 and 2, every control output known after reset | `make gate-sim` |
 
@@ -709,7 +710,7 @@ fixed-point comparison above.
 ## Layout
 
 `make pnr` (outside CI) lays the block out unit by unit on the ASAP7 platform of
-OpenROAD-flow-scripts at the 2.5 ns clock. The block is 1.36 million cells by `make synth`,
+OpenROAD-flow-scripts at the 2.5 ns clock. The block is 1.37 million cells by `make synth`,
 far past what one layout takes on an 8-core machine, so the block is laid out as thirteen
 units. Every unit is a leaf of the hierarchy: a unit of the top, or a leaf of the two
 decoders, which are split further. Every module below a unit is flattened into it, so the
@@ -943,42 +944,39 @@ them than metal spacing.
 
 ### Results
 
-The thirteen units were laid out by three calls of `make pnr` with the settings of
-`syn/pnr/`:
+The thirteen units were laid out by two calls of `make pnr` on commit 2cf1414, with the
+settings of `syn/pnr/`, while other jobs shared the 8-core machine:
 
-- ten units (`ms_cnu`, `bf_core`, `ms_pass`, `bf_control`, `bf_flip_plane`, `ms_seq`,
-  `code_table`, `job_engine`, `result_writer` and `regs`) on commit ca5c1fd
-  (`PNR_JOBS=2`, `PNR_CORES=3`),
-- `ms_shell` on commit 1d874e4, after its response reported PP on `READ_ERROR` and
-  `WRITE_ERROR`,
-- `axi_mgr` and `encoder` on commit fc5c0ab, after the encoder's stream flag and write
-  window.
+- all thirteen units (`PNR_JOBS=2`, `PNR_CORES=3`), of which `ms_cnu` and `bf_core` were
+  stopped by the machine running out of memory while a testbench build ran beside them,
+- `ms_cnu` and `bf_core` again, one after the other (`PNR_JOBS=1`, `PNR_CORES=6`).
 
-Each unit's RTL at its commit equals the RTL of fc5c0ab, against which `make pnr-equiv`
-proved all thirteen. Every unit meets every criterion. The table comes from
-`scripts/pnr_table.py` over the reports of those calls, while other jobs shared the
-8-core machine:
+The RTL of 2cf1414 is the RTL of 1d0f1a6, against which `make pnr-equiv` proved all
+thirteen. Every unit meets every criterion. The table comes from `scripts/pnr_table.py`
+over the reports of those calls:
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ms_cnu | 477,109 | 16 | 131,212 | 70,691 | 54 | 198.9 | 0.0 | 19.3 | 719.3 | 27.1 | 636/361 | 160-663 | 0 | 0 | 0 | 649 | met |
-| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 890 | met |
-| ms_pass | 86,019 | 67 | 44,500 | 21,960 | 49 | 33.5 | 0.0 | 8.9 | 263.9 | 18.8 | 522/280 | 136-532 | 0 | 0 | 0 | 275 | met |
-| bf_control | 57,716 | 8 | 19,282 | 10,475 | 54 | 47.8 | 0.0 | 13.5 | 153.3 | 54.4 | 342/179 | 85-347 | 0 | 0 | 0 | 110 | met |
-| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 288 | met |
-| axi_mgr | 99,310 | 0 | 25,678 | 14,095 | 55 | 183.6 | 0.0 | 8.4 | 321.5 | 36.8 | 234/127 | 124-244 | 0 | 0 | 0 | 166 | met |
-| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 89 | met |
-| ms_shell | 49,419 | 0 | 9,888 | 5,579 | 56 | 48.0 | 0.0 | 8.7 | 152.7 | 41.8 | 149/82 | 75-152 | 0 | 0 | 0 | 139 | met |
-| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 133 | met |
-| encoder | 51,327 | 0 | 13,573 | 7,301 | 54 | 37.3 | 0.0 | 12.3 | 143.2 | 61.9 | 176/97 | 91-179 | 0 | 0 | 0 | 112 | met |
-| job_engine | 27,277 | 16 | 9,622 | 5,267 | 55 | 17.4 | 0.0 | 12.3 | 133.8 | 58.5 | 275/143 | 70-283 | 0 | 0 | 0 | 97 | met |
-| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 71 | met |
-| regs | 3,271 | 0 | 625 | 420 | 67 | 247.8 | 0.0 | 9.9 | 358.7 | 51.2 | 84/43 | 41-84 | 0 | 0 | 0 | 39 | met |
+| ms_cnu | 477,109 | 16 | 131,212 | 70,691 | 54 | 198.9 | 0.0 | 19.3 | 719.3 | 27.1 | 636/361 | 160-663 | 0 | 0 | 0 | 418 | met |
+| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 631 | met |
+| ms_pass | 86,019 | 67 | 44,500 | 21,960 | 49 | 33.5 | 0.0 | 8.9 | 263.9 | 18.8 | 522/280 | 136-532 | 0 | 0 | 0 | 499 | met |
+| bf_control | 57,716 | 8 | 19,282 | 10,475 | 54 | 47.8 | 0.0 | 13.5 | 153.3 | 54.4 | 342/179 | 85-347 | 0 | 0 | 0 | 149 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 289 | met |
+| axi_mgr | 99,176 | 0 | 25,678 | 14,070 | 55 | 167.2 | 0.0 | 10.1 | 311.8 | 59.0 | 232/128 | 122-237 | 0 | 0 | 0 | 136 | met |
+| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 120 | met |
+| ms_shell | 49,419 | 0 | 9,888 | 5,579 | 56 | 48.0 | 0.0 | 8.7 | 152.7 | 41.8 | 149/82 | 75-152 | 0 | 0 | 0 | 143 | met |
+| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 148 | met |
+| encoder | 52,793 | 0 | 13,081 | 7,039 | 54 | 61.5 | 0.0 | 11.5 | 159.0 | 66.3 | 189/103 | 97-191 | 0 | 0 | 0 | 149 | met |
+| job_engine | 27,277 | 16 | 9,622 | 5,267 | 55 | 17.4 | 0.0 | 12.3 | 133.8 | 58.5 | 275/143 | 70-283 | 0 | 0 | 0 | 105 | met |
+| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 49 | met |
+| regs | 3,271 | 0 | 625 | 420 | 67 | 247.8 | 0.0 | 9.9 | 358.7 | 51.2 | 84/43 | 41-84 | 0 | 0 | 0 | 36 | met |
 
-Total: 1,599,408 cells, 233,993 um2 of cells and macros, 3058 s
+Total: 1,600,740 cells, 233,706 um2 of cells and macros, 2,872 s
 
 Times are synthesis and layout of each unit. `make pnr-wiring` found that the four parents
 only wire their children, and `make pnr-budget` passed on the netlists of these calls.
+No ECO or metal change was made to any layout, so the tree holds no such scripts or
+patches.
 
 The earlier layouts below are kept for reference.
 
@@ -1272,27 +1270,27 @@ These figures come from a run on the netlist of the RTL of 1d0f1a6 by `make synt
 two layouts and a testbench build shared the 8-core machine, which is why the reset run
 took minutes.
 
-The thirteen units of *Layout*, *Results* were proved against the RTL of fc5c0ab by one
-call of `make pnr-equiv` on three threads, over a status file that names each unit's
-layout, and the checker found the planted change in a copy of `regs`. Times are those of
+The thirteen units of *Layout*, *Results* were proved against the RTL of 1d0f1a6 by one
+call of `make pnr-equiv` on three threads, over the status file of those layouts, and the
+checker found the planted change in a copy of `regs`. Times are those of
 `build/pnr-equiv/summary.txt`.
 
 | Unit | Top | Result | Time |
 |---|---|---|---|
-| ms_cnu | `dgn_ms_cnu` | proved | 173 s |
-| bf_core | `dgn_bf_core` | proved (reference findings: x) | 176 s |
+| ms_cnu | `dgn_ms_cnu` | proved | 165 s |
+| bf_core | `dgn_bf_core` | proved (reference findings: x) | 219 s |
 | ms_pass | `dgn_ms_pass` | proved | 21 s |
-| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 16 s |
-| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 20 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | proved | 44 s |
+| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 14 s |
+| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 15 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | proved | 37 s |
 | code_table | `dgn_code_table` | proved | 15 s |
-| encoder | `dgn_encoder` | proved (reference findings: x) | 27 s |
-| result_writer | `dgn_result_writer` | proved (reference findings: x) | 9 s |
-| axi_mgr | `dgn_axi_mgr` | proved | 25 s |
+| encoder | `dgn_encoder` | proved (reference findings: x) | 19 s |
+| result_writer | `dgn_result_writer` | proved (reference findings: x) | 8 s |
+| axi_mgr | `dgn_axi_mgr` | proved | 21 s |
 | regs | `dgn_regs` | proved | 2 s |
-| bf_control | `dgn_bf_control` | proved (reference findings: x) | 15 s |
+| bf_control | `dgn_bf_control` | proved (reference findings: x) | 16 s |
 | job_engine | `dgn_job_engine` | proved | 8 s |
-| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 6 s |
+| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 8 s |
 
 The references of `dgn_bf_core`, `dgn_bf_control`, `dgn_layer_seq`, `dgn_ms_shell`,
 `dgn_encoder` and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such
