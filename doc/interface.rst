@@ -1146,9 +1146,9 @@ Ordering and limits:
   encoder's last write burst is granted, no write burst of another client is granted, and
   that includes the grant of the wait bound. The encoder takes the third-last source beat
   only once every write burst of another client has all its beats on W or in the W
-  output register and at most seven of its own beats wait in the block. With a memory that
-  takes every AW and W beat at once, the last parity beat of an encode goes out within 40
-  cycles of its last source beat on R, whatever the other clients write,
+  output register and at most seven of its own beats wait in its write buffer. With a
+  memory that takes every AW and W beat at once, the last parity beat of an encode goes out
+  within 40 cycles of its last source beat on R, whatever the other clients write,
 * responses are matched by ID, and responses with different IDs may arrive in any order
   AXI4 allows, including R beats of different IDs interleaved,
 * ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy. The
