@@ -81,6 +81,12 @@ function automatic void contend_keep(int key, int value, ref int n[int], ref int
   sum[key] += longint'(value);
 endfunction
 
+// A noun for n things (an empty string literal would print as a NUL in Verilator)
+function automatic string contend_plural(int n, string noun);
+  if (n == 1) return noun;
+  return {noun, "s"};
+endfunction
+
 function automatic int contend_slot(int mb);
   for (int s = 0; s < 3; s++) if ((dgn_dpi_code_get_cfg(s) & 32'h1F) == mb) return s;
   fail($sformatf("no slot holds the MB %0d code", mb));
@@ -132,8 +138,8 @@ task automatic contend_job(int enc_slot, int dec_slot, int offsets[$], string ho
     jobs.push_back(make_decode(dec_slot, 7, 8, 0, BER_1E3));
     at.push_back(offsets[k] - first);
   end
-  what = enc_slot < 0 ? $sformatf("%0d decode%s alone", n, n == 1 ? "" : "s") :
-                        $sformatf("MB %0d, %0d decode%s %s", mb, n, n == 1 ? "" : "s", how);
+  what = enc_slot < 0 ? $sformatf("%0d %s alone", n, contend_plural(n, "decode")) :
+                        $sformatf("MB %0d, %0d %s %s", mb, n, contend_plural(n, "decode"), how);
 
   if (enc_slot >= 0) enc_watch_arm(jobs[0], 4096, 64, len);
   contend_submit(jobs, at, rung, expected);
@@ -214,14 +220,14 @@ task automatic test_enc_contend();
   // SUMMARY
   for (int n = 1; n <= CONTEND_SECTORS; n++)
     if (contend_groups.exists(n))
-      $display("tb: fast path alone, %0d sector%s: last completion %0d cycles after the doorbell",
-               n, n == 1 ? "" : "s", contend_group_max[n]);
+      $display("tb: fast path alone, %0d %s: last completion %0d cycles after the doorbell",
+               n, contend_plural(n, "sector"), contend_group_max[n]);
   foreach (enc_worst[mb]) begin
     string groups = "";
     for (int n = 1; n <= CONTEND_SECTORS; n++) begin
       int key = 8 * mb + n;
       if (contend_groups.exists(key))
-        groups = $sformatf("%s; %0d sector%s %0d to %0d, mean %0d", groups, n, n == 1 ? "" : "s",
+        groups = $sformatf("%s; %0d %s %0d to %0d, mean %0d", groups, n, contend_plural(n, "sector"),
                            contend_group_min[key], contend_group_max[key],
                            int'(contend_group_sum[key] / contend_groups[key]));
     end
