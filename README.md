@@ -117,7 +117,7 @@ RTL, and every layout was made from commit 2cf1414, whose RTL equals it (*Layout
 | Criterion | Status | Measured by |
 |---|---|---|
 | Self-checking unit and top-level tests, the model's checks | pass, with no test listed as a known issue | `make test` |
-| Line and branch coverage of 90% and every cover point | pass: 99.9% of lines and 99.7% of branches after the listed exclusions, 251 of 251 cover points | `make coverage` |
+| Line and branch coverage of 90% and every cover point | pass: 99.9% of lines and 99.7% of branches after the listed exclusions, 256 of 256 cover points | `make coverage` |
 | Formal proofs | pass | `make formal` |
 | Mutants, every row killed or proved equivalent, at most two waived | pass: 72 of 79 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
@@ -152,9 +152,10 @@ make ci
 and `make coverage` runs the same tests and seeds in Verilator, which measures line and
 branch coverage of the RTL and its cover points.
 
-CI runs `.ci/run`. On a clean clone of commit 936b95d with an empty home folder it took
-43 min (2,568 s) from start to end on an 8-core machine, `make mutants` included. Most of
-that goes to the Verilator coverage runs of the top-level tests. Each mutant row of the
+CI runs `.ci/run`. On a clean clone of commit d4b7489 with an empty home folder it took
+71 min (4,279 s) from start to end on an 8-core machine, `make mutants` included. Most of
+that goes to the Verilator runs of the top-level tests, and the longest of them are the two
+seeds of `test_enc_contend`, about 13 min each in Verilator. Each mutant row of the
 min-sum engine runs the cases of the unit test named in its `args` column, not the whole
 test (`dv/mutants/README.rst`), and each seed of a simulator test is a target of its own,
 so the two seeds of the min-sum unit test run side by side. The tools behind each step,
@@ -202,7 +203,7 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
 | Mutants killed | every row, at most two waived | 79 rows: 72 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
 | Formal proofs of the burst splitter at windows of 16 and 8 beats (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 251 of 251 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 256 of 256 cover points | `make coverage` |
 
 ### Read-threshold estimate
 
