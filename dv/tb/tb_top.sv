@@ -1029,14 +1029,14 @@ module tb_top;
     automatic bit held = (awvalid && !awready) || (wvalid && !wready)
                          || (u_dut.u_axi_mgr.u_wr.u_issue.count_q == AXI_MAX_OUTSTANDING)
                          || (u_dut.u_encoder.src_left_q != 0 && !u_dut.rd_beat_valid[RD_ENC]);
+    automatic int cycles = enc_tail_cycles + int'(!held);
     if (!rst_ni || !u_dut.u_axi_mgr.u_wr.enc_lock) begin
       enc_tail_cycles <= 0;
     end else begin
       if (enc_tail_cycles == 0) enc_tails <= enc_tails + 1;
-      if (!held) enc_tail_cycles <= enc_tail_cycles + 1;
-      if (enc_tail_cycles + int'(!held) > enc_tail_worst)
-        enc_tail_worst <= enc_tail_cycles + int'(!held);
-      if (enc_tail_cycles + int'(!held) == ENC_TAIL_HOLD + 1)
+      enc_tail_cycles <= cycles;
+      if (cycles > enc_tail_worst) enc_tail_worst <= cycles;
+      if (cycles == ENC_TAIL_HOLD + 1)
         fail($sformatf("an encoder tail held the write channel for more than %0d cycles",
                        ENC_TAIL_HOLD));
     end
