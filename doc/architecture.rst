@@ -431,40 +431,85 @@ MB = 20 the parity beats and the pipeline leave room for about a dozen such beat
 fast-path burst has 16. The encoder's tail therefore closes the write channel to the
 others and drains it before the last source beat comes in:
 
-* The encoder counts the source beats it takes. When ``ENC_TAIL_SRC`` = 3 are left it
-  raises ``wr_tail_o`` (a flop) until its last beat is taken by the write side.
-* The write side locks on ``wr_tail_o`` while the encoder's transfer has a burst left to
-  grant and no wait count is full, and holds the lock in ``enc_lock_q`` until it grants
+* The encoder counts the source beats it takes. In the cycle after its count shows
+  ``ENC_TAIL_SRC`` + ``ENC_TAIL_LEAD`` = 6 left it raises ``wr_tail_o`` (a flop), and it
+  keeps the flag up until its last beat is taken by the write side.
+* The write side locks in the same cycle, while the encoder's transfer has a burst left
+  to grant and no wait count is full, and holds the lock in ``enc_lock_q`` until it grants
   the last burst of that transfer. The tail flag can drop first, because the last burst
   of one to three beats only becomes ready once its beats are buffered. While locked it
   grants only encoder bursts, and the grant of the wait bound waits too.
-* The write side counts in ``other_q`` the bursts of other clients that are granted and
-  whose last beat has not yet been loaded into the W register, including a grant of the
-  same cycle. It registers ``enc_clear_o`` when it is locked, that count is zero and at most
-  ``ENC_TAIL_BEATS`` = 7 encoder beats are buffered.
-* The encoder takes the third-last source beat only when it registered ``enc_clear_o`` a
-  cycle before. The gate sits on the encoder's ``rd_beat_ready_o``, ahead of the input
-  rate matcher, and the last two beats pass freely.
+* The write side counts in ``other_q`` the beats of other clients' bursts that are granted
+  and not yet loaded into the W register, including a grant of the same cycle. It
+  registers ``enc_clear_o`` when it is locked and that count and the encoder's buffer
+  count (its register at the start of the cycle) add up to at most ``ENC_TAIL_BEATS`` = 10.
+* The encoder takes the third-last source beat (``ENC_TAIL_SRC`` = 3 left) only when it
+  registered ``enc_clear_o`` a cycle before. The gate sits on the encoder's
+  ``rd_beat_ready_o``, ahead of the input rate matcher, and the last two beats pass freely.
+
+The lead of three beats covers the tail flag, the clear register and the encoder's
+register of the clear. A source that comes in at one beat a cycle therefore reaches the
+third-last beat in the first cycle in which the encoder can see a clear, and on a write
+channel that holds nothing else the source never waits. Nine beats are the most that the
+encoder keeps buffered while it streams at one beat a cycle: until the stream flag rises
+a burst of eight is granted in the cycle after its last beat is buffered, and its first
+beat leaves for the W register a cycle after that, while the next beats keep coming in.
+The tenth beat is for one beat of another client, such as the completion entry of the
+encode before. W carries it in place of one of the encoder's, and since both sides run at
+one beat a cycle, the encoder's buffer keeps one beat more for the rest of the stream.
+Each further beat of another client makes the third-last source beat wait about eight
+cycles, until the gap has come through the pipeline to the buffer and through the two
+registers of the clear. Shortened columns are zeros that never pass the encoder, so the
+source beats are the only columns between the gate and the parity.
+
+The lock and the clear follow the encoder transfer that is open on the write side, which
+is the previous encode's until its last burst is granted. The tail cannot start before
+the write side has accepted the encoder's own transfer, because until then the encoder
+holds its output beats, so it takes at most three source beats, and the shortest source
+has 16 (``TailInTransfer_A``). A clear left from the previous lock cannot open the gate
+either, because the encoder takes it only under its own tail flag.
 
 The R slice holds two beats, so the port cannot take the last source beat before the
-encoder has taken the third-last under a clear channel. From then on W holds at most the
-W register's beat of another client and the encoder's own beats, seven buffered, the
-few in its pipeline and the last three, and nothing else is granted until the encoder's
-last burst. Seven buffered beats are the most that a partial burst can hold while its
-next beat is held back, so the clear cannot wait on the encoder's own buffer. The clear
-waits only on W, never on R or AW, so the held beat at the head of R cannot close a loop
-through the read channel. The encoder finishes every transfer it has begun, whatever a
-read error does to its job, so every tail ends.
+encoder has taken the third-last under a clear channel. From then on W carries ahead of
+the last parity beat at most the backlog of ten, the beat in the W register, the five
+beats the encoder's pipeline can hold, the last three source beats and the parity, and
+nothing else is granted until the encoder's last burst. The last source beat comes at
+least two cycles after the clear, so at MB = 20 the last parity beat leaves at most 36
+cycles after it by this count, with the memory taking every AW and W beat at once and
+fewer than 16 write bursts outstanding.
+
+A partial burst holds at most seven beats while its next beat is held back, and every
+buffered beat beyond them belongs to a whole burst that the lock lets through, so the
+clear cannot wait for ever on the encoder's own buffer. The clear waits on W and on the
+grants of the encoder's bursts, which need the AW register and a free slot of the 16
+outstanding, and never on R. The held beat at the head of R therefore cannot close a loop
+through the read channel, provided the memory takes AW and W and returns B without
+waiting for ``RREADY``, as the interface specification requires. The encoder finishes
+every transfer it has begun, whatever a read error does to its job, so every tail ends.
+The lock itself waits on R for the last six source beats, behind any R beat of another
+client, so no other read client holds a beat for a write. The ring fetch and the loader
+reserve their room before AR, and the min-sum reader and the estimate's list read take
+their beats without waiting on the write channel.
 
 A tail holds the channel for at most 128 cycles (``ENC_TAIL_HOLD`` in the testbench),
 not counting cycles in which the memory holds AW or W, all 16 write bursts are
-outstanding, or the encoder waits for a source beat that has not reached it: the other
-clients' granted bursts (four in the W order queue, 64 beats), the encoder's buffer down
-to seven beats, the two registers of the clear, and the last three source beats and the
-parity. A lock does not start while a wait count is full, so the waiting burst goes
-first, and a count that fills during a lock is served right after it. The next encode
-takes at least 13 source beats before its own tail, so a waiting burst meets at most one
-lock. While the third-last beat waits, R waits behind it for the drain of W.
+outstanding, or the encoder waits for a source beat that has not reached it. The sum is
+114 cycles:
+
+* 64 for the other clients' granted bursts, the four entries of the W order queue, of
+  which the burst being loaded into the W register is one,
+* 14 to bring the backlog down to ten from the encoder's 16 buffered beats, with the
+  three source beats before the gate and the five in the pipeline,
+* 2 for the registers of the clear,
+* 34 from the gate to the grant of the encoder's last burst: two cycles to the last
+  source beat, at most 30 until the encoder has handed over its last parity beat at
+  MB = 20 (``make test-encoder`` measures 27), and two to buffer and grant that burst.
+
+A lock does not start while a wait count is full, so the waiting burst goes first, and a
+count that fills during a lock is served right after it. The count saturates at
+``MS_WAIT``. The next encode's transfer is accepted only after the previous lock's last
+grant, and its tail can start only after that, so a waiting burst meets at most one lock.
+While the third-last beat waits, R waits behind it for the drain of W.
 
 With the tail, the last parity beat leaves at most 26, 30 and 34 cycles after the last
 source beat at MB = 12, 16 and 20, alone (``make test-top_enc_latency``) and beside one to

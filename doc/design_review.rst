@@ -34,7 +34,12 @@ on B and reset, and found no fault there. Rows 71 to 80 come from a review of th
 tail, which closes the write channel to the other clients before the encoder's last source
 beat, made before its RTL was committed. That reviewer also checked the AXI ordering rules,
 the count of seven buffered beats, the 13 source beats before a second tail, read errors on
-source beats, tiny jobs and back-to-back encodes, and found no fault there.
+source beats, tiny jobs and back-to-back encodes, and found no fault there. Rows 81 to 92
+come from a review of the change that starts the tail six source beats before the end and
+bounds the clear by every beat W has to carry, made before its RTL was committed. That
+reviewer also counted an encode alone from six beats left to the gate at every
+destination offset, the partial burst against the limit, the rule that a waiting burst
+meets at most one lock and the wait for the encoder's transfer, and found no fault there.
 
 .. list-table::
    :header-rows: 1
@@ -734,3 +739,93 @@ source beats, tiny jobs and back-to-back encodes, and found no fault there.
      - The plan names the grant, the buffer and the four-entry W order queue. The
        condition on issued source bursts is gone (row 72).
      - none needed
+   * - 81
+     - With a limit of nine buffered beats, which is what a stream at one beat a cycle keeps,
+       one beat of another client on W during the stream leaves the encoder's buffer at ten
+       for the rest of the stream, and the third-last source beat waits about eight cycles.
+       Back-to-back encodes bring such a beat, the completion of the encode before
+     - Major
+     - Fixed. The clear counts the beats of other clients' granted bursts not yet in the W
+       register with the encoder's buffered beats, and allows ten (``ENC_TAIL_BEATS``).
+     - test_enc_latency, back-to-back phase (the last six source beats of every encode one
+       a cycle); axi_mgr unit test, phase enc-tail (the clear against its exact rule)
+   * - 82
+     - An encode alone reaches the gate with no cycle to spare, and the plan left open
+       whether the tail flag, the lock and the buffer count are those of the register or of
+       the same cycle. Each other choice costs one or eight cycles on every encode
+     - Minor
+     - The plan states the registers and the cycles as built.
+     - test_enc_latency (every encode alone takes its source at one beat a cycle); encoder
+       unit test, phase with the write side clear
+   * - 83
+     - The plan quoted 26, 30 and 34 cycles from before the change and gave no count. By
+       count the worst case at MB = 20 is about 36 cycles with the new limit
+     - Not a fault
+     - The plan gives the count (36 cycles at MB = 20) and the measured figures.
+     - test_enc_latency and test_enc_contend
+   * - 84
+     - The hold sum leaves out two cycles to the last source beat and two to buffer and grant
+       the last burst (115, not 111), and it is 130 if the four entries of the W order queue
+       do not include the burst being loaded
+     - Minor
+     - The plan states that the burst in the W register holds one of the four entries and
+       gives the sum as 114 with the new limit, within ``ENC_TAIL_HOLD`` = 128.
+     - the tail-hold check of every top-level test
+   * - 85
+     - The lock now waits on R for six source beats. A read client that holds its R beat
+       until one of its writes is granted would deadlock against it
+     - Major
+     - Not a fault as built. The ring fetch and the loader reserve their room before AR,
+       and the min-sum reader and the estimate's list read take their beats without a
+       write dependency. The plan now says so.
+     - test_random and test_ms_random (encodes beside min-sum jobs under random
+       backpressure, with the tail-hold check)
+   * - 86
+     - The hold bound leaves out cycles in which the encoder waits for a source beat, also
+       when the wait comes from inside the block, and the completion bound did not leave
+       them out
+     - Minor
+     - The completion bound of the specification now leaves out the cycles that the tail's
+       bound leaves out.
+     - test_ms_wait
+   * - 87
+     - A clear left from the previous transfer's lock could open the gate of the next
+       encode while that transfer's last burst waits for AW
+     - Minor
+     - Not a fault as built. The encoder takes the clear only under its own tail flag,
+       which cannot rise before its own transfer is accepted, and that comes after the
+       previous lock's last grant.
+     - encoder unit test (no tail before the write request is accepted)
+   * - 88
+     - The specification gave the tail's rules without their cycles, so a checker written
+       from it would flag legal behaviour, and it named two conditions for one thing
+     - Minor
+     - Fixed. The specification gives the cycle of the lock and of the clear's condition.
+     - none needed
+   * - 89
+     - The 40-cycle promise allows late B responses, and with 16 write bursts outstanding
+       the encoder's last bursts cannot be granted
+     - Minor
+     - Fixed. The promise requires fewer than 16 outstanding write bursts.
+     - none needed
+   * - 90
+     - The clear does wait on AW and on free outstanding slots, through the encoder's own
+       grants, so a memory that holds AW or B until its R beats are taken would deadlock
+       against the held beat
+     - Minor
+     - Fixed. The plan says what the clear waits on, and the specification requires the
+       memory to take AW and W and return B without waiting for RREADY.
+     - none needed
+   * - 91
+     - The plan left open where shortened columns pass the encoder. After the last source
+       beats they would break both bounds
+     - Minor
+     - Not a fault as built. Shortened columns are zeros that never pass the encoder, and
+       the plan now says so.
+     - test_enc_latency (512-byte sectors, 16 to 18 source beats)
+   * - 92
+     - The plan did not say whether the wait count saturates, and a wrapping count would
+       lose its precedence
+     - Minor
+     - Not a fault as built. The count saturates at ``MS_WAIT``, as the plan now says.
+     - test_ms_wait

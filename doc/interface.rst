@@ -1141,19 +1141,23 @@ Ordering and limits:
   priority, and a min-sum write burst is also held back while the fast path has a write
   transfer waiting, bursts not yet issued or beats buffered, except for the grant of
   `Min-sum wait bound`_ and during an encoder tail,
-* an encoder tail starts when the encoder has three source beats left to take and no
-  burst has waited ``MS_WAIT`` cycles (`Min-sum wait bound`_). From then until the
-  encoder's last write burst is granted, no write burst of another client is granted, and
-  that includes the grant of the wait bound. The encoder takes the third-last source beat
-  only once every write burst of another client has all its beats on W or in the W
-  output register and at most seven of its own beats wait in its write buffer. With a
-  memory that takes every AW and W beat at once, the last parity beat of an encode goes out
-  within 40 cycles of its last source beat on R, whatever the other clients write,
+* an encoder tail starts in the cycle after the encoder has six source beats left to take,
+  unless a burst has waited ``MS_WAIT`` cycles (`Min-sum wait bound`_). From then until
+  the encoder's last write burst is granted, no write burst of another client is granted,
+  and that includes the grant of the wait bound. The encoder takes the third-last source
+  beat only if, two cycles before, the beats that W still had to carry ahead of it were at
+  most ten: the encoder's beats in its write buffer and the beats of other clients' write
+  bursts already granted, not counting the beat in the W output register. With a memory
+  that takes every AW and W beat at once and fewer than 16 write bursts outstanding, the
+  last parity beat of an encode goes out within 40 cycles of its last source beat on R,
+  whatever the other clients write. With no other job in the block and a memory that is
+  always ready, the encoder takes its source at one beat a cycle,
 * responses are matched by ID, and responses with different IDs may arrive in any order
   AXI4 allows, including R beats of different IDs interleaved,
 * ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy. The
   block takes up to two R beats ahead of their client, so during an encoder tail the last
-  source beat of the encode waits on R until the third-last has been taken.
+  source beat of the encode waits on R until the third-last has been taken. The memory must
+  take AW and W and return B without waiting for ``m_axi_rready_o``.
 
 Error responses:
 
@@ -1212,7 +1216,8 @@ of the job's answer. Not counted are the cycles in which the memory or software 
 writer: a completion write whose count is full waits for the channel to take a burst, or
 the writer, with no write of its own waiting for a grant, cannot read its next entry
 because four completion writes await their response, the completion ring is full or the
-engine is halted. The bound holds for every job, and it matters for a min-sum or XOR job,
+engine is halted. Also not counted are the cycles that the encoder tail's bound leaves
+out. The bound holds for every job, and it matters for a min-sum or XOR job,
 whose completion follows those of the fast-path jobs that finished before it.
 
 Under the conditions of the fast-path target (80-cycle read latency, random backpressure,
