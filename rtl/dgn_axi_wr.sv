@@ -70,8 +70,8 @@ module dgn_axi_wr
   localparam int unsigned B_SLICE_DEPTH = 2;
   localparam int unsigned SLICE_COUNT_W = $clog2(B_SLICE_DEPTH + 1);
   localparam int unsigned PRIORITY[WR_CLIENTS] = '{WR_FAST, WR_CPL, WR_ENC, WR_MS};
-  // Encoder bursts stay within ENC_WR_WINDOW beats, so that the data beats buffered when its last
-  // source beat arrives, which W carries ahead of the parity, are at most ENC_WR_WINDOW - 1.
+  // Encoder bursts stay within ENC_WR_WINDOW beats, so that a stream at one beat a cycle keeps
+  // at most ENC_WR_WINDOW + 1 beats buffered, which W carries ahead of the parity.
   localparam int unsigned WINDOW[WR_CLIENTS] = '{
       WR_ENC: ENC_WR_WINDOW,
       default: AXI_MAX_BURST

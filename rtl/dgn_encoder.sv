@@ -128,6 +128,7 @@ module dgn_encoder
   // one is taken, so W holds no other client's burst and at most ENC_TAIL_BEATS of ours when
   // the last beat arrives, and nothing else is granted until our last burst.
   logic [COL_W-1:0] src_left_q;
+  logic             tail_zone;
   logic             src_zone;
   logic             src_gate;
   logic             src_open_q;
@@ -136,6 +137,7 @@ module dgn_encoder
   logic             src_take;
   logic             tail_q;
 
+  assign tail_zone = (state_q == INFO) && (32'(src_left_q) <= ENC_TAIL_SRC + ENC_TAIL_LEAD);
   assign src_zone = (state_q == INFO) && (32'(src_left_q) <= ENC_TAIL_SRC);
   assign src_gate = (state_q == INFO) && (32'(src_left_q) == ENC_TAIL_SRC);
   assign src_hold = src_gate && !src_open_q;
@@ -156,7 +158,7 @@ module dgn_encoder
       src_open_q <= tail_q && wr_clear_i;
       if (wr_beat_valid_o && wr_beat_ready_i && wr_beat_o.last) begin
         tail_q <= 1'b0;
-      end else if (src_zone) begin
+      end else if (tail_zone) begin
         tail_q <= 1'b1;
       end
     end
