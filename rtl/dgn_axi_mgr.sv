@@ -29,7 +29,7 @@ module dgn_axi_mgr
     output logic       [WR_CLIENTS-1:0] wr_beat_ready_o,
     input  logic                        enc_stream_i,     // encoder offers its beats one a cycle
     input  logic                        enc_tail_i,       // encoder's last source beats are due
-    output logic                        enc_clear_o,      // W holds no other client's burst
+    output logic                        enc_clear_o,      // W has few beats left ahead of the tail
     output logic       [WR_CLIENTS-1:0] wr_rsp_valid_o,
     output logic       [WR_CLIENTS-1:0] wr_rsp_err_o,
     input  logic       [WR_CLIENTS-1:0] wr_rsp_ready_i,

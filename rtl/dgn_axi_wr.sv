@@ -20,7 +20,7 @@ module dgn_axi_wr
     output logic       [WR_CLIENTS-1:0] wr_beat_ready_o,
     input  logic                        enc_stream_i,     // encoder offers its beats one a cycle
     input  logic                        enc_tail_i,       // encoder's last source beats are due
-    output logic                        enc_clear_o,      // W holds no other client's burst
+    output logic                        enc_clear_o,      // W has few beats left ahead of the tail
     output logic       [WR_CLIENTS-1:0] wr_rsp_valid_o,
     output logic       [WR_CLIENTS-1:0] wr_rsp_err_o,
     input  logic       [WR_CLIENTS-1:0] wr_rsp_ready_i,
@@ -65,6 +65,7 @@ module dgn_axi_wr
   localparam int unsigned ORDER_W = CLIENT_W + LEN_W;
   localparam int unsigned ORDER_DEPTH = 4;  // bursts granted and not yet through W
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned OTHER_W = $clog2(ORDER_DEPTH * AXI_MAX_BURST + 1);
   localparam int unsigned ENC_COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam int unsigned B_SLICE_W = AXI_ID_W + 2;
   localparam int unsigned B_SLICE_DEPTH = 2;
@@ -114,9 +115,10 @@ module dgn_axi_wr
   logic enc_lock;
   logic [WR_CLIENTS-1:0] only;
   logic other_grant;
-  logic other_done;
-  logic [ORDER_COUNT_W-1:0] other_d;
-  logic [ORDER_COUNT_W-1:0] other_q;  // other clients' bursts granted, not yet in W
+  logic other_load;
+  logic [OTHER_W-1:0] other_d;
+  logic [OTHER_W-1:0] other_q;  // other clients' beats granted, not yet in the W register
+  logic [OTHER_W:0] backlog;
   logic enc_clear_q;
 
   // W order queue and W register
@@ -267,9 +269,15 @@ module dgn_axi_wr
   end
   assign only = enc_lock ? (WR_CLIENTS'(1) << WR_ENC) : '0;
 
+  // The clear bounds the beats that W carries ahead of the encoder's last source beats, its own
+  // and those of other bursts already granted. One beat more than a stream keeps buffered lets
+  // a single write of another client, such as the completion of the previous encode, pass
+  // without a hold.
   assign other_grant = grant_any && !grant[WR_ENC];
-  assign other_done = w_load && w_final && (w_client != CLIENT_W'(WR_ENC));
-  assign other_d = other_q + ORDER_COUNT_W'(other_grant) - ORDER_COUNT_W'(other_done);
+  assign other_load = w_load && (w_client != CLIENT_W'(WR_ENC));
+  assign other_d = other_q + ({OTHER_W{other_grant}} & (OTHER_W'(grant_len) + OTHER_W'(1)))
+                   - OTHER_W'(other_load);
+  assign backlog = (OTHER_W + 1)'(other_d) + (OTHER_W + 1)'(enc_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +285,7 @@ module dgn_axi_wr
       enc_clear_q <= 1'b0;
     end else begin
       other_q     <= other_d;
-      enc_clear_q <= enc_lock && (other_d == '0) && (32'(enc_count) <= ENC_TAIL_BEATS);
+      enc_clear_q <= enc_lock && (32'(backlog) <= ENC_TAIL_BEATS);
     end
   end
 
@@ -480,7 +488,7 @@ module dgn_axi_wr
   `DGN_ASSERT(SliceIdForm_A, slice_valid |-> (head_id[AXI_ID_W-CLIENT_W-1:0] == '0))
   `DGN_ASSERT(SliceCountBound_A, int'(slice_count) <= B_SLICE_DEPTH)
   `DGN_ASSERT(ErrNotLost_A, (err_q.valid && !err_take_i) |=> err_q.valid)
-  `DGN_ASSERT(OtherCountBound_A, other_q <= order_count)
+  `DGN_ASSERT(OtherCountBound_A, 32'(other_q) <= 32'(order_count) * AXI_MAX_BURST)
   `DGN_ASSERT(LockOnlyEncoder_A, enc_lock |-> !other_grant)
   `DGN_ASSERT(LockInTransfer_A, enc_lock |-> xfer_open[WR_ENC])
 

@@ -43,7 +43,7 @@ module dgn_encoder
     input  logic       wr_beat_ready_i,
     output logic       wr_stream_o,      // every beat left follows one a cycle
     output logic       wr_tail_o,        // the last source beats wait for a clear channel
-    input  logic       wr_clear_i,       // W holds no other client's burst
+    input  logic       wr_clear_i,       // W has few beats left ahead of the tail
     input  logic       wr_rsp_valid_i,
     input  logic       wr_rsp_err_i,
     output logic       wr_rsp_ready_o
@@ -125,8 +125,9 @@ module dgn_encoder
   // SOURCE TAIL
   // The source beat ENC_TAIL_SRC from the end is taken only once the write side has been clear
   // for a cycle under the tail. The R slice then keeps the last beat off the port until this
-  // one is taken, so W holds no other client's burst and at most ENC_TAIL_BEATS of ours when
-  // the last beat arrives, and nothing else is granted until our last burst.
+  // one is taken, so W has at most ENC_TAIL_BEATS beats to carry ahead of ours when the last
+  // beat arrives, and nothing else is granted until our last burst. The tail starts
+  // ENC_TAIL_LEAD beats ahead of the gate, so that a stream on a clear channel never waits.
   logic [COL_W-1:0] src_left_q;
   logic             tail_zone;
   logic             src_zone;

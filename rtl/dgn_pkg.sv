@@ -156,14 +156,14 @@ package dgn_pkg;
   // Cycles without a beat from the encoder while its stream flag is high
   localparam int unsigned ENC_STREAM_GAPS = 3;
 
-  // Encoder tail: its last source beats wait for a write channel that holds no other client's
-  // burst and at most ENC_TAIL_BEATS of its own beats. One more than the R slice holds keeps
-  // the last beat off the port until the first of them is taken. The tail starts one beat
-  // earlier for each register between the write side's condition and the gate, and the limit
-  // is what a stream at one beat a cycle keeps buffered, so that such a stream never waits.
+  // Encoder tail: its last source beats wait until W has at most ENC_TAIL_BEATS beats to carry
+  // ahead of them. One more than the R slice holds keeps the last beat off the port until the
+  // first of them is taken. The tail starts one beat earlier for each register between the
+  // write side's condition and the gate, and the limit is what a stream at one beat a cycle
+  // keeps buffered and one beat of another client, so that such a stream does not wait.
   localparam int unsigned ENC_TAIL_SRC = AXI_R_SLICE_DEPTH + 1;
   localparam int unsigned ENC_TAIL_LEAD = 3;
-  localparam int unsigned ENC_TAIL_BEATS = ENC_WR_WINDOW + 1;
+  localparam int unsigned ENC_TAIL_BEATS = ENC_WR_WINDOW + 2;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
