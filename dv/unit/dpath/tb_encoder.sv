@@ -18,6 +18,8 @@ module tb_encoder;
   end
   always @(posedge clk) cycle <= cycle + 1;
 
+  bit open_phase;  // write side always ready and clear
+
   // DUT
   logic                       cmd_valid;
   dgn_enc_cmd_t               cmd;
@@ -97,11 +99,11 @@ module tb_encoder;
     return circs;
   endfunction
 
-  // The loader takes the shared port ahead of the encoder, so ready drops at random. The
-  // circulants are valid only in the cycle after an accepted request.
+  // The loader takes the shared port ahead of the encoder, so ready drops at random, except
+  // in the open phase. The circulants are valid only in the cycle after an accepted request.
   always @(posedge clk) begin
     ct_circs     <= (ct_req_valid && ct_req_ready) ? info_circs(int'(ct_slot), int'(ct_col)) : 'x;
-    ct_req_ready <= ($urandom_range(99) < 70);
+    ct_req_ready <= ($urandom_range(99) < 70) || open_phase;
   end
 
   // JOBS
@@ -118,6 +120,7 @@ module tb_encoder;
     int err_beat;  // read beat that returns an error, -1 for none
     bit wr_err;
     bit deadline;  // parity latency is checked
+    bit open;  // queued in the open phase
     dgn_enc_cmd_t cmd;
     int rd_ready_cycle;
     int last_rd_cycle;
@@ -233,7 +236,7 @@ module tb_encoder;
 
   // WRITE CLIENT
   always @(posedge clk) begin
-    wr_req_ready  <= ($urandom_range(99) >= 30);
+    wr_req_ready  <= ($urandom_range(99) >= 30) || open_phase;
     wr_beat_ready <= ($urandom_range(99) >= wr_gap);
     rsp_ready     <= ($urandom_range(99) >= rsp_gap);
 
@@ -310,18 +313,25 @@ module tb_encoder;
   // wr_clear_i comes from the write side, so here it is random: high or low for runs of 1 to
   // clear_run_max cycles, high in clear_pct percent of them. For adv_pct percent of the jobs it
   // is held low from the cycle after the third-last source beat is taken until the last one is,
-  // to show that the last two beats never wait for it.
+  // to show that the last two beats never wait for it. In the open phase it is held high.
   //
-  // The testbench counts the source beats it hands over and the write beats it takes, and
-  // checks, with left(t) the source beats of the job on the write side not taken before t:
-  //  - wr_tail_o: tail(t) = !lastw(t-1) && (tail(t-1) || left(t-1) <= ENC_TAIL_SRC), lastw(t)
-  //    being the handshake of the job's last write beat in t. So the flag rises only, and at
-  //    once, when at most three source beats are left (the encoder raises it from its source
-  //    count, a cycle later), stays high up to its last write beat and drops right after it.
+  // The testbench counts the source beats it hands over, the write requests it accepts and the
+  // write beats it takes. With left(t) the source beats of the job on the write side not taken
+  // before t, acc(t) its write request accepted before t, and lastw(t) the handshake of its last
+  // write beat in t, it checks that:
+  //  - wr_tail_o follows
+  //      tail(t) = !lastw(t-1) && (tail(t-1) || left(t-1) <= ENC_TAIL_SRC + ENC_TAIL_LEAD),
+  //    so the flag rises a cycle after at most six source beats are left, stays high up to the
+  //    last write beat and drops right after it;
+  //  - wr_tail_o is never high before acc(t), because the lock and the clear of the write side
+  //    follow the transfer that is open there;
   //  - the source beat taken with exactly ENC_TAIL_SRC left needs wr_tail_o and wr_clear_i
   //    both high in the cycle before;
   //  - a source beat with 2 or 1 left waits at most TAIL_SRC_WAIT_LIMIT cycles while offered,
-  //    also with wr_clear_i held low, where a hold by the tail would wait for ever.
+  //    also with wr_clear_i held low, where a hold by the tail would wait for ever;
+  //  - in the open phase the source of every job is taken in exactly as many cycles as it has
+  //    beats, from its first beat on. The source is offered in every cycle there and the write
+  //    side is always ready and clear, so a cycle lost at the gate shows up as one more cycle.
   localparam int unsigned TAIL_SRC_WAIT_LIMIT = 64;
 
   int clear_pct;  // share of the runs with wr_clear_i high
@@ -340,6 +350,11 @@ module tb_encoder;
   bit adv;  // wr_clear_i held low up to the job's last source beat
   int src_wait;  // cycles the offered source beat has waited
   int tail_rises, adv_jobs, gate_waits, gate_wait_sum, gate_wait_max, last_wait_max;
+  int wr_accepted;  // write requests accepted
+  int open_first;  // cycle of the first source beat of the job
+  int open_held;  // cycles since then with a beat offered and not taken
+  int open_idle;  // cycles since then with no beat offered
+  int open_made, open_jobs, open_beats, open_slow;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -349,19 +364,25 @@ module tb_encoder;
     end else begin
       int  left;
       int  src_left;
+      bit  accepted;
       bit  want;
       bit  take;
       left = (tw_job >= cmd_count) ? 1000 :
              (tk_job > tw_job) ? 0 : job[tw_job%SLOTS].n_info - tk_taken;
       src_left = (tk_job >= cmd_count) ? 1000 : job[tk_job%SLOTS].n_info - tk_taken;
+      accepted = (wr_accepted > tw_job);
       take = rd_beat_valid && rd_beat_ready;
 
       // wr_tail_o
       if (tail_known) begin
-        want = !lastw_prev && (tail_prev || left_prev <= int'(ENC_TAIL_SRC));
+        want = !lastw_prev && (tail_prev || left_prev <= int'(ENC_TAIL_SRC + ENC_TAIL_LEAD));
         if (wr_tail !== want) begin
           $error("job %0d: wr_tail_o %0b, expected %0b (%0d source beats left and tail %0b in the cycle before, last write beat then %0b)",
                  tw_job, wr_tail, want, left_prev, tail_prev, lastw_prev);
+          errors++;
+        end
+        if (wr_tail && !accepted) begin
+          $error("job %0d: wr_tail_o high before its write request was accepted", tw_job);
           errors++;
         end
         if (wr_tail && !tail_prev) tail_rises++;
@@ -390,14 +411,40 @@ module tb_encoder;
       end
       src_wait = (rd_beat_valid && !rd_beat_ready) ? src_wait + 1 : 0;
 
+      // Open write side
+      if (src_left != 1000 && job[tk_job%SLOTS].open) begin
+        int k;
+        k = tk_job % SLOTS;
+        if (take && tk_taken == 0) begin
+          open_first = cycle;
+          open_held  = 0;
+          open_idle  = 0;
+        end else if (tk_taken != 0 && !take) begin
+          if (rd_beat_valid) open_held++;
+          else open_idle++;
+        end
+        if (take && tk_taken == job[k].n_info - 1) begin
+          open_jobs++;
+          open_beats += job[k].n_info;
+          if (cycle - open_first + 1 != job[k].n_info) begin
+            $error("job %0d: %0d source beats taken in %0d cycles with the write side clear, %0d cycles held, %0d without a beat offered",
+                   tk_job, job[k].n_info, cycle - open_first + 1, open_held, open_idle);
+            errors++;
+            open_slow++;
+          end
+        end
+      end
+
       // Counters
       tail_prev  = wr_tail;
       clear_prev = wr_clear;
       left_prev  = left;
       lastw_prev = wr_beat_valid && wr_beat_ready && wr_beat.last;
       tail_known = 1'b1;
+      if (wr_req_valid && wr_req_ready) wr_accepted++;
       if (take) begin
-        if (src_left == int'(ENC_TAIL_SRC) && $urandom_range(99) < adv_pct) begin
+        if (src_left == int'(ENC_TAIL_SRC) && !job[tk_job%SLOTS].open
+            && $urandom_range(99) < adv_pct) begin
           adv = 1'b1;
           adv_jobs++;
         end
@@ -416,7 +463,7 @@ module tb_encoder;
         clear_run   = $urandom_range(1, clear_run_max);
       end
       clear_run--;
-      wr_clear <= clear_level && !adv;
+      wr_clear <= (clear_level && !adv) || open_phase;
     end
   end
 
@@ -585,6 +632,8 @@ module tb_encoder;
     job[k].err_beat = read_error ? $urandom_range(job[k].n_info - 1) : -1;
     job[k].wr_err = write_error;
     job[k].deadline = (wr_gap == 0);
+    job[k].open = open_phase;
+    if (open_phase) open_made++;
     job[k].rd_ready_cycle = 0;
     job[k].wr_done = 1'b0;
     job[k].stream_cycle = -1;
@@ -662,6 +711,7 @@ module tb_encoder;
     rd_gap = 0;
     wr_gap = 0;
     rsp_gap = 0;
+    open_phase = 1'b0;
     rd_latency = 0;
     b_min = 0;
     b_max = 40;
@@ -679,6 +729,14 @@ module tb_encoder;
     gate_wait_sum = 0;
     gate_wait_max = 0;
     last_wait_max = 0;
+    wr_accepted = 0;
+    open_first = 0;
+    open_held = 0;
+    open_idle = 0;
+    open_made = 0;
+    open_jobs = 0;
+    open_beats = 0;
+    open_slow = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -723,6 +781,24 @@ module tb_encoder;
     rsp_gap = 30;
     run_stream("back to back, random", 64, 1'b1);
 
+    // Open phase: write side always ready and clear, source offered in every cycle
+    rd_gap = 0;
+    wr_gap = 0;
+    rsp_gap = 0;
+    open_phase = 1'b1;
+    rd_latency = 10;
+    b_min = 0;
+    b_max = 40;
+    for (int n = 0; n < 24; n++) begin
+      run_job($urandom_range(DEFAULT_SLOTS - 1), $urandom_range(7), $urandom_range(MQ_MAX),
+              $urandom_range(PQ_MAX), 1'b0, 1'b0);
+    end
+    rd_latency = 80;
+    b_min = 20;
+    b_max = 80;
+    run_stream("back to back, 4 KiB + 64 B, write side clear", 32, 1'b0);
+    open_phase = 1'b0;
+
     // Smallest images with slow write responses, so finished jobs fill the response queue
     // and the encoder has to refuse commands
     rd_gap = 0;
@@ -745,6 +821,12 @@ module tb_encoder;
     if (tail_rises != rsp_count || gate_waits != rsp_count) begin
       $error("%0d tails and %0d third-last source beats for %0d jobs", tail_rises, gate_waits,
              rsp_count);
+      errors++;
+    end
+    $display("tb_encoder: write side clear: %0d of %0d jobs checked, %0d source beats, %0d jobs slower than one beat a cycle",
+             open_jobs, open_made, open_beats, open_slow);
+    if (open_made == 0 || open_jobs != open_made) begin
+      $error("%0d jobs of the open phase checked for %0d queued", open_jobs, open_made);
       errors++;
     end
     if (adv_jobs == 0 || gate_wait_max < 10) begin
