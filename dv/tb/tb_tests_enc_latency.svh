@@ -1,6 +1,9 @@
-// ENCODER PARITY LATENCY AT THE PORTS
+// ENCODER PARITY LATENCY AND SOURCE RATE AT THE PORTS
 // A job's figure is the number of cycles from its last source R beat (encoder input) to the
 // last W beat that carries one of its parity bytes. The requirement allows 40.
+// The requirement also asks for 256 bits, one R beat, a cycle. With no other job in the block
+// and a memory that is always ready, the encoder takes its source at one beat a cycle, so the
+// source R beats of an encode alone span as many cycles as there are beats.
 localparam int ENC_PARITY_DEADLINE = 40;
 localparam int ENC_READ_LATENCY = 20;
 localparam int ENC_WRITE_LATENCY = 4;
@@ -111,6 +114,10 @@ int enc_jobs[int];
 int enc_over_mb[int];
 logic [15:0] enc_offsets[int];  // destination beats in a 512-byte window, by MB
 int enc_over = 0;
+int enc_src_worst[int];  // source cycles less source beats, by MB
+int enc_src_worst_beats = 0;  // the encode furthest from one beat a cycle
+int enc_src_worst_cycles = 0;
+int enc_src_slow = 0;  // encodes that took their source in more cycles than beats
 
 // The watch on one encode of S + M source bytes and an image of len bytes at its destination.
 // Its source beats are the R beats of the encoder input (one encode at a time), its parity beats
@@ -153,6 +160,22 @@ function automatic void enc_record(int mb, int figure, string what);
   enc_jobs[mb] = enc_jobs.exists(mb) ? enc_jobs[mb] + 1 : 1;
 endfunction
 
+// The source rate of an encode alone against one beat a cycle, kept by MB
+function automatic void enc_source_record(int mb, string what);
+  int cycles = int'(enc_src_last - enc_src_first) + 1;
+  int extra = cycles - int'(enc_src_beats);
+  if (extra != 0) begin
+    fail($sformatf("%s: %0d source beats taken over %0d cycles, %0d more than at one beat a cycle",
+                   what, enc_src_beats, cycles, extra));
+    enc_src_slow++;
+  end
+  if (!enc_src_worst.exists(mb) || extra > enc_src_worst[mb]) enc_src_worst[mb] = extra;
+  if (enc_src_worst_beats == 0 || extra > enc_src_worst_cycles - enc_src_worst_beats) begin
+    enc_src_worst_beats = int'(enc_src_beats);
+    enc_src_worst_cycles = cycles;
+  end
+endfunction
+
 // One encode alone: source anywhere, destination placed so that a 512-byte boundary falls as
 // the split asks
 task automatic enc_latency_job(int slot, int size, int mq, int pq, enc_split_e split);
@@ -185,12 +208,14 @@ task automatic enc_latency_job(int slot, int size, int mq, int pq, enc_split_e s
            what, int'(enc_src_last - enc_src_first) + 1, enc_parity_bursts,
            int'(longint'(enc_parity_first) - longint'(enc_src_last)), figure);
   enc_record(mb, figure, what);
+  enc_source_record(mb, what);
   if (!enc_offsets.exists(mb)) enc_offsets[mb] = '0;
   enc_offsets[mb][offset / 32] = 1'b1;
 endtask
 
 // Each code runs every geometry (4,160 bytes, 1,048 bytes, 512 bytes and a random metadata
-// length) at P 0, 256 and a random value between, each with every split.
+// length) at P 0, 256 and a random value between, each with every split. Each encode is
+// judged on its parity latency and on its source rate.
 task automatic test_enc_latency();
   int sizes[3] = '{7, 1, 0};
   int worst = 0;
@@ -212,8 +237,9 @@ task automatic test_enc_latency();
   end
 
   foreach (enc_worst[mb]) begin
-    $display("tb: encoder parity latency at MB %0d: worst %0d cycles, best %0d, over %0d jobs and %0d destination offsets",
-             mb, enc_worst[mb], enc_best[mb], enc_jobs[mb], $countones(enc_offsets[mb]));
+    $display("tb: encoder parity latency at MB %0d: worst %0d cycles, best %0d, over %0d jobs and %0d destination offsets; source at worst %0d cycles more than its beats",
+             mb, enc_worst[mb], enc_best[mb], enc_jobs[mb], $countones(enc_offsets[mb]),
+             enc_src_worst.exists(mb) ? enc_src_worst[mb] : 0);
     if ($countones(enc_offsets[mb]) < 4)
       fail($sformatf("MB %0d ran only %0d destination offsets", mb, $countones(enc_offsets[mb])));
     if (enc_worst[mb] > worst) worst = enc_worst[mb];
@@ -221,5 +247,7 @@ task automatic test_enc_latency();
   if (enc_worst.num() != 3) fail($sformatf("%0d codes measured, expected 3", enc_worst.num()));
   $display("tb: encoder parity latency: worst %0d cycles, %0d jobs over the limit of %0d", worst,
            enc_over, ENC_PARITY_DEADLINE);
+  $display("tb: encoder source: %0d beats in %0d cycles at worst, %0d jobs slower than one beat a cycle",
+           enc_src_worst_beats, enc_src_worst_cycles, enc_src_slow);
   finish_checks();
 endtask
