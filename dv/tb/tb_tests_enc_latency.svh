@@ -31,6 +31,110 @@ longint unsigned enc_parity_first;
 longint unsigned enc_parity_last;
 longint unsigned enc_fast_w[$];  // W beats of fast-path bursts while on watch
 
+// GROUP ON WATCH
+// Encodes submitted back to back, on one doorbell. A source R beat belongs to the encode whose
+// source holds its address (from the AR burst it answers), a parity W beat to the encode whose
+// parity bytes it writes.
+localparam int ENC_GROUP_TAIL = 6;  // source beats left when the encoder tail begins
+
+typedef struct {
+  longint unsigned addr;
+  int beats;
+  int taken;
+} enc_group_ar_t;
+
+bit enc_group_on = 1'b0;
+longint unsigned enc_group_src_lo[$];  // source bytes, [lo, hi)
+longint unsigned enc_group_src_hi[$];
+longint unsigned enc_group_parity_lo[$];  // parity bytes, [lo, hi)
+longint unsigned enc_group_parity_hi[$];
+int enc_group_src_beats[$];
+int enc_group_src_seen[$];
+longint unsigned enc_group_src_first[$];
+longint unsigned enc_group_tail_first[$];  // sixth-last source beat
+longint unsigned enc_group_src_last[$];
+int enc_group_tail_held[$];  // tail cycles with a source beat offered and not taken
+int enc_group_tail_empty[$];  // tail cycles with no source beat offered
+int enc_group_parity_seen[$];
+longint unsigned enc_group_parity_last[$];
+int enc_group_tail_open = -1;  // encode between its sixth-last and last source beats
+int enc_group_stray = 0;  // encoder beats of no encode in the group
+enc_group_ar_t enc_group_ar_q[$];
+longint unsigned enc_group_other_w[$];  // W beats of other clients
+int enc_group_other_client[$];
+
+function automatic int enc_group_source_owner(longint unsigned addr);
+  foreach (enc_group_src_lo[k])
+    if (addr >= enc_group_src_lo[k] && addr < enc_group_src_hi[k]) return k;
+  return -1;
+endfunction
+
+function automatic int enc_group_parity_owner(longint unsigned addr,
+                                              logic [AXI_STRB_W-1:0] strb);
+  foreach (enc_group_parity_lo[k])
+    for (int b = 0; b < AXI_STRB_W; b++)
+      if (strb[b] && addr + 64'(b) >= enc_group_parity_lo[k] &&
+          addr + 64'(b) < enc_group_parity_hi[k])
+        return k;
+  return -1;
+endfunction
+
+// AR and R of the encoder input in one cycle
+function automatic void enc_group_r_cycle();
+  if (arvalid && arready && arid[3:2] == 2'(RD_ENC)) begin
+    enc_group_ar_t burst;
+    burst.addr = 64'(araddr);
+    burst.beats = int'(arlen) + 1;
+    burst.taken = 0;
+    enc_group_ar_q.push_back(burst);
+  end
+
+  if (rvalid && rready && rid[3:2] == 2'(RD_ENC)) begin
+    longint unsigned addr;
+    int owner;
+    if (enc_group_ar_q.size() == 0) begin
+      enc_group_stray++;
+      return;
+    end
+    addr = enc_group_ar_q[0].addr + 64'(32 * enc_group_ar_q[0].taken);
+    enc_group_ar_q[0].taken++;
+    if (enc_group_ar_q[0].taken == enc_group_ar_q[0].beats) void'(enc_group_ar_q.pop_front());
+    owner = enc_group_source_owner(addr);
+    if (owner < 0) begin
+      enc_group_stray++;
+      return;
+    end
+    if (enc_group_src_seen[owner] == 0) enc_group_src_first[owner] = cycle;
+    enc_group_src_seen[owner]++;
+    if (enc_group_src_seen[owner] == enc_group_src_beats[owner] - (ENC_GROUP_TAIL - 1)) begin
+      enc_group_tail_first[owner] = cycle;
+      enc_group_tail_open = owner;
+    end
+    if (enc_group_src_seen[owner] == enc_group_src_beats[owner]) begin
+      enc_group_src_last[owner] = cycle;
+      if (enc_group_tail_open == owner) enc_group_tail_open = -1;
+    end
+  end else if (enc_group_tail_open >= 0) begin
+    if (rvalid && rid[3:2] == 2'(RD_ENC)) enc_group_tail_held[enc_group_tail_open]++;
+    else enc_group_tail_empty[enc_group_tail_open]++;
+  end
+endfunction
+
+// A W beat once its burst is known
+function automatic void enc_group_w_beat(logic [AXI_ID_W-1:0] id, longint unsigned addr,
+                                         logic [AXI_STRB_W-1:0] strb, longint unsigned at);
+  int owner;
+  if (id[3:2] != 2'(WR_ENC)) begin
+    enc_group_other_w.push_back(at);
+    enc_group_other_client.push_back(int'(id[3:2]));
+    return;
+  end
+  owner = enc_group_parity_owner(addr, strb);
+  if (owner < 0) return;
+  enc_group_parity_seen[owner]++;
+  enc_group_parity_last[owner] = at;
+endfunction
+
 // W BEATS AGAINST AW BURSTS
 // W may run ahead of its AW, so beats wait here until the AW of their burst is seen.
 typedef struct {
@@ -62,6 +166,7 @@ always @(posedge clk_i) begin
       enc_src_beats++;
       enc_src_last = cycle;
     end
+    if (enc_group_on) enc_group_r_cycle();
     if (awvalid && awready) begin
       enc_aw_t burst;
       burst.id = awid;
@@ -81,6 +186,7 @@ always @(posedge clk_i) begin
       automatic logic [AXI_STRB_W-1:0] strb = enc_w_strb.pop_front();
       automatic longint unsigned addr = enc_aw_q[0].addr + 64'(32 * enc_aw_q[0].sent);
       if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_FAST)) enc_fast_w.push_back(beat_cycle);
+      if (enc_group_on) enc_group_w_beat(enc_aw_q[0].id, addr, strb, beat_cycle);
       if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_ENC) && enc_parity_beat(addr, strb)) begin
         if (enc_parity_beats == 0) enc_parity_first = beat_cycle;
         enc_parity_last = beat_cycle;
@@ -213,9 +319,200 @@ task automatic enc_latency_job(int slot, int size, int mq, int pq, enc_split_e s
   enc_offsets[mb][offset / 32] = 1'b1;
 endtask
 
+// RESULTS OF THE GROUPS
+int enc_group_jobs[int];  // by MB
+int enc_group_hits[int];  // encodes with a W beat of another client during their source
+int enc_group_hits_small[int];  // of those, 512-byte sectors
+int enc_group_hits_completion[int];  // encodes with a completion write during their source
+int enc_group_tail_worst[int];  // cycles for the last six source beats
+int enc_group_tail_slow[int];  // encodes whose last six source beats took more than six cycles
+int enc_group_parity_worst[int];
+int enc_group_worst = 0;
+string enc_group_worst_what = "";
+
+function automatic void enc_group_clear();
+  enc_group_src_lo.delete();
+  enc_group_src_hi.delete();
+  enc_group_parity_lo.delete();
+  enc_group_parity_hi.delete();
+  enc_group_src_beats.delete();
+  enc_group_src_seen.delete();
+  enc_group_src_first.delete();
+  enc_group_tail_first.delete();
+  enc_group_src_last.delete();
+  enc_group_tail_held.delete();
+  enc_group_tail_empty.delete();
+  enc_group_parity_seen.delete();
+  enc_group_parity_last.delete();
+  enc_group_ar_q.delete();
+  enc_group_other_w.delete();
+  enc_group_other_client.delete();
+  enc_group_tail_open = -1;
+  enc_group_stray = 0;
+endfunction
+
+function automatic void enc_group_count(ref int counts[int], input int mb);
+  counts[mb] = counts.exists(mb) ? counts[mb] + 1 : 1;
+endfunction
+
+// One encode of a group against the tail rule and the parity deadline
+function automatic void enc_group_judge(int k, int mb, bit shortest, int parity_beats, string what);
+  int tail;
+  int figure;
+  int other = 0;
+  int completion = 0;
+  longint first_other = -1;
+
+  if (enc_group_src_seen[k] != enc_group_src_beats[k] || enc_group_parity_seen[k] != parity_beats) begin
+    fail($sformatf("%s: %0d source beats and %0d parity beats seen, expected %0d and %0d", what,
+                   enc_group_src_seen[k], enc_group_parity_seen[k], enc_group_src_beats[k],
+                   parity_beats));
+    return;
+  end
+  tail = int'(enc_group_src_last[k] - enc_group_tail_first[k]) + 1;
+  figure = int'(longint'(enc_group_parity_last[k]) - longint'(enc_group_src_last[k]));
+  foreach (enc_group_other_w[j]) begin
+    if (enc_group_other_w[j] < enc_group_src_first[k] || enc_group_other_w[j] > enc_group_src_last[k])
+      continue;
+    if (first_other < 0) first_other = longint'(enc_group_other_w[j] - enc_group_src_first[k]);
+    other++;
+    if (enc_group_other_client[j] == WR_CPL) completion++;
+  end
+  what = $sformatf("%s, source over %0d cycles, %0d W %s of other clients during it (%0d of completion writes)",
+                   what, int'(enc_group_src_last[k] - enc_group_src_first[k]) + 1, other,
+                   other == 1 ? "beat" : "beats", completion);
+  if (other > 0) what = $sformatf("%s, the first %0d cycles after its first source beat", what,
+                                  first_other);
+  $display("tb: %s: last six source beats over %0d cycles, parity %0d cycles after the last source beat",
+           what, tail, figure);
+
+  enc_group_count(enc_group_jobs, mb);
+  if (other > 0) enc_group_count(enc_group_hits, mb);
+  if (other > 0 && shortest) enc_group_count(enc_group_hits_small, mb);
+  if (completion > 0) enc_group_count(enc_group_hits_completion, mb);
+  if (tail != ENC_GROUP_TAIL) begin
+    fail($sformatf("%s: last six source beats taken over %0d cycles, %0d with a beat offered and not taken, %0d with none offered",
+                   what, tail, enc_group_tail_held[k], enc_group_tail_empty[k]));
+    enc_group_count(enc_group_tail_slow, mb);
+  end
+  if (!enc_group_tail_worst.exists(mb) || tail > enc_group_tail_worst[mb])
+    enc_group_tail_worst[mb] = tail;
+  if (tail > enc_group_worst) begin
+    enc_group_worst = tail;
+    enc_group_worst_what = what;
+  end
+  if (figure > ENC_PARITY_DEADLINE)
+    fail($sformatf("%s: last parity beat %0d cycles after the last source beat, limit %0d", what,
+                   figure, ENC_PARITY_DEADLINE));
+  if (!enc_group_parity_worst.exists(mb) || figure > enc_group_parity_worst[mb])
+    enc_group_parity_worst[mb] = figure;
+endfunction
+
+// Encodes of the given sizes (0 for 512 bytes, 1 for 1,048 bytes, 7 for 4,160 bytes), each
+// with its destination at the given beat of a 256-byte window, submitted on one doorbell
+task automatic enc_group_run(int slot, int sizes[$], int offsets[$], string how);
+  sqe_t jobs[$];
+  int parity_beats[$];
+  string what[$];
+  int mb = dgn_dpi_code_get_cfg(slot) & 32'h1F;
+
+  enc_group_clear();
+  foreach (sizes[k]) begin
+    sqe_t e;
+    int mq = sizes[k] == 0 ? $urandom_range(8) : sizes[k] == 1 ? 3 : 8;
+    int pq = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 32);
+    int s = 512 * (sizes[k] + 1);
+    int m = 8 * mq;
+    int len = dgn_dpi_image_bytes(slot, s, m, 8 * pq);
+
+    // make_encode's own destination is left unused
+    e = make_encode(slot, sizes[k], mq, pq);
+    e.dst = ((data_next + 255) & ~64'd255) + 64'(32 * offsets[k]);
+    data_next = (e.dst + 64'(len) + 63) & ~64'd31;
+    mem_fill_random(e.dst, len);
+    jobs.push_back(e);
+    parity_beats.push_back((len + 31) / 32 - (s + m) / 32);
+    what.push_back($sformatf("MB %0d %s, encode %0d of %0d: S %0d M %0d P %0d, destination at %0d in its 256-byte window",
+                             mb, how, k + 1, sizes.size(), s, m, 8 * pq, 32 * offsets[k]));
+
+    enc_group_src_lo.push_back(e.img0);
+    enc_group_src_hi.push_back(e.img0 + 64'(s + m));
+    enc_group_parity_lo.push_back(e.dst + 64'(s + m));
+    enc_group_parity_hi.push_back(e.dst + 64'(len));
+    enc_group_src_beats.push_back((s + m + 31) / 32);
+    enc_group_src_seen.push_back(0);
+    enc_group_src_first.push_back(0);
+    enc_group_tail_first.push_back(0);
+    enc_group_src_last.push_back(0);
+    enc_group_tail_held.push_back(0);
+    enc_group_tail_empty.push_back(0);
+    enc_group_parity_seen.push_back(0);
+    enc_group_parity_last.push_back(0);
+  end
+
+  enc_group_on = 1'b1;
+  foreach (jobs[k]) void'(queue_entry(jobs[k]));
+  ring_doorbell();
+  wait_all();
+  enc_group_on = 1'b0;
+
+  if (enc_group_stray != 0)
+    fail($sformatf("MB %0d %s: %0d encoder source beats outside every source of the group", mb,
+                   how, enc_group_stray));
+  foreach (jobs[k]) enc_group_judge(k, mb, sizes[k] == 0, parity_beats[k], what[k]);
+endtask
+
+// Back-to-back groups of a code: 512-byte sectors, whose source (16 to 18 beats) is short
+// enough for the completion write of the encode ahead to land anywhere in it, then 1,048-byte
+// and 4,160-byte sectors and mixed groups. Destinations step through every beat of a 256-byte
+// window.
+task automatic enc_group_slot(int slot);
+  for (int g = 0; g < 6; g++) begin
+    int sizes[$];
+    int offsets[$];
+    for (int j = 0; j < 8; j++) begin
+      sizes.push_back(0);
+      offsets.push_back((3 * j + g) % 8);
+    end
+    enc_group_run(slot, sizes, offsets, $sformatf("512-byte group %0d", g + 1));
+  end
+
+  for (int g = 0; g < 2; g++) begin
+    int sizes[$];
+    int offsets[$];
+    for (int j = 0; j < 6; j++) begin
+      sizes.push_back(1);
+      offsets.push_back((j + 3 * g) % 8);
+    end
+    enc_group_run(slot, sizes, offsets, $sformatf("1,048-byte group %0d", g + 1));
+  end
+
+  for (int g = 0; g < 2; g++) begin
+    int sizes[$];
+    int offsets[$];
+    for (int j = 0; j < 4; j++) begin
+      sizes.push_back(7);
+      offsets.push_back((2 * j + g) % 8);
+    end
+    enc_group_run(slot, sizes, offsets, $sformatf("4,160-byte group %0d", g + 1));
+  end
+
+  for (int g = 0; g < 4; g++) begin
+    int choice[4] = '{0, 0, 1, 7};
+    int sizes[$];
+    int offsets[$];
+    for (int j = 0; j < 8; j++) begin
+      sizes.push_back(choice[$urandom_range(3)]);
+      offsets.push_back($urandom_range(7));
+    end
+    enc_group_run(slot, sizes, offsets, $sformatf("mixed group %0d", g + 1));
+  end
+endtask
+
 // Each code runs every geometry (4,160 bytes, 1,048 bytes, 512 bytes and a random metadata
 // length) at P 0, 256 and a random value between, each with every split. Each encode is
-// judged on its parity latency and on its source rate.
+// judged on its parity latency and on its source rate. Back-to-back groups follow, judged on
+// the last six source beats and the parity latency of every encode.
 task automatic test_enc_latency();
   int sizes[3] = '{7, 1, 0};
   int worst = 0;
@@ -249,5 +546,28 @@ task automatic test_enc_latency();
            enc_over, ENC_PARITY_DEADLINE);
   $display("tb: encoder source: %0d beats in %0d cycles at worst, %0d jobs slower than one beat a cycle",
            enc_src_worst_beats, enc_src_worst_cycles, enc_src_slow);
+
+  // BACK TO BACK
+  for (int slot = 0; slot < 3; slot++) enc_group_slot(slot);
+  foreach (enc_group_jobs[mb]) begin
+    int hits = enc_group_hits.exists(mb) ? enc_group_hits[mb] : 0;
+    $display("tb: back-to-back encodes at MB %0d: %0d judged, %0d with a W beat of another client during their source (%0d with a completion write, %0d of 512 bytes), last six source beats in %0d cycles at worst, %0d encodes over six, parity at worst %0d cycles after the last source beat",
+             mb, enc_group_jobs[mb], hits,
+             enc_group_hits_completion.exists(mb) ? enc_group_hits_completion[mb] : 0,
+             enc_group_hits_small.exists(mb) ? enc_group_hits_small[mb] : 0,
+             enc_group_tail_worst[mb], enc_group_tail_slow.exists(mb) ? enc_group_tail_slow[mb] : 0,
+             enc_group_parity_worst[mb]);
+    if (hits == 0 || !enc_group_hits_small.exists(mb))
+      fail($sformatf("MB %0d: %0d back-to-back encodes, none of them of 512 bytes, had a W beat of another client during the source",
+                     mb, hits));
+  end
+  if (enc_group_jobs.num() != 3)
+    fail($sformatf("%0d codes ran back to back, expected 3", enc_group_jobs.num()));
+  if (enc_group_worst > ENC_GROUP_TAIL)
+    $display("tb: back-to-back encodes: last six source beats in %0d cycles at worst (%s)",
+             enc_group_worst, enc_group_worst_what);
+  else
+    $display("tb: back-to-back encodes: last six source beats in %0d cycles at worst",
+             enc_group_worst);
   finish_checks();
 endtask
