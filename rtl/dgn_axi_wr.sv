@@ -71,8 +71,9 @@ module dgn_axi_wr
   localparam int unsigned B_SLICE_DEPTH = 2;
   localparam int unsigned SLICE_COUNT_W = $clog2(B_SLICE_DEPTH + 1);
   localparam int unsigned PRIORITY[WR_CLIENTS] = '{WR_FAST, WR_CPL, WR_ENC, WR_MS};
-  // Encoder bursts stay within ENC_WR_WINDOW beats, so that a stream at one beat a cycle keeps
-  // at most ENC_WR_WINDOW + 1 beats buffered, which W carries ahead of the parity.
+  // Encoder bursts stay within ENC_WR_WINDOW beats, so that a stream at one beat a cycle on an
+  // otherwise idle W keeps at most ENC_WR_WINDOW + 1 beats buffered, which W carries ahead of
+  // the parity.
   localparam int unsigned WINDOW[WR_CLIENTS] = '{
       WR_ENC: ENC_WR_WINDOW,
       default: AXI_MAX_BURST
@@ -500,6 +501,7 @@ module dgn_axi_wr
   `DGN_COVER(EncoderEarlyGrant_C, grant[WR_ENC] && !burst_full[WR_ENC])
   `DGN_COVER(FastBehindEarlyEncoder_C, grant[WR_FAST] && (free_beats_q[WR_ENC] < 0))
   `DGN_COVER(TailDrainsOther_C, enc_lock && (other_q != '0))
+  `DGN_COVER(TailOtherAtLimit_C, enc_lock && (other_d != '0) && (32'(backlog) == ENC_TAIL_BEATS))
   `DGN_COVER(LockAfterTail_C, enc_lock && !enc_tail_i)
   `DGN_COVER(TailWaitsForWaitGrant_C, enc_tail_i && xfer_open[WR_ENC] && !enc_lock)
   `DGN_COVER(EncoderBeatWait_C,
