@@ -237,7 +237,7 @@ module tb_axi_mgr;
   // takes its third-last source beat then), and drops enc_tail with its last beat. Its stream
   // flag stays low until then, because the encoder raises it only after its last source beat.
   bit tail_arm = 1'b0;
-  int unsigned tail_at = 3;
+  int unsigned tail_at = ENC_TAIL_SRC + ENC_TAIL_LEAD;
   bit tail_by_cycle = 1'b0;
   longint unsigned tail_cycle = 0;
   int unsigned tail_free = 0;
@@ -728,21 +728,23 @@ module tb_axi_mgr;
   // cycles after its grant at the earliest, so the beat on W belongs to the oldest burst whose
   // AW has appeared and that W has not finished. The beat on W is the one in the W register.
   //
-  // (b) and (c) enc_clear. The manager registers, in cycle t-1, "lock on, no other client's
-  // burst granted up to t-1 whose last beat is not yet loaded into the W register by the end
-  // of t-1, and at most ENC_TAIL_BEATS encoder beats buffered in t-1". At the bus in cycle t:
-  //   others(t): every other client's burst whose AW has appeared by t has all its beats through
-  //     W before t, or all but its last, and the last is on W now (WVALID in t, so it sits in
-  //     the W register; a beat is loaded only as the one before it is taken).
-  //   buf(t-1) <= 7, with buf(u) = encoder beats handed over before u, less encoder beats
-  //     through W before u, less one if the beat on W in u is the encoder's: the buffer holds
-  //     what was handed over and not yet loaded, and loaded beats are through W or in the W
-  //     register. This is exact, so no weaker bound is needed.
-  // (b) enc_clear(t) high needs lock(t-1), others(t) and buf(t-1) <= 7; (c) enc_clear(t) must
-  // be high whenever they hold: under the lock it rises in the cycle after the others' last
-  // beats are loaded and the encoder's buffer is down to seven. Both are checked in every
-  // cycle of every phase. As a coarse bound on top, every tail sees enc_clear within
-  // TAIL_CLEAR_LIMIT cycles of its start.
+  // (b) and (c) enc_clear. The manager registers, in cycle t-1,
+  //   enc_clear(t) = lock(t-1) && (other(t-1) + buf(t-1) <= ENC_TAIL_BEATS),
+  // where other(t-1) counts the beats of other clients' bursts granted up to t-1, the grant of
+  // t-1 included, less those of their beats loaded into the W register up to t-1, and buf(t-1)
+  // counts the encoder's beats in its write buffer in t-1. At the bus:
+  //   other(t-1) = beats of every other client's burst whose AW has appeared by t, less their
+  //     beats through W before t, less one if the beat on W in t is another client's (WVALID in
+  //     t, so it sits in the W register; a beat is loaded only as the one before it is taken).
+  //   buf(u) = encoder beats handed over before u, less encoder beats through W before u, less
+  //     one if the beat on W in u is the encoder's: the buffer holds what was handed over and
+  //     not yet loaded, and loaded beats are through W or in the W register.
+  // Both terms are exact, so no weaker bound is needed. (b) enc_clear(t) high needs lock(t-1)
+  // and other(t-1) + buf(t-1) <= ENC_TAIL_BEATS; (c) enc_clear(t) must be high whenever both
+  // hold. Both are checked in every cycle of every phase. The cycles under the lock with other
+  // clients' beats in a backlog of exactly ENC_TAIL_BEATS, or one more, are counted, because in
+  // those enc_clear depends on counting the other clients' beats exactly. As a coarse bound on
+  // top, every tail sees enc_clear within TAIL_CLEAR_LIMIT cycles of its start.
   localparam longint unsigned TAIL_CLEAR_LIMIT = 1000;
 
   typedef struct {
@@ -769,7 +771,13 @@ module tb_axi_mgr;
   int unsigned     enc_handed;  // encoder beats handed over
   int unsigned     enc_through;  // encoder beats through W
   int              enc_buf_q;  // buf(t-1)
+  int unsigned     backlog_at_limit;  // cycles under the lock with other beats, backlog ENC_TAIL_BEATS
+  int unsigned     backlog_over_limit;  // the same, backlog ENC_TAIL_BEATS + 1
   bit              lock_q_tb;  // lock(t-1)
+  bit              lock_q2_tb;  // lock(t-2)
+  int              lock_first_other;  // other(t) and buf(t) of the last lock's first cycle t
+  int              lock_first_buf;
+  bit              lock_first_clear;  // enc_clear in the cycle after it
   bit              tail_q_tb;  // enc_tail(t-1)
   int unsigned     tail_errs[4];
   // Tail records: tails, with bursts left at the start, begun with another client's burst not
@@ -817,17 +825,19 @@ module tb_axi_mgr;
       enc_through = 0;
       enc_buf_q   = 0;
       lock_q_tb   = 1'b0;
+      lock_q2_tb  = 1'b0;
       tail_q_tb   = 1'b0;
     end else begin
       bit          new_aw;
       bit          enc_final;
       bit          lock_hold;
       bit          lock_now;
-      bit          others;
       bit          w_enc;
       bit          want_clear;
       bit          wait_full;
       int          enc_buf;
+      int          other_beats;
+      int          backlog;
       int unsigned client;
 
       // AW first presented in this cycle: its grant was in the previous one
@@ -873,29 +883,37 @@ module tb_axi_mgr;
       lock_hold = lock_q_tb && !enc_final;
       lock_now  = lock_hold || (enc_tail && (enc_wr_left > 0) && !wait_full);
 
-      // enc_clear against others(t) and buf(t-1)
-      others = 1'b1;
+      // enc_clear against other(t-1) and buf(t-1)
+      other_beats = 0;
       foreach (wt_bursts[i]) begin
-        if ((wt_bursts[i].client != WR_ENC)
-            && !((i == 0) && wvalid && (wt_bursts[0].sent == wt_bursts[0].len))) begin
-          others = 1'b0;
+        if (wt_bursts[i].client != WR_ENC) begin
+          other_beats += int'(wt_bursts[i].len + 1 - wt_bursts[i].sent);
         end
       end
       if (wvalid && (wt_bursts.size() == 0)) tail_fail(0, $sformatf("cycle %0d: W beat before its AW", cycle));
       w_enc = wvalid && (wt_bursts.size() != 0) && (wt_bursts[0].client == WR_ENC);
+      if (wvalid && !w_enc) other_beats--;
       enc_buf = int'(enc_handed) - int'(enc_through) - int'(w_enc);
-      want_clear = lock_q_tb && others && (enc_buf_q <= int'(ENC_TAIL_BEATS));
+      backlog = other_beats + enc_buf_q;
+      want_clear = lock_q_tb && (backlog <= int'(ENC_TAIL_BEATS));
       if (wt_known && enc_clear && !want_clear) begin
         tail_fail(2, $sformatf(
-                  "cycle %0d: enc_clear high with the lock %0s in the cycle before, %s and %0d encoder beats buffered then",
-                  cycle, lock_q_tb ? "on" : "off",
-                  others ? "no other burst left" : "another client's burst not yet loaded into W",
-                  enc_buf_q));
+                  "cycle %0d: enc_clear high with the lock %0s in the cycle before and a backlog of %0d beats then, %0d of other clients and %0d of the encoder",
+                  cycle, lock_q_tb ? "on" : "off", backlog, other_beats, enc_buf_q));
       end
       if (wt_known && !enc_clear && want_clear) begin
         tail_fail(3, $sformatf(
-                  "cycle %0d: enc_clear low with the lock on in the cycle before, the others' bursts loaded into W and %0d encoder beats buffered then",
-                  cycle, enc_buf_q));
+                  "cycle %0d: enc_clear low with the lock on in the cycle before and a backlog of %0d beats then, %0d of other clients and %0d of the encoder",
+                  cycle, backlog, other_beats, enc_buf_q));
+      end
+      if (wt_known && lock_q_tb && (other_beats > 0)) begin
+        if (backlog == int'(ENC_TAIL_BEATS)) backlog_at_limit++;
+        if (backlog == int'(ENC_TAIL_BEATS) + 1) backlog_over_limit++;
+      end
+      if (lock_q_tb && !lock_q2_tb) begin
+        lock_first_other = other_beats;
+        lock_first_buf   = enc_buf_q;
+        lock_first_clear = enc_clear;
       end
       wt_known  = 1'b1;
       enc_buf_q = enc_buf;
@@ -906,7 +924,7 @@ module tb_axi_mgr;
         tail_start      = cycle;
         tail_clear_seen = 1'b0;
         if (enc_wr_left > 0) tails_locked++;
-        if (!others) tails_behind++;
+        if (other_beats != 0) tails_behind++;
       end
       if (enc_tail && enc_clear && !tail_clear_seen) begin
         tail_clear_seen = 1'b1;
@@ -918,8 +936,9 @@ module tb_axi_mgr;
                                TAIL_CLEAR_LIMIT, tail_start));
       end
       if (!enc_tail && tail_q_tb && lock_hold) tails_early_drop++;
-      tail_q_tb = enc_tail;
-      lock_q_tb = lock_now;
+      tail_q_tb  = enc_tail;
+      lock_q2_tb = lock_q_tb;
+      lock_q_tb  = lock_now;
 
       // Handshakes of this cycle
       if (wvalid && wready && (wt_bursts.size() != 0)) begin
@@ -1555,7 +1574,7 @@ module tb_axi_mgr;
     wait_client     = int'(c);
     queue_fast(1'b1, MS_WAIT + 400);
     repeat (40) @(negedge clk);
-    tail_at       = 3;
+    tail_at       = ENC_TAIL_SRC + ENC_TAIL_LEAD;
     tail_free     = 0;
     tail_by_cycle = 1'b1;
     tail_cycle    = '1;
@@ -1619,16 +1638,67 @@ module tb_axi_mgr;
     aw_recs.delete();
   endtask
 
+  // (e) Backlog at the limit: the encoder hands over a beat in every cycle with its stream flag
+  // low, so that its full bursts keep ENC_WR_WINDOW + 1 beats in its buffer, and a completion
+  // write of one or two beats is queued behind one of its bursts. The tail rises in the cycle
+  // after that write's AW appears, so the lock begins two cycles after the grant, before any of
+  // the write's beats is loaded into the W register. One beat makes a backlog of exactly
+  // ENC_TAIL_BEATS, and enc_clear must be high in the cycle after the lock's first; two make one
+  // beat more, and enc_clear must be low then.
+  task automatic enc_tail_backlog_case(input int unsigned beats);
+    string       name;
+    int unsigned settled;
+    name = $sformatf("enc-tail-backlog-%0d", beats);
+    wait_bus_setup();
+    stream_mode   = 0;
+    tail_at       = 0;
+    tail_free     = ENC_TAIL_LEAD;
+    tail_by_cycle = 1'b1;
+    tail_cycle    = '1;
+    tail_cleared  = 1'b0;
+    tail_pushed   = 0;
+    tail_arm      = 1'b1;
+    queue_write(WR_ENC, alloc_write(WR_ENC, 64, 1'b1), 64, 0);
+
+    // Third encoder AW, once the stream has settled
+    settled = 0;
+    while (settled < 3) begin
+      @(negedge clk);
+      if (awvalid && awready && (awid == AXI_ID_W'(WR_ENC << 2))) settled++;
+    end
+    queue_write(WR_CPL, alloc_write(WR_CPL, beats, 1'b1), beats, 0);
+    while (!(awvalid && (awid == AXI_ID_W'(WR_CPL << 2)))) @(negedge clk);
+    tail_cycle = cycle + 1;
+    drain(name);
+    tail_by_cycle = 1'b0;
+
+    if (tail_start != tail_cycle) begin
+      fail($sformatf("%s: enc_tail rose in cycle %0d, expected %0d", name, tail_start,
+                     tail_cycle));
+    end else if ((lock_first_other != int'(beats))
+                 || (lock_first_buf != int'(ENC_WR_WINDOW) + 1)) begin
+      fail($sformatf("%s: lock began with other clients' beats %0d and encoder's beats %0d, expected %0d and %0d",
+                     name, lock_first_other, lock_first_buf, beats, ENC_WR_WINDOW + 1));
+    end else if (lock_first_clear != (beats + ENC_WR_WINDOW + 1 <= ENC_TAIL_BEATS)) begin
+      fail($sformatf("%s: enc_clear %0d after the lock's first cycle, with a backlog of %0d",
+                     name, lock_first_clear, beats + ENC_WR_WINDOW + 1));
+    end else begin
+      $display("%s: lock in cycle %0d, other clients' beats %0d, encoder's beats %0d, enc_clear %0d in the next cycle",
+               name, tail_start, lock_first_other, lock_first_buf, lock_first_clear);
+    end
+  endtask
+
   task automatic phase_enc_tail();
     localparam int unsigned FIRST_AT[7] = '{1, 2, 3, 5, 9, 17, 33};
     localparam int unsigned CASES = 24;
     int unsigned saved_mode;
     int unsigned saved_tail;
-    int unsigned base[5];
+    int unsigned base[7];
     wait_bus_save();
     saved_mode = stream_mode;
     saved_tail = stream_tail;
-    base = '{tails, tails_locked, tails_behind, tails_early_drop, tails_cleared};
+    base = '{tails, tails_locked, tails_behind, tails_early_drop, tails_cleared, backlog_at_limit,
+             backlog_over_limit};
     tail_clear_max = 0;
     for (int i = 0; i < CASES; i++) begin
       int unsigned n;
@@ -1698,11 +1768,23 @@ module tb_axi_mgr;
       fail("enc-tail: too few tails dropped before the encoder's last grant");
     end
     if (tails_cleared - base[4] != CASES) fail("enc-tail: a tail ended without enc_clear");
+    $display("enc-tail: %0d cycles under the lock with other clients' beats in a backlog of %0d, %0d with one more",
+             backlog_at_limit - base[5], ENC_TAIL_BEATS, backlog_over_limit - base[6]);
 
     enc_tail_wait_case(WR_MS, 12);
     enc_tail_wait_case(WR_CPL, 12);
     enc_tail_wait_case(WR_MS, 0);
     enc_tail_wait_case(WR_CPL, 0);
+
+    base[5] = backlog_at_limit;
+    base[6] = backlog_over_limit;
+    enc_tail_backlog_case(1);
+    enc_tail_backlog_case(2);
+    $display("enc-tail-backlog: %0d cycles under the lock with other clients' beats in a backlog of %0d, %0d with one more",
+             backlog_at_limit - base[5], ENC_TAIL_BEATS, backlog_over_limit - base[6]);
+    if ((backlog_at_limit == base[5]) || (backlog_over_limit == base[6])) begin
+      fail("enc-tail-backlog: a backlog at the limit or one above it was not reached");
+    end
     wait_bus_restore();
     stream_mode = saved_mode;
     stream_tail = saved_tail;
