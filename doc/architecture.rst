@@ -511,10 +511,13 @@ count that fills during a lock is served right after it. The count saturates at
 grant, and its tail can start only after that, so a waiting burst meets at most one lock.
 While the third-last beat waits, R waits behind it for the drain of W.
 
-With the tail, the last parity beat leaves at most 26, 30 and 34 cycles after the last
-source beat at MB = 12, 16 and 20, alone (``make test-top_enc_latency``) and beside one to
-four fast-path decodes placed so that their writes fall into the tail (``make
+An encode alone takes its source at one beat a cycle, and back-to-back encodes take the
+last six source beats of each encode one a cycle (``make test-top_enc_latency``). The
+last parity beat leaves at most 26, 30 and 34 cycles after the last source beat at
+MB = 12, 16 and 20 alone, 26, 31 and 35 back to back, and 28, 31 and 35 beside one to four
+fast-path decodes placed so that their writes fall into the tail (``make
 test-top_enc_contend``).
+
 B responses are counted per transfer, and each transfer gets one response with an error
 flag. At most 16 write bursts are outstanding. Each error response also produces a
 one-cycle event for the error log.
@@ -663,8 +666,8 @@ Storage budget
 
 The requirement is at most 20 bits of SRAM and flops per bit of the 38,400-bit
 rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
-``make synth`` counts 767,072 bits (236,576 flops, 52 register files of 128 x 64 and 71 of
-32 x 46), 928 under the limit. The stores as built:
+``make synth`` counts 767,077 bits (236,581 flops, 52 register files of 128 x 64 and 71 of
+32 x 46), 923 under the limit. The stores as built:
 
 .. list-table::
    :header-rows: 1
@@ -685,7 +688,7 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
    * - Other min-sum flops
      - pipeline (12,601), code view (9,024), last writers, scoreboard, window, shell with
        its XOR source reader, and decision FIFO
-     - 28,739
+     - 28,740
    * - Post-processor
      - suspect list 16 x 13 with its count and extraction state, erase shift along the pass
        pipeline (4 x 8), shell phase, WMAX, CAP and weight, sequencer pass flags, response
@@ -713,13 +716,13 @@ rate-0.867 codeword, that is 768,000 bits, with macros counted at full capacity.
      - four 16 x 288 write buffers (18,432), issue queues and slices, wait counters of
        the min-sum client on both channels and of the completion writer, the encoder
        tail's lock
-     - 23,632
+     - 23,636
    * - Encoder, result writer, estimator, registers and the rest of the fast path
      - 
      - 15,576
    * - Total
      - 
-     - 767,072
+     - 767,077
 
 Stores over 4,096 bits that stay in flops, and why:
 
@@ -727,7 +730,7 @@ Stores over 4,096 bits that stay in flops, and why:
 * The flip plane has 19 rows of 2,048 bits. In 128 x 64 register files it would take 32
   macros (262,144 counted bits).
 * The four AXI write buffers (16 x 288 each). In 32 x 46 register files each would take
-  seven macros, 5,696 counted bits more than its flops, and the block has 928 left. The
+  seven macros, 5,696 counted bits more than its flops, and the block has 923 left. The
   area would drop by about 760 um2 a buffer, so this is the first store to move if the
   count gains room.
 * The 49-row tail of the edge signs. In twelve 32 x 46 register files it would save
@@ -749,47 +752,47 @@ units of the top kept as modules):
      - Macros um2
      - Logic um2
    * - ``dgn_ms_decoder``
-     - 118,375
-     - 34,650
+     - 118,376
+     - 34,651
      - 83
      - 15,322
-     - 46,062
+     - 46,069
    * - ``dgn_bf_decoder``
      - 65,878
      - 19,274
      - 8
      - 2,202
-     - 59,613
+     - 59,610
    * - ``dgn_axi_mgr``
-     - 23,632
-     - 6,966
+     - 23,636
+     - 6,968
      - 0
      - 0
-     - 5,656
+     - 5,647
    * - ``dgn_code_table``
      - 13,521
      - 4,017
      - 16
      - 1,319
-     - 3,378
+     - 3,376
    * - ``dgn_encoder``
      - 7,036
      - 2,086
      - 0
      - 0
-     - 4,496
+     - 4,499
    * - ``dgn_job_engine``
      - 5,055
      - 1,528
      - 16
      - 1,319
-     - 1,623
+     - 1,622
    * - ``dgn_result_writer``
      - 2,644
      - 831
      - 0
      - 0
-     - 1,222
+     - 1,221
    * - ``dgn_regs``
      - 435
      - 165
@@ -797,8 +800,11 @@ units of the top kept as modules):
      - 0
      - 150
 
-The block's cell area is 211,978 um2, 98 um2 of it in the port and fanout buffers that
-synthesis puts at the top, outside the units. The encoder's tail added 15 flops (its
+The block's cell area is 211,970 um2, 95 um2 of it in the port and fanout buffers that
+synthesis puts at the top, outside the units. The tail's count of other clients' beats
+on the AXI write side has 7 bits where its count of bursts had 3, and synthesis kept one
+more flop in the min-sum engine, whose RTL did not change, so the count rose by 5 bits,
+while the block's area fell by 8 um2 from 211,978 um2. The encoder's tail added 15 flops (its
 source count, tail flag and open flag in the encoder, the count of other bursts, the clear
 and the lock on the AXI write side) and 184 um2 to the 211,794 um2 before it. The encoder's stream flag and the signed
 counts of buffered beats on the AXI write side added 5 flops, and the 8-beat window of

@@ -1151,7 +1151,8 @@ Ordering and limits:
   that takes every AW and W beat at once and fewer than 16 write bursts outstanding, the
   last parity beat of an encode goes out within 40 cycles of its last source beat on R,
   whatever the other clients write. With no other job in the block and a memory that is
-  always ready, the encoder takes its source at one beat a cycle,
+  always ready, the encoder takes its source at one beat a cycle, and with only encodes
+  back to back it takes the last six source beats of each encode one a cycle,
 * responses are matched by ID, and responses with different IDs may arrive in any order
   AXI4 allows, including R beats of different IDs interleaved,
 * ``m_axi_rready_o`` may be held low while the client that owns the next beat is busy. The
