@@ -101,29 +101,33 @@ because no release has been made of them:
   shows PP = 0 for these statuses.
 - The encoder raises a stream flag once its last information column is out, and its write
   bursts then start before all their data is buffered. Its bursts are cut at 256-byte
-  boundaries. From three source beats before its end until its last write burst, only
-  the encoder's bursts are granted on the write channel, and its third-last source beat
-  waits until no other client's burst is left ahead on W. The last parity beat leaves the
-  AXI port within 34 cycles of the last source beat, alone or beside fast-path decodes
-  (*Measured results*). The wait bounds of the min-sum engine and the completion writer
-  allow for one such tail (`ENC_TAIL_HOLD` = 128 cycles).
+  boundaries. From six source beats before its end until its last write burst, only the
+  encoder's bursts are granted on the write channel, and its third-last source beat
+  waits until W has at most ten beats to carry ahead of it, its own and those of bursts
+  already granted. An encode alone takes its source at one beat a cycle, back-to-back
+  encodes take their last six source beats one a cycle, and the last parity beat leaves
+  the AXI port within 35 cycles of the last source beat, alone, back to back or beside
+  fast-path decodes (*Measured results*). The wait bounds of the min-sum engine and the
+  completion writer allow for one such tail (`ENC_TAIL_HOLD` = 128 cycles).
 
-The figures below come from the RTL of commit 1d0f1a6, which later commits leave
-unchanged. `.ci/run` passed on a clean clone of commit d4b7489, and the later commits
-change only documents. `make synth`, `make gate-sim` and `make pnr-equiv` ran on that
-RTL, and every layout was made from commit 2cf1414, whose RTL equals it (*Layout*,
-*Results*).
+The figures below come from the RTL of commit 0e37551, which later commits leave
+unchanged. Every unit and top-level test passed in the simulator on that RTL, and `make
+lint` and `make elab` on the tree of commit 833a69b. The last whole `.ci/run` recorded
+here is the one of *Running*, on the RTL before the encoder tail's lead. `make synth`,
+`make gate-sim` and `make pnr-equiv` ran on the RTL of 0e37551. Eleven units were laid
+out from commit 90bfcad, whose RTL of those units equals it, and `axi_mgr` and `encoder`
+from 0e37551 (*Layout*, *Results*).
 
 | Criterion | Status | Measured by |
 |---|---|---|
 | Self-checking unit and top-level tests, the model's checks | pass, with no test listed as a known issue | `make test` |
-| Line and branch coverage of 90% and every cover point | pass: 99.9% of lines and 99.7% of branches after the listed exclusions, 256 of 256 cover points | `make coverage` |
+| Line and branch coverage of 90% and every cover point | pass on the RTL before the encoder tail's lead: 99.9% of lines and 99.7% of branches after the listed exclusions, 256 of 256 cover points. Not measured again on this RTL, which adds one cover point (`TailOtherAtLimit_C`), reached by a directed case of the AXI manager's unit test | `make coverage` |
 | Formal proofs | pass | `make formal` |
-| Mutants, every row killed or proved equivalent, at most two waived | pass: 72 of 79 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived | `make mutants` |
+| Mutants, every row killed or proved equivalent, at most two waived | pass on the RTL before the encoder tail's lead: 72 of 79 rows killed, M32, M41, M54 and M71 proved equivalent, M39 replaced by its proof, M30 and M33 waived. Not run again on this RTL; all 79 rows still apply (`scripts/mutants.py check --no-build`) | `make mutants` |
 | Lint and elaboration | pass | `make lint`, `make elab` |
-| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,072 bits, clock met with 266 ps to spare | `make synth` |
+| Storage at most 768,000 bits, clock by the synthesis estimate | pass: 767,077 bits, clock met with 262 ps to spare | `make synth` |
 | Every unit routed with every net, no DRC violation, setup and hold met at WC and at BC | pass: all thirteen units meet every criterion, the least setup slack +5.8 ps at WC in `code_table` and the least hold slack +8.7 ps at BC in `ms_shell` (*Layout*) | `make pnr` |
-| Every routed unit equal to its RTL | pass: all thirteen routed units proved against the RTL of 1d0f1a6, the planted change caught | `make pnr-equiv` |
+| Every routed unit equal to its RTL | pass: all thirteen routed units proved against the RTL of 0e37551, the planted change caught | `make pnr-equiv` |
 | Both ends of every crossing between units use budgets that add up to one period | pass: 19,009 crossing bits between 54 pairs of units, no violation, both planted removals caught | `make pnr-budget` |
 | The parents only wire their children | pass | `make pnr-wiring` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | pass: the job mix with its post-processed rescue on seeds 1 and 2, every control output known after reset | `make gate-sim` |
@@ -133,13 +137,13 @@ RTL, and every layout was made from commit 2cf1414, whose RTL equals it (*Layout
 | Fast path at least 3.0 GB/s per instance | 4.89 and 4.94 GB/s (seeds 1 and 2) with a 64-source 4 KiB + 64 B XOR job running beside the sectors | `make test-top_throughput` |
 | Min-sum path adds no cycles to the fast path | no cycle lost beside eight soft jobs, beside a post-processing job or beside four 8-source XOR jobs, on either seed | `make test-top_throughput_soft` |
 | Soft path within 0.25 dB of floating-point BP at FER 1e-2 | 0.149 dB on the bit-exact model with the minima limit | `make soft-target` |
-| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,072 bits, 19.98 per bit | `make synth` |
-| Encoder parity within 40 cycles of the last beat | at most 34 cycles from the last source R beat to the last parity W beat at the AXI port, with the memory always ready, alone and beside one to four fast-path decodes | `make test-top_enc_latency`, `make test-top_enc_contend` |
+| Storage at most 20 bits per bit of the rate-0.867 codeword | 767,077 bits, 19.98 per bit | `make synth` |
+| Encoder input of 256 bits a cycle, parity within 40 cycles of the last beat | alone, every source taken at one beat a cycle (130 beats in 130 cycles), and back to back the last six source beats one a cycle; at most 35 cycles from the last source R beat to the last parity W beat at the AXI port, with the memory always ready, alone, back to back and beside one to four fast-path decodes | `make test-top_enc_latency`, `make test-top_enc_contend` |
 | Hard decisions, iterations and corrected bits bit for bit with the model | every job of the unit and top-level tests | `make test` |
 | Corrected only with a zero syndrome and a matching CRC | proved for both decoders, and for the min-sum response after the post-processor's re-decode, and checked in every test; an estimate never completes as `OK`; an XOR job with CHECK set completes as `OK` only on a matching CRC, proved in the min-sum response and in the job engine | `make formal`, `make test` |
 | Exactly one completion a job, under abort | at most one completion queued for a job and none for a free tag, under abort, proved at 4 tags with the completion writer cut out; that every job gets its completion is checked at the end of every top-level test and not proved (`formal/README.rst`) | `make formal-job_engine`, `make test` |
 | Release of a failing stage within its cap | within the bound in every stage of the min-sum unit test, and proved at a reduced size; with the post-processor at `PP_CTRL.CAP` 63 on the rate-0.867 code, 40,339 to 40,909 cycles in the unit test and 40,350 at the top level against a bound of 118,566 | `make test-ms_decoder`, `make test-top_pp_bound`, `make formal` |
-| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 266 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*) | `make synth`, `make pnr` |
+| One clock near 400 MHz at ASAP7 | 2.5 ns met by the synthesis estimate of the layout with 262 ps to spare, and by all 13 laid-out units at WC and at BC (*Layout*) | `make synth`, `make pnr` |
 
 ## Running
 
@@ -172,11 +176,12 @@ Each figure names the make target that measured it. Synthesis figures are before
 | The same with soft min-sum jobs beside the fast path | at least 3.0 GB/s, and the same cycles as without them | 5.01 and 4.99 GB/s against 5.39 and 5.38 GB/s alone (128 sectors, random backpressure, seeds 1 and 2); 56 sectors beside 8 soft jobs took 14,114 and 13,683 cycles from the first load to the last result write, as many as alone (in-order memory at a fixed 80-cycle latency, seeds 1 and 2, simulator) | `make test-top_throughput_soft` |
 | The same 56 sectors beside four XOR jobs of eight 4 KiB + 64 B sources, and beside a post-processing soft job with seven soft jobs | | 14,114 and 13,683 cycles, as many as alone, in both cases; three of the four XOR jobs still ran when the last sector ended | `make test-top_throughput_soft` |
 | Code-table window wait while sectors stream at full rate and min-sum views build | at most 37 wait states, 4 on an idle port | at most 20 wait states, 4 on the idle block; fast path 5.11 and 5.16 GB/s in the same runs (seeds 1 and 2, simulator) | `make test-top_ct_window_wait` |
-| Encoder parity after the last input beat, from the last source R beat to the last parity W beat at the AXI port, with the memory always ready (R 20 cycles after AR, B 4 cycles after the last W beat) | within 40 cycles | at most 26, 30 and 34 cycles at MB 12, 16 and 20, over 45 jobs a code (4 KiB + 64 B, 1,048 B and 512 B sectors, P of 0, 256 and between, the destination placed so that a 512-byte boundary falls on each part of the parity), seeds 1 and 2 | `make test-top_enc_latency` |
-| The same beside fast-path decodes: one 4 KiB + 64 B encode at a time, with one to four 4 KiB + 64 B sectors at rate 0.890 and raw BER 1e-3 submitted together every 5 cycles from 500 before the encode to 50 after it, and 100 random placements of one to four sectors within 500 cycles either side | within 40 cycles | at most 26, 30 and 34 cycles at MB 12, 16 and 20, over 544 encodes a code, with no fast-path W beat between the last source beat and the last parity beat (seeds 1 and 2, simulator) | `make test-top_enc_contend` |
-| Write channel held by an encoder tail, not counting cycles held by the memory or spent waiting for a source beat | at most `ENC_TAIL_HOLD` = 128 cycles | at most 59 cycles over 1,640 tails beside the fast path, 36 over 135 alone; checked in every top-level test | `make test-top_enc_contend`, `make test` |
-| Encoder hand-over of the last parity beat to the AXI manager | | at most 30 cycles after the last input beat (27 on seed 2) | `make test-encoder` |
-| Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215 cycles a job for 130 input beats (seeds 1 and 2, simulator) | `make test-encoder` |
+| Encoder source rate and parity after the last input beat, one encode at a time on an idle block, with the memory always ready (R 20 cycles after AR, B 4 cycles after the last W beat): the source R beats from first to last, and the last source R beat to the last parity W beat at the AXI port | one beat a cycle; parity within 40 cycles | every source in as many cycles as beats (130 in 130, 33 in 33, 16 to 18 in as many); parity at most 26, 30 and 34 cycles at MB 12, 16 and 20, over 45 jobs a code (4 KiB + 64 B, 1,048 B and 512 B sectors, P of 0, 256 and between, the destination placed so that a 512-byte boundary falls on each part of the parity), seeds 1 and 2, simulator | `make test-top_enc_latency` |
+| The same for encodes back to back on one doorbell, in which the completion of the encode before writes during an encode's source: 100 encodes a code in groups (eight of 512 B, six of 1,048 B, four of 4 KiB + 64 B and mixed groups, the destination stepped through a 256-byte window) | the last six source beats of every encode one a cycle; parity within 40 cycles | last six source beats in six cycles for every encode, 71 to 79 encodes a code with a completion write during their source; parity at most 26, 31 and 35 cycles at MB 12, 16 and 20 (seeds 1 and 2, simulator) | `make test-top_enc_latency` |
+| The same beside fast-path decodes: one 4 KiB + 64 B encode at a time, with one to four 4 KiB + 64 B sectors at rate 0.890 and raw BER 1e-3 submitted together every 5 cycles from 500 before the encode to 50 after it, and 100 random placements of one to four sectors within 500 cycles either side | within 40 cycles | at most 28, 31 and 35 cycles at MB 12, 16 and 20 (27 at MB 12 on seed 2), over 544 encodes a code, with at most one fast-path W beat between the last source beat and the last parity beat (seeds 1 and 2, simulator) | `make test-top_enc_contend` |
+| Write channel held by an encoder tail, not counting cycles held by the memory or spent waiting for a source beat | at most `ENC_TAIL_HOLD` = 128 cycles | at most 57 cycles over 1,638 and 1,647 tails beside the fast path (seeds 1 and 2), 32 over 435 alone and back to back; checked in every top-level test | `make test-top_enc_contend`, `make test` |
+| Encoder hand-over of the last parity beat to the AXI manager | | at most 27 cycles after the last input beat (seeds 1 and 2) | `make test-encoder` |
+| Encoder, back-to-back 4 KiB + 64 B jobs at 80-cycle read latency | | 215.0 and 213.8 cycles a job for 130 input beats with the write side always ready and clear, 274.4 and 276.5 with its request ready and clear drawn at random (seeds 1 and 2, simulator) | `make test-encoder` |
 | Min-sum stage against the bit-exact model | bit for bit | every stage of the engine's and the top-level tests: status, iterations, corrected bits, syndrome weight, CRC and every written byte | `make test` |
 | Min-sum cycles per iteration, full size (E = 545, 553, 561) | one circulant a cycle | 559, 563 and 574 cycles (10 to 14 stall cycles) | `make test-ms_decoder` (cycle report, `+report`) |
 | Min-sum cycles per iteration, 512 B with 256 punctured bits (E = 89, 97, 105) | | 101, 107 and 117 cycles | `make test-ms_decoder` |
@@ -185,10 +190,10 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Parity chain on clean hard input (one unsatisfied check), rate 0.890, 4 KiB + 64 B | the model's outcome, bit for bit | the stage holds the one check at caps 5 and 30, alone and after a bit-flipping stage, as the model and floating-point BP do; seeds 1 and 2 | `make test-top_ms_chain` |
 | The same chain with the minima of release 1.3 | | 361 unsatisfied checks at cap 30, 33,260 of 33,280 information bits wrong | `make ms-trace MS_RULE=clip` |
 | Precision sweep (APP 5 to 8 bits, stored minima linear against soft-bit code), minima without the limit | | 7-bit APP with soft-bit minima kept: 0.18 dB from BP at 200 frames a point, 8 bits identical, 6 and 5 bits fail, linear minima 0.17 dB worse | `make ms-sweep` |
-| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 266 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
-| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +115.9 ps, between two entry registers of the layer sequencer (`entry_q`) | `make synth` |
-| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,072 bits (236,576 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
-| Cell area of dgn_top | least | 211,978 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
+| Clock at the ASAP7 slow corner, 2.5 ns, by the synthesis estimate of the layout | met with a tenth of the period to spare | met with 262 ps to spare; synthesis aims at nine tenths of the period | `make synth` |
+| Worst setup slack at the ASAP7 slow corner before placement, 2.5 ns | 0 or more | met: +5.5 ps, from the APB address input (500 ps input delay) to the read data register of `dgn_regs` (`prdata_q`) | `make synth` |
+| Storage, flop bits plus macro capacity | at most 768,000 bits (20 per bit of the 38,400-bit rate-0.867 codeword) | 767,077 bits (236,581 flops, 52 macros of 128 x 64, 71 of 32 x 46), 19.98 bits per codeword bit | `make synth` |
+| Cell area of dgn_top | least | 211,970 um2, macros included (per unit in `doc/architecture.rst`) | `make synth` |
 | Post-processor against 30 further plain iterations, rate 0.890, stage cap 10 | | hard stage at raw BER 0.0035: 107 of 107 small-weight failures rescued, as by the control; soft stage at sigma 0.48: 123 of 123, as by the control (*Post-processor*) | `make pp-track` |
 | Post-processed stages against the bit-exact model | bit for bit | every post-processed stage of the min-sum unit test and the top-level tests: status, PP, PP_WEIGHT, iterations, corrected bits, syndrome weight and every written byte | `make test` |
 | Layout of every unit at 2.5 ns (ASAP7, setup and hold at WC and at BC) | every net routed, no router DRC violation, no negative setup or hold slack | as in *Release status* (table in *Layout*, *Results*) | `make pnr` |
@@ -201,9 +206,9 @@ Each figure names the make target that measured it. Synthesis figures are before
 | Min-sum wait bound, a memory so slow that the fast path keeps a request on both channels, 220 sectors back to back beside a soft decode and an XOR job | both jobs complete within the bound that MS_WAIT = 8,192 gives, and every completion within 64 (MS_WAIT + 4 + ENC_TAIL_HOLD) cycles of its answer | soft decode in 127,668 cycles (bound 719,574), XOR job in 167,748 (bound 926,024); every completion within 532,736 cycles of its answer, longest 50,540, 16 completion writes went first; the fast path lost 544 of 177,857 cycles (seed 1; 118,868, 173,268, 50,334, 20 and 608 of 177,521 on seed 2) | `make test-top_ms_wait` |
 | Estimate records against the bit-exact model | bit for bit | every record and completion of the unit and top-level tests | `make test` |
 | Bit-flipping decoder against the bit-exact model | bit for bit | every job of the unit and top-level tests | `make test` |
-| Mutants killed | every row, at most two waived | 79 rows: 72 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
+| Mutants killed | every row, at most two waived | on the RTL before the encoder tail's lead, 79 rows: 72 killed, M32, M41, M54 and M71 proved equivalent (`make formal-m32-m33`, `make formal-m39-m41`, `make formal-m54`, `make formal-m71`), M39 proved equivalent by `make formal-m39-m41` in place of its simulation run (known issue), M30 and M33 waived | `make mutants` |
 | Formal proofs of the burst splitter at windows of 16 and 8 beats (window, order, nothing lost, progress), the FIFO (order, count, flags), the job table (exclusive tags, CID read-back, busy count), the job engine at 4 tags (at most one completion a job under abort and escalation, a stage only for a queued job, OK only from a stage that said OK), the fast-path result writer and the min-sum response (OK only for a converged decode whose CRC matched), the code table (slot write protection, use counts that never wrap, read-port wait bounds), the estimate (a completion `ESTIMATED` only for an estimate and never `OK` for one, in the job engine and the result writer), XOR jobs (an XOR job with CHECK set answers `OK` only on a matching CRC, completes `OK` only when the engine said so, takes no use count and reports STAGE 0) and the layer sequencer (no issue to a pending column or uncommitted writer, whole rows in order, release bound) | proved | all proved without a depth bound and every cover reached; the sequencer's order at full size with rows of up to 6 edges, its release bound at 8 information columns, MB = 4, rows of up to 3 edges and cap 1 (`formal/README.rst`); every planted bug caught by its proof and, where a unit test holds the property's assertion, by that assertion with seed 1 (`make formal-mutants`) | `make formal` |
-| Line and branch coverage of rtl/ | 90% each, and every cover point | 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 256 of 256 cover points | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each, and every cover point | on the RTL before the encoder tail's lead: 99.9% of lines and 99.7% of branches after the listed exclusions (98.6% and 99.4% before); 256 of 256 cover points | `make coverage` |
 
 ### Read-threshold estimate
 
@@ -945,37 +950,42 @@ them than metal spacing.
 
 ### Results
 
-The thirteen units were laid out by two calls of `make pnr` on commit 2cf1414, with the
-settings of `syn/pnr/`, while other jobs shared the 8-core machine:
+The thirteen units were laid out by two calls of `make pnr`, with the settings of
+`syn/pnr/`, while other jobs shared the 8-core machine:
 
-- all thirteen units (`PNR_JOBS=2`, `PNR_CORES=3`), of which `ms_cnu` and `bf_core` were
-  stopped by the machine running out of memory while a testbench build ran beside them,
-- `ms_cnu` and `bf_core` again, one after the other (`PNR_JOBS=1`, `PNR_CORES=6`).
+- all thirteen units on commit 90bfcad (`PNR_JOBS=2`, `PNR_CORES=3`),
+- `axi_mgr` and `encoder` again on commit 0e37551 (`PNR_JOBS=2`, `PNR_CORES=4`), whose RTL
+  is that of the tree.
 
-The RTL of 2cf1414 is the RTL of 1d0f1a6, against which `make pnr-equiv` proved all
-thirteen. Every unit meets every criterion. The table comes from `scripts/pnr_table.py`
-over the reports of those calls:
+Between the two commits only `dgn_axi_wr`, a constant of `dgn_pkg` that only `dgn_axi_wr`
+reads, and comments of `dgn_axi_mgr` and `dgn_encoder` changed, so the other eleven units
+have the same RTL in both. `make pnr-equiv` proved all thirteen against the RTL of
+0e37551. Every unit meets every criterion. The table comes from `scripts/pnr_table.py`
+over the reports of those calls, with the rows of `axi_mgr` and `encoder` from the second:
 
 | Unit | Cells | Macros | Core um2 | Cell area um2 | Util % | WNS WC ps | TNS WC ps | Hold BC ps | WNS BC ps | Hold WC ps | Reference WC/BC ps | Clock BC-WC ps | DRC | Unrouted | Opens | Time s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ms_cnu | 477,109 | 16 | 131,212 | 70,691 | 54 | 198.9 | 0.0 | 19.3 | 719.3 | 27.1 | 636/361 | 160-663 | 0 | 0 | 0 | 418 | met |
-| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 631 | met |
-| ms_pass | 86,019 | 67 | 44,500 | 21,960 | 49 | 33.5 | 0.0 | 8.9 | 263.9 | 18.8 | 522/280 | 136-532 | 0 | 0 | 0 | 499 | met |
-| bf_control | 57,716 | 8 | 19,282 | 10,475 | 54 | 47.8 | 0.0 | 13.5 | 153.3 | 54.4 | 342/179 | 85-347 | 0 | 0 | 0 | 149 | met |
-| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 289 | met |
-| axi_mgr | 99,176 | 0 | 25,678 | 14,070 | 55 | 167.2 | 0.0 | 10.1 | 311.8 | 59.0 | 232/128 | 122-237 | 0 | 0 | 0 | 136 | met |
-| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 120 | met |
-| ms_shell | 49,419 | 0 | 9,888 | 5,579 | 56 | 48.0 | 0.0 | 8.7 | 152.7 | 41.8 | 149/82 | 75-152 | 0 | 0 | 0 | 143 | met |
-| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 148 | met |
-| encoder | 52,793 | 0 | 13,081 | 7,039 | 54 | 61.5 | 0.0 | 11.5 | 159.0 | 66.3 | 189/103 | 97-191 | 0 | 0 | 0 | 149 | met |
-| job_engine | 27,277 | 16 | 9,622 | 5,267 | 55 | 17.4 | 0.0 | 12.3 | 133.8 | 58.5 | 275/143 | 70-283 | 0 | 0 | 0 | 105 | met |
-| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 49 | met |
-| regs | 3,271 | 0 | 625 | 420 | 67 | 247.8 | 0.0 | 9.9 | 358.7 | 51.2 | 84/43 | 41-84 | 0 | 0 | 0 | 36 | met |
+| ms_cnu | 477,109 | 16 | 131,212 | 70,691 | 54 | 198.9 | 0.0 | 19.3 | 719.3 | 27.1 | 636/361 | 160-663 | 0 | 0 | 0 | 1161 | met |
+| bf_core | 404,448 | 0 | 83,198 | 46,305 | 56 | 88.5 | 0.0 | 13.4 | 335.6 | 59.7 | 378/217 | 207-388 | 0 | 0 | 0 | 1574 | met |
+| ms_pass | 86,019 | 67 | 44,500 | 21,960 | 49 | 33.5 | 0.0 | 8.9 | 263.9 | 18.8 | 522/280 | 136-532 | 0 | 0 | 0 | 401 | met |
+| bf_control | 57,716 | 8 | 19,282 | 10,475 | 54 | 47.8 | 0.0 | 13.5 | 153.3 | 54.4 | 342/179 | 85-347 | 0 | 0 | 0 | 284 | met |
+| bf_flip_plane | 219,755 | 0 | 60,183 | 32,332 | 54 | 316.9 | 0.0 | 19.4 | 666.9 | 61.2 | 332/184 | 174-339 | 0 | 0 | 0 | 748 | met |
+| axi_mgr | 99,484 | 0 | 25,756 | 14,119 | 55 | 162.6 | 0.0 | 11.3 | 314.6 | 56.9 | 234/131 | 120-238 | 0 | 0 | 0 | 192 | met |
+| ms_seq | 53,165 | 0 | 14,710 | 7,709 | 52 | 206.2 | 0.0 | 13.5 | 334.8 | 63.5 | 194/106 | 101-196 | 0 | 0 | 0 | 214 | met |
+| ms_shell | 49,419 | 0 | 9,888 | 5,579 | 56 | 48.0 | 0.0 | 8.7 | 152.7 | 41.8 | 149/82 | 75-152 | 0 | 0 | 0 | 197 | met |
+| code_table | 54,129 | 16 | 18,101 | 9,566 | 53 | 5.8 | 0.0 | 9.6 | 131.2 | 68.4 | 328/161 | 78-331 | 0 | 0 | 0 | 194 | met |
+| encoder | 52,839 | 0 | 13,310 | 7,160 | 54 | 38.0 | 0.0 | 16.1 | 149.5 | 75.6 | 166/94 | 89-174 | 0 | 0 | 0 | 145 | met |
+| job_engine | 27,277 | 16 | 9,622 | 5,267 | 55 | 17.4 | 0.0 | 12.3 | 133.8 | 58.5 | 275/143 | 70-283 | 0 | 0 | 0 | 108 | met |
+| result_writer | 16,463 | 0 | 4,067 | 2,293 | 56 | 81.2 | 0.0 | 9.3 | 170.5 | 49.7 | 136/73 | 69-138 | 0 | 0 | 0 | 72 | met |
+| regs | 3,271 | 0 | 625 | 420 | 67 | 247.8 | 0.0 | 9.9 | 358.7 | 51.2 | 84/43 | 41-84 | 0 | 0 | 0 | 51 | met |
 
-Total: 1,600,740 cells, 233,706 um2 of cells and macros, 2,872 s
+Total: 1,601,094 cells, 233,876 um2 of cells and macros, 5,341 s
 
-Times are synthesis and layout of each unit. `make pnr-wiring` found that the four parents
-only wire their children, and `make pnr-budget` passed on the netlists of these calls.
+Times are synthesis and layout of each unit, while simulations shared the machine with
+the two slots of the first call. `make pnr-wiring` found
+that the four parents only wire their children, and `make pnr-budget` passed on the
+netlists of these calls (19,009 crossing bits between 54 pairs of units, no violation, both
+planted removals caught).
 No ECO or metal change was made to any layout, so the tree holds no such scripts or
 patches.
 
@@ -1262,36 +1272,36 @@ finds the difference. `build/pnr-equiv/summary.txt` lists every unit.
 
 | Check | Target | Result | Run time |
 |---|---|---|---|
-| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 827 s |
-| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 9 s |
-| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 9 jobs checked against the model (8 `OK`, one of them the post-processed rescue of `w16`, and 1 `ESTIMATED`), 15,109 cycles | 131 s |
-| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 9 jobs as on seed 1, 14,552 cycles | 184 s |
+| Reset from X, netlist of `make synth` (1.37 million cells) | `make gate-sim` | every control output low in reset and known for 64 cycles after, all 8 unknown before reset | 7 s |
+| Reset from X, copy with the reset of the `irq_o` flop removed | `make gate-sim` | fails, `irq_o` unknown in reset | 5 s |
+| `test_gate_mix` on the netlist, seed 1 | `make gate-sim` | passes, 9 jobs checked against the model (8 `OK`, one of them the post-processed rescue of `w16`, and 1 `ESTIMATED`), 15,096 cycles | 102 s |
+| `test_gate_mix` on the netlist, seed 2 | `make gate-sim` | passes, 9 jobs as on seed 1, 14,554 cycles | 108 s |
 
-These figures come from a run on the netlist of the RTL of 1d0f1a6 by `make synth`, while
-two layouts and a testbench build shared the 8-core machine, which is why the reset run
-took minutes.
+These figures come from a run on the netlist of the RTL of 0e37551 by `make synth`, while
+an equivalence run and a synthesis shared the 8-core machine.
 
-The thirteen units of *Layout*, *Results* were proved against the RTL of 1d0f1a6 by one
-call of `make pnr-equiv` on three threads, over the status file of those layouts, and the
-checker found the planted change in a copy of `regs`. Times are those of
+The thirteen units of *Layout*, *Results* were proved against the RTL of 0e37551 by one
+call of `make pnr-equiv` on three threads, over the status file of both calls of `make
+pnr`, in which the later layouts of `axi_mgr` and `encoder` count, and the checker found
+the planted change in a copy of `regs`. Times are those of
 `build/pnr-equiv/summary.txt`.
 
 | Unit | Top | Result | Time |
 |---|---|---|---|
-| ms_cnu | `dgn_ms_cnu` | proved | 165 s |
-| bf_core | `dgn_bf_core` | proved (reference findings: x) | 219 s |
-| ms_pass | `dgn_ms_pass` | proved | 21 s |
-| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 14 s |
-| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 15 s |
-| bf_flip_plane | `dgn_bf_flip_plane` | proved | 37 s |
-| code_table | `dgn_code_table` | proved | 15 s |
-| encoder | `dgn_encoder` | proved (reference findings: x) | 19 s |
-| result_writer | `dgn_result_writer` | proved (reference findings: x) | 8 s |
-| axi_mgr | `dgn_axi_mgr` | proved | 21 s |
-| regs | `dgn_regs` | proved | 2 s |
-| bf_control | `dgn_bf_control` | proved (reference findings: x) | 16 s |
-| job_engine | `dgn_job_engine` | proved | 8 s |
-| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 8 s |
+| ms_cnu | `dgn_ms_cnu` | proved | 243 s |
+| bf_core | `dgn_bf_core` | proved (reference findings: x) | 376 s |
+| ms_pass | `dgn_ms_pass` | proved | 30 s |
+| ms_seq | `dgn_layer_seq` | proved (reference findings: x) | 22 s |
+| ms_shell | `dgn_ms_shell` | proved (reference findings: x) | 23 s |
+| bf_flip_plane | `dgn_bf_flip_plane` | proved | 70 s |
+| code_table | `dgn_code_table` | proved | 17 s |
+| encoder | `dgn_encoder` | proved (reference findings: x) | 40 s |
+| result_writer | `dgn_result_writer` | proved (reference findings: x) | 18 s |
+| axi_mgr | `dgn_axi_mgr` | proved | 40 s |
+| regs | `dgn_regs` | proved | 3 s |
+| bf_control | `dgn_bf_control` | proved (reference findings: x) | 28 s |
+| job_engine | `dgn_job_engine` | proved | 14 s |
+| planted change in a copy of regs | `dgn_regs` | caught, exit 1 | 12 s |
 
 The references of `dgn_bf_core`, `dgn_bf_control`, `dgn_layer_seq`, `dgn_ms_shell`,
 `dgn_encoder` and `dgn_result_writer` hold an unknown constant (x). Their proofs keep such
@@ -1381,7 +1391,7 @@ Features not built yet, weaknesses and open checks:
   Under random backpressure a 64-source 4 KiB + 64 B XOR job, which reads without a break,
   takes the fast path from 5.39 to 4.89 GB/s on seed 1 (5.38 to 4.94 on seed 2), still
   above the 3.0 GB/s target (`make test-top_throughput`, `make test-top_throughput_soft`).
-- The storage count is 767,072 bits, 928 under the limit, so no store can move from
+- The storage count is 767,077 bits, 923 under the limit, so no store can move from
   flops into macros without another store giving room. The four AXI write buffers would
   save about 760 um2 each in 32 x 46 register files but count 5,696 bits more.
 - The min-sum decoder performs within 0.25 dB of BP only with LLR entries chosen at about
@@ -1436,12 +1446,18 @@ Features not built yet, weaknesses and open checks:
   shared read data path and hold back the fast path's loads.
 - When the read latency is shorter than the parity phase (MB + 8 cycles), the encoder's
   first beats can still hold the shared read data path for that long.
-- `test_enc_latency` and `test_enc_contend` measure the encoder's parity at the ports with
-  one encode at a time, alone and beside fast-path decodes. No test runs the encoder beside
-  min-sum writes or completion bursts under a tail. The requirement's input rate of 256
-  bits a cycle is printed by `test_enc_latency` but not judged. The encoder's tail holds
-  its third-last source beat, and with it every R beat behind it, until W has drained the
-  other clients' bursts, at most four.
+- `test_enc_latency` and `test_enc_contend` measure the encoder at the ports alone, back to
+  back and beside fast-path decodes. No test runs the encoder beside
+  min-sum writes or completion bursts under a tail. Beside other writers the encoder's
+  tail holds its third-last source beat, and with it every R beat behind it, until W has
+  drained the other clients' bursts, at most four, and the backlog of W down to ten beats.
+  An encode streaming at one beat a cycle keeps nine beats buffered, so one beat of another
+  client during its source, such as the completion of the encode before, costs nothing,
+  but each further one makes the third-last source beat wait about eight cycles. An encode
+  alone reaches the gate in the first cycle its clear can be seen, with no cycle to spare.
+- The back-to-back phase of `test_enc_latency` counts an encode as hit when any W beat of
+  another client falls between its first and last source beats, without checking where
+  that beat falls against its tail.
 - An encoder burst that starts early holds W while it waits for its remaining beats. The
   encoder's assertion `StreamGaps_A` bounds those gaps to three cycles, which the three
   buffered beats cover, and the AXI manager's unit test shows W waiting only for a client
@@ -1450,9 +1466,11 @@ Features not built yet, weaknesses and open checks:
   hand, which the testbench checks in every top-level test.
 - No mutant rows were drawn on the lines of the encoder's stream flag, the early start of
   its bursts, the splitter's window parameter, the encoder's tail or the PP flag of the
-  min-sum response's error statuses. The tail's checks in the unit tests caught three
-  planted changes applied by hand (the lock without its flop, no hold of the third-last
-  beat, and a count of beats instead of bursts), but those are not rows of the table.
+  min-sum response's error statuses. The tail's checks in the unit tests caught planted
+  changes applied by hand to copies (the lock without its flop, no hold of the third-last
+  beat, the tail flag at three source beats left, the clear without the other clients'
+  beats, with a count of their bursts instead of beats, and with the earlier rule of nine
+  buffered beats), but those are not rows of the table.
 - The 0.25 dB check of the soft path runs only in `make soft-target`, outside CI. The
   model's check in CI (`make test-ms-model`) decodes four frames a point and checks only
   the order of the curves.
