@@ -72,10 +72,7 @@ endfunction
 function automatic int enc_group_parity_owner(longint unsigned addr,
                                               logic [AXI_STRB_W-1:0] strb);
   foreach (enc_group_parity_lo[k])
-    for (int b = 0; b < AXI_STRB_W; b++)
-      if (strb[b] && addr + 64'(b) >= enc_group_parity_lo[k] &&
-          addr + 64'(b) < enc_group_parity_hi[k])
-        return k;
+    if (enc_parity_beat(addr, strb, enc_group_parity_lo[k], enc_group_parity_hi[k])) return k;
   return -1;
 endfunction
 
@@ -149,9 +146,11 @@ enc_aw_t enc_aw_q[$];
 longint unsigned enc_w_cycle[$];
 logic [AXI_STRB_W-1:0] enc_w_strb[$];
 
-function automatic bit enc_parity_beat(longint unsigned addr, logic [AXI_STRB_W-1:0] strb);
+// A W beat that enables a byte of [lo, hi)
+function automatic bit enc_parity_beat(longint unsigned addr, logic [AXI_STRB_W-1:0] strb,
+                                       longint unsigned lo, longint unsigned hi);
   for (int k = 0; k < AXI_STRB_W; k++)
-    if (strb[k] && addr + 64'(k) >= enc_parity_lo && addr + 64'(k) < enc_parity_hi) return 1'b1;
+    if (strb[k] && addr + 64'(k) >= lo && addr + 64'(k) < hi) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -187,7 +186,8 @@ always @(posedge clk_i) begin
       automatic longint unsigned addr = enc_aw_q[0].addr + 64'(32 * enc_aw_q[0].sent);
       if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_FAST)) enc_fast_w.push_back(beat_cycle);
       if (enc_group_on) enc_group_w_beat(enc_aw_q[0].id, addr, strb, beat_cycle);
-      if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_ENC) && enc_parity_beat(addr, strb)) begin
+      if (enc_watch && enc_aw_q[0].id[3:2] == 2'(WR_ENC)
+          && enc_parity_beat(addr, strb, enc_parity_lo, enc_parity_hi)) begin
         if (enc_parity_beats == 0) enc_parity_first = beat_cycle;
         enc_parity_last = beat_cycle;
         enc_parity_beats++;
